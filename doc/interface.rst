@@ -1,0 +1,460 @@
+===============================
+Riffle-RDC Interface Datasheet
+===============================
+
+1. Overview
+===========
+
+Riffle-RDC is the detector datapath of a hard-disk read channel. It takes P
+six-bit ADC samples per clock, corrects DC and gain, recovers bit timing by
+interpolation, equalizes to a three-tap partial-response target, detects the
+bits with a 16-state pattern-dependent noise-predictive SOVA, finds the sync
+mark, frames sectors and delivers P six-bit LLRs per clock on an AXI4-Stream
+master port to an LDPC decoder. Firmware configures it over APB4 and pushes
+one descriptor per fragment. P is 8 in the default build, which gives
+3.2 GS/s at 400 MHz.
+
+The datapath is a single stream in the ``clk`` domain with no stall from the
+ADC to the output buffer. Every word carries a sideband that tells each unit
+what mode applies to it, so mode changes are aligned with the data they apply
+to. The output buffer absorbs LDPC backpressure of up to two sectors.
+
+.. code-block:: text
+
+   adc_i ──► frontend ──► timing ──► equalizer ──► sova ──► framer ──► outbuf ──► axis
+   rd_gate_i    ▲  DC/AGC    ▲  MM PD   │  y, ŷ, e             ▲            │
+      │         └────────────┴──────────┘                      │            │
+      └──► sequencer (front half) ── in-flight queue ──────────┘            │
+                ▲   descriptors, commands, capture           read end ◄─────┘
+   apb ──► regs (pclk) ── CDC FIFO, toggles, snapshot ──► irq
+
+2. Build parameters
+===================
+
+The build is set by one structure, ``rfl_cfg_t``, the ``Cfg`` parameter of
+``rfl_rdc``. The following table gives its fields.
+
+=====================  ========  =============  ==========================================
+Field                  Default   Range          Meaning
+=====================  ========  =============  ==========================================
+``lanes``              8         4, 8           P, samples and LLRs per clock
+``fir_taps``           12        8 to 16        FIR taps N
+``sova_depth``         32        16 to 64       SOVA survivor depth D (multiple of 16)
+``sova_block``         128       128            SOVA core block B in bits
+``sova_warmup``        16        16             SOVA warm-up A in bits
+``sector_bits_max``    40960     40960          largest sector in bits
+``desc_depth``         8         8              descriptor FIFO entries
+``inflight_depth``     4         4              in-flight fragment queue entries
+``sector_queue_depth`` 8         8              output-buffer sector queue entries
+=====================  ========  =============  ==========================================
+
+The SOVA update depth is U = D/2, the window is W = A + B + D + U bits and the
+number of engines is N_E = ceil(P·W/B). At the default W is 192 and N_E is 12.
+
+3. Ports
+========
+
+The top module is ``rfl_rdc``. Its type parameters default to the structures
+of ``rfl_pkg`` for P = 8. A build with P = 4 passes an AXI4-Stream request
+type whose ``tdata`` field has 4 x 6 bits. The ports are listed below.
+
+==================  =====  ================  =======  ================================================
+Port                Dir    Type              Clock    Description
+==================  =====  ================  =======  ================================================
+``clk_i``           in     logic                      channel clock, one ADC word per cycle
+``rst_ni``          in     logic             async    channel reset, active low
+``adc_i``           in     [P-1:0][5:0]      clk      ADC samples, two's complement, lane 0 earliest
+``rd_gate_i``       in     logic             clk      read gate, high during a fragment
+``axis_req_o``      out    ``axis_req_t``    clk      AXI4-Stream master: tvalid, tdata, tlast, tuser
+``axis_rsp_i``      in     ``axis_rsp_t``    clk      AXI4-Stream master: tready
+``pclk_i``          in     logic                      APB clock
+``presetn_ni``      in     logic             async    APB reset, active low
+``apb_req_i``       in     ``apb_req_t``     pclk     APB4 request: paddr, pprot, psel, penable,
+                                                      pwrite, pwdata, pstrb
+``apb_rsp_o``       out    ``apb_rsp_t``     pclk     APB4 response: prdata, pready, pslverr
+``irq_o``           out    logic             pclk     interrupt, level, high while an enabled
+                                                      IRQ status bit is set
+==================  =====  ================  =======  ================================================
+
+``adc_i`` and ``rd_gate_i`` are sampled on every rising edge of ``clk_i``.
+There is no valid and no backpressure on the ADC side. ``clk_i`` and
+``pclk_i`` are asynchronous to each other.
+
+3.1 AXI4-Stream output
+----------------------
+
+Each beat carries P LLRs in ``tdata``, LLR 0 in bits 5:0 and earliest on the
+medium. An LLR is a six-bit two's-complement value from -31 to +31. A negative
+LLR is a hard decision of 1 and a positive LLR a hard decision of 0. Zero is
+an erasure. The detector never emits zero for a detected bit, so every
+non-erased LLR carries its hard decision in its sign.
+
+=============  ======================================================================
+Signal         Meaning
+=============  ======================================================================
+``tvalid``     beat valid. Once asserted it stays asserted until ``tready``
+``tdata``      P LLRs, stable while ``tvalid`` is high and ``tready`` low
+``tlast``      last beat of a sector
+``tuser[0]``   first beat of a sector (SOS)
+``tuser[1]``   OVERFLOW, valid on the ``tlast`` beat, zero on other beats
+``tuser[2]``   TRUNCATED, valid on the ``tlast`` beat, zero on other beats
+``tuser[3]``   TA, valid on the ``tlast`` beat, zero on other beats
+=============  ======================================================================
+
+Every sector that is opened leaves the port with exactly SECTOR_BITS/P beats,
+whatever happens to its data. Sectors leave in order. There is no ``tkeep``.
+
+3.2 APB4
+--------
+
+The APB slave has a 12-bit byte address and 32-bit data. ``pready`` is always
+1, so every access takes the two APB cycles. ``pprot`` is ignored. ``pstrb``
+selects the bytes written in read-write registers. A refused access ends with
+``pslverr`` and changes nothing. Reads of write-only registers return 0. The
+cases of ``pslverr`` are given in section 6.3.
+
+4. Read format and sequencing
+=============================
+
+4.1 Fragments on the medium
+---------------------------
+
+A read is a list of fragments, one per period in which ``rd_gate_i`` is high.
+Servo wedges split a read into fragments. A fragment on the medium is a 2T
+preamble (NRZ 1100 repeated), a sync mark of SYNC_LEN bits, FRAG_BITS data
+bits and a pad of at least D + U bits. ``rd_gate_i`` rises at the start of the
+preamble and falls after the pad. Written NRZ bit b maps to a = 2b - 1.
+
+The data bits of a read are cut into sectors of SECTOR_BITS bits
+continuously across fragments. A fragment may hold many sectors or part of
+one (a split sector). The total data of a read is expected to be a whole
+number of sectors. When a read's last fragment ends inside a sector, that
+sector is closed as TRUNCATED.
+
+4.2 Descriptors
+---------------
+
+Firmware writes one descriptor per fragment to DESC_PUSH. Descriptors cross
+to the channel through an 8-entry clock-crossing FIFO. A descriptor holds the
+following fields.
+
+=============  ======  ==========================================================
+Field          Bits    Meaning
+=============  ======  ==========================================================
+``frag_bits``  23:0    data bits of the fragment, a non-zero multiple of P
+``first``      24      the fragment starts a read
+``last``       25      the fragment ends the read
+``restart``    26      accepted after an abort. Valid only together with ``first``
+=============  ======  ==========================================================
+
+4.3 Front half
+--------------
+
+The front half of the sequencer sits at the frontend. On each rise of
+``rd_gate_i`` while CTRL.ENABLE is set it pops one descriptor and acts as
+follows.
+
+* No descriptor and no read active: the fragment is ignored (NO_DESC).
+* No descriptor while a read is active: the read is aborted (NO_DESC, the
+  open sector is closed as TRUNCATED).
+* In the discard state, a descriptor without ``restart`` is discarded
+  (DISCARD) and the fragment is ignored. A descriptor with ``restart``
+  leaves the discard state and is handled as a ``first``.
+* A descriptor without ``first`` while no read is active is discarded
+  (DISCARD) and the fragment is ignored.
+* A ``first`` descriptor captures the whole configuration and starts a read.
+* Otherwise the descriptor continues the active read.
+
+The discard state is entered by every abort and left only by a ``restart``
+descriptor. A discarded or flushed ``first`` descriptor counts as a finished
+read for the configuration lock. An accepted fragment's descriptor is pushed
+into the in-flight queue toward the framer, and the fragment's words carry
+``rg`` high in their sideband. An ignored fragment's words carry ``rg`` low,
+so every later unit sees it as a gap.
+
+The acquisition schedule is a set of bit counts from the rise of the read
+gate, all multiples of P. It drives the sideband bits listed in section 5.2.
+
+4.4 Back half
+-------------
+
+The framer takes the next in-flight descriptor at each ``rg`` rise it sees.
+It searches for the sync mark from SYNC_WIN_START to SYNC_WIN_END bits after
+the rise (counted at its own input), counts FRAG_BITS data bits from the bit
+after the mark, and waits in PAD until ``rg`` falls. Sector boundaries fall
+every SECTOR_BITS data bits of the read. A read ends after the data of its
+``last`` fragment, and READ_DONE is raised when that read's last sector has
+left the AXI4-Stream port.
+
+The sync mark is the last SYNC_LEN bits of SYNC_PATTERN, sent most
+significant bit first. The search compares the last SYNC_LEN hard decisions
+with the mark at every bit position. A match is a Hamming distance of at most
+SYNC_TOL. Of several matches in one clock the earliest bit position wins. The
+distance of the match is shown in STATUS.SYNC_ERRS. The first data bit is the
+bit after the mark's last bit, and it becomes LLR 0 of the fragment's first
+beat.
+
+4.5 Errors
+----------
+
+Every error case of a read is handled as in the following table. An abort
+closes the open sector as TRUNCATED (the output buffer pads it to its
+length), flushes the descriptor FIFO and the in-flight queue, and enters the
+discard state. Sectors already in the buffer still drain.
+
+===========================================  ===============================  =========  ============
+Case                                         Action                           Flag       Event
+===========================================  ===============================  =========  ============
+read gate rises with no descriptor, no read  fragment ignored                            NO_DESC
+read gate rises with no descriptor in a read read aborted                     TRUNCATED  NO_DESC
+descriptor without ``first``, no read        discarded, counted                          DISCARD
+descriptor without ``restart``, discard      discarded, counted                          DISCARD
+no sync mark in the window                   no data, read aborted            TRUNCATED  SYNC_TIMEOUT
+read gate falls before FRAG_BITS             read aborted                     TRUNCATED  RG_DROP
+thermal asperity                             loops frozen, LLRs erased when   TA         TA
+                                             TA_ERASE is set
+output buffer or sector queue full           rest of the sector refused,      OVERFLOW   OVERFLOW
+                                             padded with zero LLRs
+repacker overflow (ω below 1)                read aborted                     TRUNCATED  RATE_ERR
+CTRL.ABORT, or ``presetn_ni`` alone          read aborted                     TRUNCATED  ABORT
+===========================================  ===============================  =========  ============
+
+The TRUNCATED flag is set only on a sector that was open when the read was
+aborted. An abort between sectors closes nothing. The TA flag is set on every
+sector that holds at least one bit of a word whose sideband had ``ta`` set.
+
+5. Internal interfaces
+======================
+
+5.1 Word streams
+----------------
+
+Units pass words as ``valid``, ``data`` (P lanes, lane 0 earliest) and
+``side`` (``rfl_side_t``). Everything upstream of the output buffer has no
+backpressure. Each unit keeps word order and count. The streams are listed in
+the following table.
+
+=====================  ====================  ===========  ===============================
+From, to               Data                  Valid        Notes
+=====================  ====================  ===========  ===============================
+sequencer, frontend    ADC word, 6 bits      every cycle  side from ``rd_gate_i``
+frontend, timing       sample, 8 bits        every cycle  DC corrected, gain applied
+timing, equalizer      interpolant, 8 bits   gaps at ω>1  repacked to P per word
+equalizer, sova        y, 8 bits             follows in
+equalizer, timing      y, ŷ, 8 bits each     follows in   phase detector
+equalizer, frontend    e, ŷ, 8 bits each     follows in   decision-directed DC and AGC
+sova, framer           LLR, 6 bits           follows in   bits out equal bits in
+=====================  ====================  ===========  ===============================
+
+5.2 Sideband
+------------
+
+The sideband structure is produced by the front half and is carried
+unchanged (except ``ta``) by every unit. The bit counts below are measured in
+bits from the word in which ``rd_gate_i`` was seen high first, at the
+frontend input.
+
+===========  ==============================================================
+Bit          Meaning
+===========  ==============================================================
+``rg``       the word belongs to an accepted fragment
+``rise``     first word of an accepted fragment
+``first``    the fragment starts a read (constant over the fragment)
+``pre``      bit count below ACQ_TRACK: preamble estimators, acquisition gains
+``dft``      bit count from ACQ_DFT_START to below ACQ_DFT_END: ZPS window
+``lms``      bit count at or above ACQ_LMS: LMS adaptation allowed
+``ta_en``    bit count at or above ACQ_TA: TA detection allowed
+``ta``       thermal asperity, set by the frontend
+===========  ==============================================================
+
+All sideband bits except ``rg`` are zero when ``rg`` is zero.
+
+5.3 Framer to output buffer
+---------------------------
+
+The framer writes one operation per cycle at most, as ``valid``,
+``rfl_ob_ctl_t`` and P LLRs. There is no backpressure. The operations are:
+
+* ``ObBeat``: one beat of data. ``sos`` marks the first beat of a sector and
+  carries the sector's length in beats (``len_beats``). ``eos`` marks its last
+  beat and carries the flags ``ta`` and ``read_end``.
+* ``ObClose``: the open sector ends here, with flags ``trunc``, ``ta`` and
+  ``read_end``. The buffer pads it to ``len_beats`` with zero LLRs.
+* ``ObEnd``: the read has ended with no sector open. The buffer reports the
+  read's end once every sector written before it has left.
+
+The output buffer reports the end of a read (``read_end``) in the cycle the
+``tlast`` beat of a sector marked ``read_end`` is accepted, or for ``ObEnd``
+once the queue ahead of it is empty.
+
+6. Registers
+============
+
+6.1 Access types
+----------------
+
+The access types are RO (read only, a write ends with PSLVERR), RW, W1C
+(write one to clear), W1P (write one to pulse, reads 0) and WO (write only,
+reads 0). CFG marks a configuration register, which refuses writes while the
+configuration lock is closed.
+
+6.2 Register map
+----------------
+
+The register map is given below. Unlisted addresses end with PSLVERR.
+Reserved bits read 0 and ignore writes.
+
+========  ================  ======  =========  =============================================
+Offset    Name              Access  Reset      Fields
+========  ================  ======  =========  =============================================
+0x000     ID                RO      0x52464C01 identifier and version
+0x004     BUILD             RO      build      [7:0] LANES, [15:8] TAPS, [23:16] DEPTH
+0x008     CTRL              RW/W1P  0x0        [0] ENABLE (RW), [1] ABORT (W1P),
+                                               [2] FIR_RELOAD (W1P), [3] CNT_CLEAR (W1P)
+0x00C     STATUS            RO      0x4        [0] BUSY, [1] LOCK, [2] CHAN_RESET,
+                                               [3] CFG_LOCKED, [5:4] SYNC_ERRS
+0x010     IRQ_STATUS        W1C     0x0        [8:0] one bit per event, section 6.4
+0x014     IRQ_ENABLE        RW      0x0        [8:0]
+0x018     DESC_PUSH         WO      0x0        descriptor, section 4.2
+0x01C     DESC_LEVEL        RO      0x0        [3:0] descriptors in the FIFO, pclk view
+0x020     CNT_SECTORS       RO      0x0        sectors sent on AXI4-Stream
+0x024     CNT_OVERFLOW      RO      0x0        sectors sent with OVERFLOW
+0x028     CNT_TRUNC         RO      0x0        sectors sent with TRUNCATED
+0x02C     CNT_SYNC_TIMEOUT  RO      0x0        SYNC_TIMEOUT events
+0x030     CNT_TA            RO      0x0        TA events
+0x034     CNT_DISCARD       RO      0x0        discarded descriptors
+0x040     SECTOR_BITS       CFG     0x8000     [15:0] 4,096 to 40,960, multiple of P
+0x044     SYNC_PATTERN      CFG     0x0000A1B7 [31:0] mark, last SYNC_LEN bits used
+0x048     SYNC_CTRL         CFG     0x110      [5:0] SYNC_LEN (8 to 32), [9:8] SYNC_TOL (0 to 2)
+0x04C     SYNC_WINDOW       CFG     0x02400100 [15:0] SYNC_WIN_START, [31:16] SYNC_WIN_END
+0x060     ACQ_DFT           CFG     0x00C00040 [15:0] ACQ_DFT_START, [31:16] ACQ_DFT_END
+0x064     ACQ_TRACK         CFG     0x100      [15:0] ACQ_TRACK
+0x068     ACQ_LMS           CFG     0x200      [15:0] ACQ_LMS
+0x06C     ACQ_TA            CFG     0x80       [15:0] ACQ_TA
+0x080     OMEGA_NOM         CFG     0x1000000  [25:0] ω_nom, unsigned 2.24
+0x084     LOOP_GAINS        CFG     0x9786     [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
+                                               [15:12] KI_TRK (right shifts)
+0x088     LOCK_CTRL         CFG     0x2010     [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
+0x08C     ZPS_TRIM          CFG     0x0        [7:0] signed, 1/256 of T
+0x0A0     AGC_TARGET        CFG     0x400      [15:0] mean x² of the preamble at the
+                                               frontend output
+0x0A4     AGC_CTRL          CFG     0x44200    [11:0] GAIN_INIT (unsigned 4.8),
+                                               [19:16] MU_PRE, [23:20] MU_DD (right shifts)
+0x0A8     DC_CTRL           CFG     0x64       [3:0] MU_PRE, [7:4] MU_DD (right shifts)
+0x0AC     TA_CTRL           CFG     0x08040410 [7:0] TA_THRESH (ADC LSB), [15:8] TA_ASSERT (N words),
+                                               [23:16] TA_RELEASE (M words), [31] TA_ERASE
+0x0B0     TA_MAX            CFG     0x400      [15:0] longest ``ta`` in words
+0x0C0     LMS_MU            CFG     0x8        [3:0] right shift of the LMS step
+0x0C4     TARGET            CFG     0x081008   [5:0] G0, [13:8] G1, [21:16] G2, signed
+0x0C8     LLR_SCALE         CFG     0x4        [3:0] unsigned 2.2
+0x100+4i  FIR_TAP[i]        CFG     see text   [9:0] initial tap i, signed 2.8, i below N
+0x140+4i  FIR_ADAPT[i]      RO      0x0        [9:0] adapted tap i, i below N
+0x200+4c  PDNP_PRED[c]      CFG     0x0        [7:0] P1, [15:8] P2, signed 1.6
+0x220+4c  PDNP_WEIGHT[c]    CFG     0x2        [2:0] WSHIFT, [3] WADD, [15:8] BIAS
+0x280+4t  BRANCH_M[t]       CFG     see text   [7:0] signed branch constant of branch t
+========  ================  ======  =========  =============================================
+
+FIR_TAP[i] resets to 256 (1.0) at the cursor tap C = N/2 - 1 and to 0
+elsewhere. BRANCH_M[t] resets to the noiseless target level of branch t with
+the reset target and zero predictors. The held taps are C and C + 1.
+
+6.3 Refused accesses
+--------------------
+
+An access ends with PSLVERR and changes nothing in the following cases.
+
+* The address is unmapped, or it is FIR_TAP or FIR_ADAPT with i of N or more.
+* A write to an RO register.
+* A write to a CFG register while STATUS.CFG_LOCKED is set.
+* A write with a bad field value: SECTOR_BITS outside 4,096 to 40,960 or not
+  a multiple of P, SYNC_LEN outside 8 to 32, SYNC_TOL above 2, SYNC_WIN_START
+  not below SYNC_WIN_END, ACQ_DFT_START not below ACQ_DFT_END, a bit count
+  of the acquisition schedule that is not a multiple of P.
+* A write to DESC_PUSH with ``pstrb`` not 0xF, with ``frag_bits`` zero or not
+  a multiple of P, with ``restart`` but not ``first``, while the FIFO is full,
+  or while the descriptor FIFO's combined reset is active.
+
+A write to a CFG register with a partial ``pstrb`` is checked on the merged
+value.
+
+6.4 Events and interrupts
+-------------------------
+
+Events are pulses in the ``clk`` domain. Each sets its bit in IRQ_STATUS
+through the status snapshot, and none is lost. ``irq_o`` is the OR of
+IRQ_STATUS and IRQ_ENABLE. The bits are listed below.
+
+=====  ==============  =============================================================
+Bit    Event           Raised when
+=====  ==============  =============================================================
+0      READ_DONE       a read that ended normally has its last sector sent
+1      NO_DESC         the read gate rose with no descriptor
+2      DISCARD         a descriptor was discarded
+3      SYNC_TIMEOUT    no sync mark in the window
+4      RG_DROP         the read gate fell before FRAG_BITS
+5      TA              ``ta`` rose during a fragment
+6      OVERFLOW        a sector began to be refused by the output buffer
+7      RATE_ERR        the repacker overflowed
+8      ABORT           CTRL.ABORT, or ``presetn_ni`` alone, aborted a read
+=====  ==============  =============================================================
+
+6.5 Configuration lock and capture
+----------------------------------
+
+The pclk side counts reads pushed (each accepted DESC_PUSH with ``first``)
+and the channel counts reads finished. A read is finished when its last
+sector has left the port, when it was aborted and its open sector has left,
+or when its ``first`` descriptor was discarded or flushed. The finished count
+reaches the pclk side through the snapshot. CFG_LOCKED is set while the two
+counts differ. Both counts are cleared by the descriptor FIFO's combined
+reset, and a read that began before that reset is not counted when it
+finishes.
+
+The channel captures every CFG register into its own registers at the rise of
+the read gate of a ``first`` fragment. It keeps that copy until the next
+capture, so ``presetn_ni`` alone does not change a running configuration.
+
+7. Resets and clock crossing
+============================
+
+7.1 Resets
+----------
+
+``rst_ni`` and ``presetn_ni`` are asserted asynchronously and released
+through a synchronizer in their own domain. The following table gives what a
+reset of one domain alone does.
+
+==================  ==================================================================
+Reset               Effect
+==================  ==================================================================
+``rst_ni`` alone    The datapath, sequencer and output buffer return to reset. The
+                    AXI4-Stream port idles with ``tvalid`` low. The descriptor FIFO is
+                    flushed. APB stays usable, STATUS.CHAN_RESET is set and
+                    DESC_PUSH ends with PSLVERR until the channel is out of reset.
+``presetn_ni``      Registers return to their reset values. The descriptor FIFO is
+alone               flushed. A read in progress is aborted (ABORT). The channel keeps
+                    its captured configuration until the next read.
+==================  ==================================================================
+
+The descriptor FIFO has a combined reset. In each domain it is that domain's
+own reset, or the other domain's reset brought through a synchronizer, so it
+asserts synchronously in the running domain. While the combined reset is
+active the FIFO refuses pushes and pops and both of its pointers return to
+zero. Incoming Gray pointers pass one more flop stage than the reset
+indication, so the block arrives before any pointer change.
+
+7.2 Clock crossing
+------------------
+
+Every crossing between ``clk`` and ``pclk`` goes through one of the following.
+
+* Descriptors: ``rfl_cdc_fifo``, Gray-coded pointers.
+* Commands ABORT, FIR_RELOAD and CNT_CLEAR: a toggle per command, two flops.
+* CTRL.ENABLE: a level through two flops.
+* Status, counters, events, the finished-read count and the adapted taps: a
+  free-running toggle handshake that copies a ``clk`` snapshot into pclk
+  registers. Events stay pending in the ``clk`` domain until a snapshot
+  carries them.
+* CFG registers: read by the ``clk`` domain only at the capture, while the
+  configuration lock holds them stable.
+* Channel reset state: a level through two flops.
