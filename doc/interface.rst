@@ -283,9 +283,10 @@ The framer writes one operation per cycle at most, as ``valid``,
 * ``ObEnd``: the read has ended with no sector open. The buffer reports the
   read's end once every sector written before it has left.
 
-The output buffer reports the end of a read (``read_end``) in the cycle the
-``tlast`` beat of a sector marked ``read_end`` is accepted, or for ``ObEnd``
-once the queue ahead of it is empty.
+``aborted`` is set with ``read_end`` when the read was aborted. The output
+buffer reports the end of a read (``read_end`` with ``aborted``) in the cycle
+the ``tlast`` beat of a sector marked ``read_end`` is accepted, or for
+``ObEnd`` once every sector ahead of it has left.
 
 6. Registers
 ============

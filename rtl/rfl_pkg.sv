@@ -161,6 +161,7 @@ package rfl_pkg;
     logic                       sos;
     logic                       eos;
     logic                       read_end;
+    logic                       aborted;
     logic                       trunc;
     logic                       ta;
     logic [SectorBitsWidth-1:0] len_beats;
