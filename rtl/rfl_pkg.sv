@@ -172,7 +172,7 @@ package rfl_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic abort;
+    logic cmd_abort;
     logic rate_err;
     logic overflow;
     logic ta;
