@@ -459,3 +459,46 @@ Every crossing between ``clk`` and ``pclk`` goes through one of the following.
 * CFG registers: read by the ``clk`` domain only at the capture, while the
   configuration lock holds them stable.
 * Channel reset state: a level through two flops.
+
+8. Latency and throughput
+=========================
+
+The block carries P bits per clock at ω = 1 with no internal stall. Inside a
+fragment, back-to-back sectors leave the port with at most one idle clock
+between them while ``tready`` is high. The latencies are given below in clocks
+of ``clk_i`` at the default build.
+
+======================================  ==========  ======================================
+Path                                    Budget      Figure
+======================================  ==========  ======================================
+ADC word to frontend output             4           registered input plus 3
+frontend to timing output               8
+timing to equalizer output              5
+timing loop, NCO decision to correction 18
+SOVA input to output                    256         W + B/P + 16 at most
+SOVA output to output buffer            3
+output buffer, cut-through              2
+ADC word to AXI4-Stream, LDPC ready     320
+======================================  ==========  ======================================
+
+9. Area estimate
+================
+
+The estimate below counts ASAP7 standard cells bottom-up from each unit's
+structure at the default build. Synthesis checks it (make synth).
+
+===============  ========  ========  ==================================================
+Unit             Budget    Estimate  Main items
+===============  ========  ========  ==================================================
+frontend         5k        5k        8 multiplies 9x12, loops, TA detector
+timing           20k       18k       9 Farrow outputs with 3 multiplies each, repacker,
+                                     NCO candidates, DFT, CORDIC
+equalizer        35k       33k       96 multiplies 10x8, 8 adder trees, LMS
+SOVA             140k      135k      12 engines of branch metrics, 16 ACS, register
+                                     exchange and reliability update, sample ring
+framer           5k        3k        8 Hamming distances of 32 bits, aligner
+outbuf           5k        4k        staging, sector queue, plus 9 fakeram7_2048x39
+regs             12k       10k       about 1,000 configuration bits, snapshot, counters
+sequencer        3k        3k        captured configuration (about 1,000 bits)
+total            240k      211k
+===============  ========  ========  ==================================================

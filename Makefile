@@ -1,0 +1,87 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Riffle-RDC
+# =============================================================================
+
+SHELL          := /bin/bash
+.SHELLFLAGS    := -o pipefail -c
+BUILD          ?= build
+JOBS           ?= $(shell nproc)
+export TMPDIR  := /tmp
+
+RTL_F          := rtl/rfl_rdc.f
+MODELS_F       := dv/models/models.f
+LINT_TOP       := dv/lint/rfl_lint_top.sv
+
+# Parameter builds as LANES_TAPS_DEPTH
+BUILDS         := 8_12_32 4_12_32 8_8_32 8_16_32 8_12_16 8_12_64
+
+VERILATOR      ?= verilator
+VFLAGS         := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+                  -O2 -CFLAGS "-O1 -std=c++17" -j $(JOBS)
+export VERILATOR VFLAGS RTL_F MODELS_F BUILD
+
+build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _, ,$(1))) \
+                  -GDEPTH=$(word 3,$(subst _, ,$(1)))
+
+.PHONY: all ci lint lint-verilator lint-slang elab test clean
+
+all: ci
+
+ci: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module rfl_rdc
+	$(foreach b,$(BUILDS),$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(LINT_TOP) \
+	  --top-module rfl_lint_top $(call build_params,$(b)) &&) true
+
+lint-slang:
+	$(foreach b,$(BUILDS),slang -q --error-limit=20 -Weverything -f $(RTL_F) $(LINT_TOP) \
+	  --top rfl_lint_top $(subst -G,-G ,$(call build_params,$(b))) &&) true
+
+# =============================================================================
+# Elaboration: no latch but the clock gate's, no loop, no undriven or
+# multiply driven net
+# =============================================================================
+
+ELAB_LATCH_SEL := t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u rfl_clock_gate/* %d
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -p " \
+	  read_slang -D SYNTHESIS -f $(RTL_F) dv/models/fakeram7_2048x39.sv --top rfl_rdc; \
+	  hierarchy -top rfl_rdc; \
+	  blackbox fakeram7_2048x39; \
+	  proc; \
+	  select -assert-none $(ELAB_LATCH_SEL); \
+	  flatten; \
+	  opt_clean; \
+	  check -assert"
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+TESTS :=
+
+-include dv/py/py.mk
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/tests.mk
+
+test:
+	@mkdir -p $(BUILD)
+	@pass=0; fail=0; \
+	for t in $(TESTS); do \
+	  if $(MAKE) --no-print-directory $$t; then pass=$$((pass+1)); echo "PASS $$t"; \
+	  else fail=$$((fail+1)); echo "FAIL $$t"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+clean:
+	rm -rf $(BUILD)
