@@ -1,0 +1,33 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# =============================================================================
+
+export DESIGN_NAME          = rfl_rdc
+export DESIGN_NICKNAME      = rfl_rdc
+export PLATFORM             = asap7
+
+RFL_ROOT                   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES        = $(addprefix $(RFL_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(RFL_ROOT)/rtl/rfl_rdc.f))
+export SDC_FILE             = $(RFL_ROOT)/syn/constraints.sdc
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export VERILOG_DEFINES      = -D SYNTHESIS
+
+# Output-buffer data RAM
+export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY      = fake.*
+export MACRO_PLACE_HALO     = 2 2
+
+# Corners
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Adders stay generic, the ripple map is slower than the alternatives
+export ADDER_MAP_FILE       =
+
+export CORE_UTILIZATION     = 40
+export PLACE_DENSITY        = 0.55
