@@ -41,7 +41,7 @@ lint-verilator:
 	  --top-module rfl_lint_top $(call build_params,$(b)) &&) true
 
 lint-slang:
-	$(foreach b,$(BUILDS),slang -q --error-limit=20 -Weverything -f $(RTL_F) $(LINT_TOP) \
+	$(foreach b,$(BUILDS),slang -q --error-limit=20 -Werror -f $(RTL_F) $(LINT_TOP) \
 	  --top rfl_lint_top $(subst -G,-G ,$(call build_params,$(b))) &&) true
 
 # =============================================================================

@@ -1,0 +1,274 @@
+=====================================
+Riffle-RDC Timing Recovery Unit
+=====================================
+
+1. Design
+=========
+
+``rfl_timing`` resamples the frontend output at the bit instants. An NCO
+places the instants, a cubic Lagrange Farrow interpolator computes the
+samples there, and a repacker groups them into words of P. A Mueller-Muller
+phase detector on the equalizer's y and ŷ drives a PI loop filter that sets
+the NCO step ω. At the start of every fragment a zero-phase start (ZPS)
+measures the preamble phase and frequency on the frontend output and
+corrects both in one clock, after which the loop closes.
+
+The unit is built from the modules below.
+
+================  ==========================================================
+Module            Function
+================  ==========================================================
+``rfl_timing``    input register, 11-word input delay, glue, loop state
+``rfl_tim_zps``   DFT, CORDIC use, phase and slope estimate, jump
+``rfl_tim_cordic`` pipelined vectoring CORDIC, 11 iterations, 6 stages
+``rfl_tim_subfilt`` Farrow sub-filters for every base sample (shift-add)
+``rfl_tim_nco``   instant recursion over P + 2 candidates
+``rfl_tim_horner`` lane select and three Horner multiply-add stages
+``rfl_tim_repack`` 3P-sample repacker, rate error
+``rfl_tim_pd``    MM phase detector, blanking
+``rfl_tim_loop``  PI filter, integrator, ω register
+``rfl_tim_lock``  lock detector
+================  ==========================================================
+
+2. Ports
+========
+
+The ports follow the unit conventions. They are listed in the table below.
+
+==============  ===  ============================  ==============================================
+Port            Dir  Type                          Description
+==============  ===  ============================  ==============================================
+``valid_i``     in   logic                         frontend word valid, high every cycle
+``data_i``      in   [P-1:0][7:0]                  frontend samples at Ts, signed
+``side_i``      in   ``rfl_side_t``                frontend sideband
+``cfg_i``       in   ``rfl_run_cfg_t``             run configuration
+``eq_valid_i``  in   logic                         equalizer word valid
+``eq_y_i``      in   [P-1:0][7:0]                  equalizer output y, signed
+``eq_yhat_i``   in   [P-1:0][7:0]                  slicer decision ŷ, signed
+``eq_side_i``   in   ``rfl_side_t``                sideband of the equalizer word
+``taps_i``      in   [15:0][9:0]                   current FIR taps, signed 2.8
+``valid_o``     out  logic                         word of P interpolants
+``data_o``      out  [P-1:0][7:0]                  interpolants at the bit instants, signed
+``side_o``      out  ``rfl_side_t``                sideband, section 3.4
+``lock_o``      out  logic                         lock, section 3.7
+``rate_err_o``  out  logic                         one-cycle pulse, repacker overflow
+==============  ===  ============================  ==============================================
+
+``valid_i`` must be high in every cycle after reset, which an assertion
+checks. The loop filter, ZPS and lock detector use only the fields of
+``cfg_i`` named in section 3.
+
+3. Arithmetic
+=============
+
+3.1 NCO
+-------
+
+ω is unsigned 2.24 in samples per bit. The phase register ``nco_phase_q``
+(unsigned 2.24) holds the position of the next instant in samples from lane 0
+of the word at the NCO. Each cycle the candidates
+
+``c_k = nco_phase_q + k·ω - P + J``,   k = 0 .. P + 1
+
+are formed with one adder each from the registered steps ``k·ω - P + J``,
+where J is the phase jump (section 3.8) in the one cycle it applies and zero
+otherwise. The instants of the word are the candidates with ``c_k < 0``, in
+order. The first candidate with ``c_k >= 0`` becomes the next phase. Every
+candidate below zero gives at most P + 1 instants, and the next phase is then
+zero. This case needs ω below P/(P+1) and is not supported.
+
+Instant k lies at ``c_k + P`` samples. Its base sample is ``floor(c_k) + P``
+(from -1 to P-1) and μ is bits 23:16 of ``c_k`` (truncated).
+
+3.2 Farrow interpolator
+-----------------------
+
+For base sample m, with d, a, b, e the samples m-1, m, m+1, m+2, the cubic
+Lagrange polynomial is ``c0 + c1·μ + c2·μ² + c3·μ³`` with
+
+* ``c0 = a``
+* ``c1 = b - a/2 - d/3 - e/6``
+* ``c2 = (d + b)/2 - a``
+* ``c3 = (e - d)/6 + (a - b)/2``
+
+c1, c2 and c3 are rounded half up to 1/2 LSB. C1, C2 and C3 (the rounded
+values in units of 1/2 LSB) never exceed ±510, so they fit 10 bits with no
+saturation. The rounding of the thirds is exact: ``round(n/3)`` is computed
+as ``floor((n + 385)·683 / 2048) - 128``. With μ = M/256 the three Horner
+stages are
+
+* ``V3 = sat10(floor((C3·M + 256·C2 + 128) / 256))``
+* ``V2 = sat10(floor((V3·M + 256·C1 + 128) / 256))``
+* ``y  = sat8(floor((V2·M + 512·c0 + 256) / 512))``
+
+where V3 and V2 are in units of 1/2 LSB and ``sat10`` limits to -512 .. 511.
+Each stage is one 10x9 signed multiply and one add. The sub-filters run on
+the sample stream, one set per base sample, and base -1 of a word reuses
+base P-1 of the word before.
+
+3.3 Repacker
+------------
+
+The repacker holds up to 2P interpolants and takes up to P + 1 more each
+cycle. A word leaves whenever P are present. When the held and new
+interpolants exceed 3P the newest are dropped, and ``rate_err_o`` pulses if
+the dropping word is inside a fragment. It pulses at most once per fragment
+(the flag clears at the NCO word that carries ``rise``).
+
+3.4 Output sideband
+-------------------
+
+A word takes the sideband of the input word of its first interpolant, except
+``rise``, which is set on the first output word with ``rg`` high after a word
+with ``rg`` low. The input word that carries ``rise`` may give P-1 or P+1
+interpolants, so its rise could otherwise be lost or doubled. Fragments must
+be separated by at least two words with ``rg`` low.
+
+3.5 Phase detector
+------------------
+
+Per lane ``z_k = y_k·ŷ_(k-1) - y_(k-1)·ŷ_k``, where lane 0 pairs with the
+last lane of the previous equalizer word. The word error is the sum over the
+P lanes (21 bits). It is positive when the instants are early. A word error
+is used only when the word has ``rg`` set, ``ta`` clear and is settled. A
+word is settled when it and the word before it hold only instants produced
+from the jump on (section 3.8). The first settled word of a fragment is
+counted from ``rise`` at the output, and returning equalizer words are
+counted from their own ``rise``, so the blanking needs no tag on the word.
+
+3.6 Loop filter
+---------------
+
+The acquisition gains apply while the word has ``pre`` set and the tracking
+gains otherwise. With err the word error, the loop filter computes
+
+* ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
+* ``prop  = err · 2^(10 - Kp)`` in units of 2^-24, limited to ±2^-7
+* ``ω = ω_nom + freq + prop``, limited to 1/4 .. 4
+
+ω is updated every cycle and ``prop`` is zero when no word error is used.
+The integrator is cleared when a word with ``rise`` and ``first`` reaches the
+NCO and is preset by the ZPS. At the reset gains (Kp 6, Ki 8) and the reset
+target the proportional phase correction is about 0.025 of the phase error
+per cycle.
+
+3.7 Lock detector
+-----------------
+
+The metric is ``min(|err| / 16, 255)``. It is averaged as
+``avg += metric - avg/8`` with 3 fraction bits. ``lock_o`` is set once the
+average has stayed below LOCK_THRESH for more than LOCK_COUNT used words and
+cleared by a used word at or above it, or by a returning ``rise``.
+
+3.8 Zero-phase start
+--------------------
+
+The DFT runs on the undelayed input words. I and Q of a word are
+``x0 - x2 + x4 - x6`` and ``-x1 + x3 - x5 + x7``, summed over sub-windows of
+16 samples. The window starts at the first word with ``dft`` and holds K
+sub-windows, where K is the largest power of two, at most 32, that fits in
+ACQ_DFT_END - ACQ_DFT_START bits. With fewer than two sub-windows the ZPS
+does not run and the loop stays open for that fragment.
+
+The CORDIC gives each sub-window phase in units of 2^-16 turn. Phases are
+then handled in bit periods (UI), four times the angle modulo 1. The
+sub-window phases are unwrapped and summed over the first half (S1) and the
+second half (S2) of the window. The centre phase, taken at sample 8K - 1/2 of
+the window, is ``u_c = (S1 + S2) / K`` and the slope is
+``ρ = (S2 - S1) / (4K²)`` UI per sample.
+
+The expected phase is ``u_exp = -1/2 + 4(arg G - arg H) + ZPS_TRIM/256`` UI,
+with G = (g0 - g2) - j·g1 and H = Σ w_i·exp(-jπi/2), both put through the
+same CORDIC. Tap i is taken to weight the sample i bits before the newest.
+The error of the NCO lattice at the first instant of the jump cycle is
+
+``e = τ + u_c - u_exp + ρ·(8K + 1) + 2P·(ω - 1)``   (modulo 1)
+
+where τ is ``nco_phase_q`` two cycles before the jump. The jump is ``J = -e``
+in [-1/2, 1/2) and the integrator is preset to ``1 - ρ - ω_nom``, limited
+to ±2^-6. ω takes the preset value in the same cycle as the jump. The terms
+left out (ρ·(τ - 1/2), the second order of ω - 1 and the instant count over
+the last two cycles) stay below 2·|ω - 1| UI. When ``ta`` was seen in the
+window the jump is zero and there is no preset.
+
+The DFT assumes ω_nom near 1 (within about ±0.5 %). The FIR taps are read
+two cycles after the last sub-window has been summed.
+
+4. Latency and timeline
+=======================
+
+A word on ``data_i`` reaches the NCO 15 cycles later. The NCO to word out
+latency is 6 cycles. The loop latency, from an NCO decision to the first NCO
+cycle that uses the correction, is 16 cycles with a 5-cycle equalizer
+(budget 18). It is made up of 6 in the unit, 5 in the equalizer, 3 in the
+phase detector, 1 in the loop filter and 1 for the registered steps.
+
+The following table gives the acquisition at P = 8 with the reset values of
+the acquisition registers. Cycle 0 is the cycle in which the word with
+``rise`` is on ``data_i``. The bit count is that of the word on ``data_i``,
+or of the word at the NCO where noted.
+
+=====  ==========================================================================
+Cycle  Event
+=====  ==========================================================================
+0      word with ``rise`` on ``data_i``
+8      first ``dft`` word (bit 64), start of sub-window 0 of K = 8
+15     ``rise`` word at the NCO, integrator cleared on a ``first`` fragment
+18     sub-window 0 phase out of the CORDIC
+23     last ``dft`` word (bit 184)
+26     sub-window 7 summed, into the CORDIC
+27     G into the CORDIC
+28     H into the CORDIC (taps sampled)
+32     sub-window 7 phase out
+34     half sums complete, arg H out
+35     centre phase, slope and expected phase
+36     slope, phase and NCO terms, frequency preset value
+37     offset e - τ ready, fire: ω preset, jump computed from τ
+39     jump applied at the NCO to the word of bit 192
+45     first output word of post-jump instants only (approximate)
+55     first ω update from a settled word (approximate)
+56     first NCO cycle using it (word of bit 328)
+=====  ==========================================================================
+
+5. Probe signals
+================
+
+A testbench reads the sampling phase through the signals below, all in
+instance ``u_nco`` of ``rfl_timing``. The word at the NCO in a cycle with
+``valid_i`` set is the one that was on ``data_i`` 15 cycles before.
+
+=================  ==================  ===============================================
+Signal             Type                Meaning
+=================  ==================  ===============================================
+``valid_i``        logic               a word is at the NCO this cycle
+``nco_phase_q``    unsigned 2.24       next instant, samples from lane 0 of the word
+``inst_pos[k]``    signed, 2^-24       position of candidate k, samples from lane 0
+``inst_count``     unsigned            number of instants in the word (first candidates)
+``nco_omega_q``    unsigned 2.24       ω used by the candidates this cycle
+``step_jump_q``    logic               the ZPS jump is applied this cycle
+=================  ==================  ===============================================
+
+6. Verification
+===============
+
+The unit testbench (``make unit-timing``) runs at P = 8 and P = 4. Its
+reference for every interpolant is an independent model that builds the
+Lagrange basis from the nodes -1, 0, 1, 2, forms the exact coefficients and
+applies the rounding of section 3.2. The results at P = 8 are listed below.
+
+==============================================  ============================================
+Check                                           Result
+==============================================  ============================================
+Farrow, open loop, ω 1, 1.0012, 1.37, random    bit-exact, instants from i·ω in the testbench
+Farrow, closed loop, all ZPS runs               bit-exact, including the jump cycle
+Rate error at ω 0.998                           one pulse in the fragment
+ZPS at ω = 1, 8 initial phases                  error after the jump below 0.015 T
+Hold over 1,600 to 4,000 data bits              error below 0.025 T, ``lock_o`` set
+Loop latency                                    16 cycles, budget 18
+==============================================  ============================================
+
+The input of the closed-loop runs is a 2T preamble of 320 bits followed by
+random data, through a raised-cosine pulse (roll-off 0.5) shaped to the
+target (8, 16, 8), with no noise. The equalizer model is an identity FIR and
+an ideal slicer with a latency of 5 cycles. Frequency offsets and noise are
+not run yet.

@@ -1,0 +1,563 @@
+// =============================================================================
+// tb_timing.sv : timing-recovery unit testbench
+// =============================================================================
+
+module tb_timing;
+
+  import rfl_pkg::*;
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  parameter int unsigned Lanes = 8;
+
+  localparam rfl_cfg_t Cfg = rfl_cfg_make(Lanes, 12, 32);
+  localparam int unsigned Outs = Lanes + 1;
+  localparam int EqLatency = 5;
+  localparam int LatencyBudget = 18;
+  localparam longint One = 64'sd1 <<< 24;
+
+  // Sampling phase limits in bit periods
+  localparam real JumpTolerance = 0.04;
+  localparam real HoldTolerance = 0.06;
+  localparam int SettleCycles = 150;
+
+  // Target (8, 16, 8): noiseless levels of the ideal equalizer output
+  localparam int G0 = 8;
+  localparam int G1 = 16;
+  localparam int G2 = 8;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      valid_in;
+  logic         [Lanes-1:0][SampleWidth-1:0] data_in;
+  rfl_side_t                                 side_in;
+  rfl_run_cfg_t                              cfg;
+  logic                                      eq_valid;
+  logic         [Lanes-1:0][     YWidth-1:0] eq_y;
+  logic         [Lanes-1:0][     YWidth-1:0] eq_yhat;
+  rfl_side_t                                 eq_side;
+  logic                                      valid_out;
+  logic         [Lanes-1:0][SampleWidth-1:0] data_out;
+  rfl_side_t                                 side_out;
+  logic                                      lock;
+  logic                                      rate_err;
+
+  rfl_timing #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .valid_i   (valid_in),
+      .data_i    (data_in),
+      .side_i    (side_in),
+      .cfg_i     (cfg),
+      .eq_valid_i(eq_valid),
+      .eq_y_i    (eq_y),
+      .eq_yhat_i (eq_yhat),
+      .eq_side_i (eq_side),
+      .taps_i    (cfg.fir_tap),
+      .valid_o   (valid_out),
+      .data_o    (data_out),
+      .side_o    (side_out),
+      .lock_o    (lock),
+      .rate_err_o(rate_err)
+  );
+
+  initial clk = 1'b0;
+  always #1ns clk = ~clk;
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+  endfunction
+
+  // ===========================================================================
+  // Lagrange reference
+  // ===========================================================================
+
+  // basis[i][k]: coefficient of mu^k in 6 * L_i(mu), nodes -1, 0, 1, 2
+  longint basis[4][4];
+
+  function automatic void build_basis();
+    int nodes[4] = '{-1, 0, 1, 2};
+    for (int i = 0; i < 4; i++) begin
+      longint poly[4] = '{1, 0, 0, 0};
+      longint denom = 1;
+      for (int j = 0; j < 4; j++) begin
+        if (j == i) continue;
+        for (int k = 3; k >= 0; k--) begin
+          poly[k] = (k > 0 ? poly[k-1] : 0) - nodes[j] * poly[k];
+        end
+        denom *= nodes[i] - nodes[j];
+      end
+      for (int k = 0; k < 4; k++) begin
+        if ((6 * poly[k]) % denom != 0) $fatal(1, "basis not a multiple of 1/6");
+        basis[i][k] = 6 * poly[k] / denom;
+      end
+    end
+  endfunction
+
+  function automatic longint floor_div(longint num, longint den);
+    longint q = num / den;
+    if ((num % den != 0) && ((num < 0) != (den < 0))) q--;
+    return q;
+  endfunction
+
+  function automatic longint sat(longint value, longint limit);
+    if (value > limit) return limit;
+    if (value < -limit - 1) return -limit - 1;
+    return value;
+  endfunction
+
+  // Exact coefficients, each rounded half up to half an LSB, then Horner
+  // with rounding to half an LSB and saturation to 10 bits
+  function automatic int lagrange(int x[4], int mu);
+    longint c [4];
+    longint v;
+    for (int k = 0; k < 4; k++) begin
+      longint six_c = 0;
+      for (int i = 0; i < 4; i++) six_c += basis[i][k] * x[i];
+      c[k] = floor_div(2 * six_c + 6 / 2, 6);
+    end
+    v = sat(floor_div(c[3] * mu + c[2] * 256 + 128, 256), 511);
+    v = sat(floor_div(v * mu + c[1] * 256 + 128, 256), 511);
+    return int'(sat(floor_div(v * mu + x[1] * 512 + 256, 512), 127));
+  endfunction
+
+  // ===========================================================================
+  // Stimulus store
+  // ===========================================================================
+
+  int        samples  [$];
+  rfl_side_t word_side[$];
+
+  // Interpolants expected at the output, with the NCO cycle of each
+  typedef struct {
+    int value;
+    bit check;
+    int cycle;
+  } expect_t;
+  expect_t expected[$];
+
+  function automatic expect_t model_at(longint pos, int cycle);
+    expect_t e;
+    longint base;
+    int mu;
+    int x[4];
+    base    = pos >>> 24;
+    mu      = int'((pos >>> 16) & 255);
+    e.cycle = cycle;
+    e.check = base >= 1 && base + 2 < samples.size();
+    e.value = 0;
+    if (e.check) begin
+      int first = int'(base) - 1;
+      for (int i = 0; i < 4; i++) x[i] = samples[first+i];
+      e.value = lagrange(x, mu);
+    end
+    return e;
+  endfunction
+
+  // ===========================================================================
+  // Waveform
+  // ===========================================================================
+
+  real pulse_taps[3] = '{real'(G0), real'(G1), real'(G2)};
+
+  function automatic real raised_cosine(real t);
+    real beta = 0.5;
+    real pi = 3.14159265358979;
+    real sinc;
+    real den;
+    if (t < 1e-9 && t > -1e-9) return 1.0;
+    sinc = $sin(pi * t) / (pi * t);
+    den  = 1.0 - (2.0 * beta * t) ** 2;
+    if (den < 1e-6 && den > -1e-6)
+      return (pi / 4.0) * $sin(pi / (2.0 * beta)) / (pi / (2.0 * beta));
+    return sinc * $cos(pi * beta * t) / den;
+  endfunction
+
+  function automatic real pulse(real t);
+    return pulse_taps[0] * raised_cosine(t) + pulse_taps[1] * raised_cosine(t - 1.0) +
+        pulse_taps[2] * raised_cosine(t - 2.0);
+  endfunction
+
+  int bits[$];
+
+  // Sample m is taken at t = (m - offset) / omega bit periods
+  function automatic int sample_at(int m, real offset, real omega);
+    real t = (real'(m) - offset) / omega;
+    int  centre = $rtoi(t);
+    real acc = 0.0;
+    for (int n = centre - 12; n <= centre + 12; n++) begin
+      if (n >= 0 && n < bits.size()) acc += real'(bits[n]) * pulse(t - real'(n));
+    end
+    return int'(sat(longint'($rtoi(acc + (acc >= 0 ? 0.5 : -0.5))), 127));
+  endfunction
+
+  // ===========================================================================
+  // Equalizer model
+  // ===========================================================================
+
+  typedef struct {
+    bit                                valid;
+    logic [Lanes-1:0][SampleWidth-1:0] data;
+    rfl_side_t                         side;
+  } word_t;
+  word_t out_words[$];
+
+  bit ideal_eq = 0;
+  int marked_word = -1;
+  int out_count = 0;
+  int eq_index = 0;
+  int feed_index = 0;
+  int latency_from = -1;
+
+  function automatic int slice(int y);
+    int level = -(G0 + G1 + G2);
+    int best = level;
+    for (int a = 0; a < 8; a++) begin
+      level = ((a & 4) != 0 ? G0 : -G0) + ((a & 2) != 0 ? G1 : -G1) + ((a & 1) != 0 ? G2 : -G2);
+      if ((y - level) * (y - level) < (y - best) * (y - best)) best = level;
+    end
+    return best;
+  endfunction
+
+  // ===========================================================================
+  // Probes
+  // ===========================================================================
+
+  int     cycle = 0;
+  int     nco_words = 0;
+  int     jump_cycles         [$];
+  int     omega_changes       [$];
+  longint last_omega = -1;
+  real    offset_now = 0.0;
+  real    omega_now = 1.0;
+  bit     probe_positions = 1;
+  longint open_omega = One;
+  longint open_next = 0;
+  real    max_err_after = 0.0;
+  real    jump_err = 1.0;
+  int     hold_from = -1;
+  int     checked = 0;
+  int     mismatches = 0;
+  int     rate_errs = 0;
+  bit     overflowed = 0;
+
+  function automatic real phase_error(longint pos);
+    real t = (real'(pos) / real'(One) - offset_now) / omega_now;
+    return t - $floor(t + 0.5);
+  endfunction
+
+  // Inputs change at the falling edge, outputs and probes are read there
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // NCO instants
+      if (u_dut.u_nco.valid_i) begin
+        automatic int  count = int'(u_dut.u_nco.inst_count);
+        automatic real worst = 0.0;
+        for (int k = 0; k < count; k++) begin
+          longint pos;
+          real err;
+          if (probe_positions) begin
+            pos = longint'(nco_words) * Lanes * One + longint'(u_dut.u_nco.inst_pos[k]);
+          end else begin
+            pos = open_next;
+            open_next += open_omega;
+          end
+          expected.push_back(model_at(pos, cycle));
+          err = phase_error(pos);
+          if ((err < 0 ? -err : err) > worst) worst = err < 0 ? -err : err;
+        end
+        if (u_dut.u_nco.step_jump_q) begin
+          jump_cycles.push_back(cycle);
+          jump_err  = worst;
+          hold_from = cycle + SettleCycles;
+        end
+        if (hold_from >= 0 && cycle >= hold_from && worst > max_err_after) max_err_after = worst;
+        nco_words++;
+      end
+      if (longint'(u_dut.u_nco.nco_omega_q) != last_omega) begin
+        omega_changes.push_back(cycle);
+        last_omega = longint'(u_dut.u_nco.nco_omega_q);
+      end
+      if (u_dut.u_repack.overflow) overflowed = 1;
+      if (rate_err) rate_errs++;
+
+      // Output words against the model
+      if (valid_out) begin
+        word_t w;
+        for (int j = 0; j < Lanes; j++) begin
+          expect_t e;
+          if (expected.size() == 0) begin
+            fail("output word with no expected interpolant");
+            break;
+          end
+          e = expected.pop_front();
+          if (e.check && !overflowed) begin
+            checked++;
+            if (int'($signed(data_out[j])) != e.value) begin
+              mismatches++;
+              if (mismatches < 10) begin
+                fail($sformatf(
+                     "interpolant %0d lane %0d: got %0d, expected %0d",
+                     out_count,
+                     j,
+                     $signed(
+                         data_out[j]
+                     ),
+                     e.value
+                     ));
+              end
+            end
+          end
+          if (j == 0 && out_count == marked_word) latency_from = e.cycle;
+        end
+        w.valid = 1;
+        w.data  = data_out;
+        w.side  = side_out;
+        out_words.push_back(w);
+        out_count++;
+      end else begin
+        word_t w;
+        w.valid = 0;
+        w.data  = '0;
+        w.side  = '0;
+        out_words.push_back(w);
+      end
+
+      // Equalizer: identity FIR and slicer, EqLatency cycles
+      if (out_words.size() > EqLatency) begin
+        automatic word_t w = out_words.pop_front();
+        eq_valid = w.valid;
+        eq_side  = w.side;
+        for (int j = 0; j < Lanes; j++) begin
+          automatic int y = int'($signed(w.data[j]));
+          automatic int yhat = slice(y);
+          eq_yhat[j] = YWidth'(yhat);
+          eq_y[j]    = YWidth'(ideal_eq ? yhat : y);
+        end
+        if (w.valid) begin
+          eq_index++;
+          // Disturb one lane whose neighbours differ, so the PD sum is not zero
+          if (eq_index == marked_word + 1 && marked_word >= 0) begin
+            for (int j = 1; j < Lanes - 1; j++) begin
+              if (eq_yhat[j-1] != eq_yhat[j+1]) begin
+                eq_y[j] = YWidth'(int'($signed(eq_yhat[j])) + 12);
+                break;
+              end
+            end
+          end
+        end
+      end else begin
+        eq_valid = 0;
+      end
+
+      // Next input word
+      if (feed_index < word_side.size()) begin
+        valid_in = 1'b1;
+        side_in  = word_side[feed_index];
+        for (int j = 0; j < Lanes; j++) data_in[j] = SampleWidth'(samples[feed_index*Lanes+j]);
+        feed_index++;
+      end else begin
+        // The frontend never stops, so idle words follow the stimulus
+        valid_in = 1'b1;
+        side_in  = '0;
+        data_in  = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scenario helpers
+  // ===========================================================================
+
+  task automatic reset_dut();
+    rst_n    = 1'b0;
+    valid_in = 1'b0;
+    data_in  = '0;
+    side_in  = '0;
+    eq_valid = 1'b0;
+    eq_y     = '0;
+    eq_yhat  = '0;
+    eq_side  = '0;
+    samples.delete();
+    word_side.delete();
+    expected.delete();
+    out_words.delete();
+    bits.delete();
+    jump_cycles.delete();
+    omega_changes.delete();
+    cycle         = 0;
+    nco_words     = 0;
+    feed_index    = 0;
+    eq_index      = 0;
+    out_count     = 0;
+    marked_word   = -1;
+    latency_from  = -1;
+    ideal_eq      = 0;
+    last_omega    = -1;
+    max_err_after = 0.0;
+    jump_err      = 1.0;
+    hold_from     = -1;
+    checked       = 0;
+    mismatches    = 0;
+    rate_errs     = 0;
+    overflowed    = 0;
+    open_next     = 0;
+    repeat (4) @(posedge clk);
+    #0.5ns rst_n = 1'b1;
+  endtask
+
+  // Sideband of a word from its bit count since the rise
+  function automatic rfl_side_t side_for(int word, int rise_word, int end_word, bit first);
+    rfl_side_t s = '0;
+    int count = (word - rise_word) * Lanes;
+    if (word >= rise_word && word < end_word) begin
+      s.rg    = 1'b1;
+      s.rise  = word == rise_word;
+      s.first = first;
+      s.pre   = count < int'(cfg.acq_track);
+      s.dft   = count >= int'(cfg.acq_dft_start) && count < int'(cfg.acq_dft_end);
+      s.lms   = count >= int'(cfg.acq_lms);
+      s.ta_en = count >= int'(cfg.acq_ta);
+    end
+    return s;
+  endfunction
+
+  task automatic run_until_drained(int extra);
+    wait (feed_index >= word_side.size());
+    repeat (extra) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Test 1: Farrow output against the Lagrange model, open loop
+  // ===========================================================================
+
+  task automatic test_farrow(real omega, int words, bit gate, int expect_rate_errs);
+    int rise_word = 8;
+    reset_dut();
+    cfg.omega_nom   = OmegaWidth'($rtoi(omega * real'(One)));
+    open_omega      = longint'(cfg.omega_nom);
+    probe_positions = 0;
+    for (int i = 0; i < words * Lanes; i++) samples.push_back($urandom_range(255) - 128);
+    for (int w = 0; w < words; w++) begin
+      rfl_side_t s = '0;
+      if (gate && w >= rise_word) begin
+        s.rg = 1'b1;
+        s.rise = w == rise_word;
+        s.first = 1'b1;
+      end
+      word_side.push_back(s);
+    end
+    run_until_drained(40);
+    $display("farrow omega %f: %0d interpolants checked, %0d mismatches, %0d rate errors", omega,
+             checked, mismatches, rate_errs);
+    if (checked < words * Lanes / 2 && !overflowed) fail("too few interpolants checked");
+    if (checked < 100) fail("too few interpolants checked");
+    if (rate_errs != expect_rate_errs) begin
+      fail($sformatf("%0d rate errors, expected %0d", rate_errs, expect_rate_errs));
+    end
+    probe_positions = 1;
+  endtask
+
+  // ===========================================================================
+  // Test 2: zero-phase start and hold, closed loop
+  // ===========================================================================
+
+  task automatic test_zps(real offset, real omega, int preamble_bits, int data_bits,
+                          bit measure_latency);
+    int lead_words = 24;
+    int rise_word;
+    int end_word;
+    int total_words;
+    reset_dut();
+    cfg.omega_nom = OmegaWidth'(One);
+    offset_now    = offset;
+    omega_now     = omega;
+    rise_word     = lead_words;
+    end_word      = rise_word + (preamble_bits + data_bits) / Lanes;
+    total_words   = end_word + 16;
+
+    // Bits in the order they are written, the preamble NRZ 1100 from the rise
+    for (int n = 0; n < total_words * Lanes + 64; n++) begin
+      int rel = n - rise_word * Lanes;
+      if (rel >= 0 && rel < preamble_bits) bits.push_back((rel % 4) < 2 ? 1 : -1);
+      else bits.push_back($urandom_range(1) ? 1 : -1);
+    end
+    for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
+    for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
+
+    if (measure_latency) begin
+      // Zero PD output after lock, then one word with an error
+      wait (lock === 1'b1 && jump_cycles.size() > 0);
+      repeat (200) @(posedge clk);
+      ideal_eq = 1;
+      repeat (60) @(posedge clk);
+      marked_word = out_count + 4;
+    end
+    run_until_drained(40);
+
+    $display(
+        "zps offset %f: jump at cycle %p, error after jump %f T, worst hold error %f T, lock %0d",
+        offset, jump_cycles, jump_err, max_err_after, lock);
+    if (jump_cycles.size() != 1) fail($sformatf("%0d jumps, expected 1", jump_cycles.size()));
+    if (jump_err > JumpTolerance) fail($sformatf("phase error %f T after the jump", jump_err));
+    if (max_err_after > HoldTolerance) fail($sformatf("phase error %f T in hold", max_err_after));
+    if (!lock) fail("no lock at the end of the fragment");
+    if (rate_errs != 0) fail("rate error at omega = 1");
+    if (mismatches != 0) fail($sformatf("%0d Farrow mismatches", mismatches));
+    if (checked < (preamble_bits + data_bits) / 2) fail("too few interpolants checked");
+
+    if (measure_latency) begin
+      int latency = -1;
+      foreach (omega_changes[i]) begin
+        if (latency < 0 && latency_from >= 0 && omega_changes[i] > latency_from) begin
+          latency = omega_changes[i] - latency_from;
+        end
+      end
+      $display("loop latency: %0d clocks from NCO decision to correction (budget %0d)", latency,
+               LatencyBudget);
+      if (latency < 0) fail("no correction seen for the marked word");
+      else if (latency > LatencyBudget) fail("loop latency over budget");
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    build_basis();
+    cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+
+    test_farrow(1.0, 300, 0, 0);
+    test_farrow(1.0012, 300, 0, 0);
+    test_farrow(1.37, 300, 0, 0);
+    test_farrow(0.998, 1600, 1, 1);
+
+    test_zps(0.0, 1.0, 320, 4000, 1);
+    test_zps(0.25, 1.0, 320, 1600, 0);
+    test_zps(0.49, 1.0, 320, 1600, 0);
+    test_zps(0.51, 1.0, 320, 1600, 0);
+    test_zps(0.73, 1.0, 320, 1600, 0);
+    for (int trial = 0; trial < 3; trial++) begin
+      test_zps(real'($urandom_range(999)) / 1000.0 + 3.0, 1.0, 320, 1600, 0);
+    end
+
+    if (errors != 0) $fatal(1, "tb_timing: %0d errors", errors);
+    $display("tb_timing: PASS");
+    $finish;
+  end
+
+endmodule

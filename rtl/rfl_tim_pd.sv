@@ -1,0 +1,201 @@
+// =============================================================================
+// rfl_tim_pd.sv : Mueller-Muller phase detector with blanking
+// =============================================================================
+
+module rfl_tim_pd
+  import rfl_pkg::*;
+#(
+    parameter rfl_cfg_t Cfg = RflCfgDefault
+) (
+    input  logic                                                     clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions use rst_ni as their disable condition
+    input  logic                                                     rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                                     out_valid_i,
+    input  logic                                                     out_rise_i,
+    input  logic                                                     out_settled_i,
+    input  logic                                                     eq_valid_i,
+    input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_y_i,
+    input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_yhat_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only rg, rise, pre and ta matter here
+    input  rfl_side_t                                                eq_side_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                                     err_valid_o,
+    output logic signed [2*YWidth+$clog2(Cfg.lanes)+1:0]             err_o,
+    output logic                                                     err_pre_o,
+    output logic                                                     frag_rise_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned Pairs = Lanes / 2;
+  localparam int unsigned ProdWidth = 2 * YWidth;
+  localparam int unsigned PairWidth = ProdWidth + 2;
+  localparam int unsigned ErrWidth = ProdWidth + $clog2(Lanes) + 2;
+  localparam int unsigned IndexWidth = 12;
+  localparam int unsigned IndexMax = 2 ** IndexWidth - 1;
+
+  typedef logic signed [YWidth-1:0] y_t;
+  typedef logic signed [ProdWidth-1:0] prod_t;
+  typedef logic signed [PairWidth-1:0] pair_t;
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // ===========================================================================
+  // Blanking
+  // ===========================================================================
+
+  // Words leave in order and come back from the equalizer in order. The
+  // first settled word of a fragment is counted from the rise on the way
+  // out, and the returning words of the same fragment are compared with it.
+  index_t out_index_q;
+  index_t settle_index_q;
+  logic   settle_known_q;
+  index_t eq_index_q;
+  index_t eq_index;
+  logic   eq_settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_index_q    <= '0;
+      settle_index_q <= '0;
+      settle_known_q <= 1'b0;
+    end else if (out_valid_i) begin
+      if (out_rise_i) begin
+        out_index_q    <= index_t'(1);
+        settle_index_q <= '0;
+        settle_known_q <= out_settled_i;
+      end else begin
+        if (out_index_q != index_t'(IndexMax)) begin
+          out_index_q <= out_index_q + 1'b1;
+        end
+        if (!settle_known_q && out_settled_i) begin
+          settle_index_q <= out_index_q;
+          settle_known_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign eq_index   = eq_side_i.rise ? '0 : eq_index_q;
+  assign eq_settled = settle_known_q && eq_index >= settle_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_index_q <= '0;
+    end else if (eq_valid_i && eq_index != index_t'(IndexMax)) begin
+      eq_index_q <= eq_index + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: products
+  // ===========================================================================
+
+  // z_k = y_k * yhat_k-1 - y_k-1 * yhat_k, which is positive when the
+  // instants are early. Lane 0 pairs with the last lane of the previous word.
+  y_t                last_y_q;
+  y_t                last_yhat_q;
+  prod_t [Lanes-1:0] prod_a_q;
+  prod_t [Lanes-1:0] prod_b_q;
+  logic              s1_use_q;
+  logic              s1_pre_q;
+
+  always_ff @(posedge clk_i) begin
+    if (eq_valid_i) begin
+      last_y_q    <= y_t'(eq_y_i[Lanes-1]);
+      last_yhat_q <= y_t'(eq_yhat_i[Lanes-1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prod_a_q[0] <= y_t'(eq_y_i[0]) * last_yhat_q;
+    prod_b_q[0] <= last_y_q * y_t'(eq_yhat_i[0]);
+    for (int k = 1; k < Lanes; k++) begin
+      prod_a_q[k] <= y_t'(eq_y_i[k]) * y_t'(eq_yhat_i[k-1]);
+      prod_b_q[k] <= y_t'(eq_y_i[k-1]) * y_t'(eq_yhat_i[k]);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: lane pairs
+  // ===========================================================================
+
+  pair_t [Pairs-1:0] pair_q;
+  logic              s2_use_q;
+  logic              s2_pre_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < Pairs; p++) begin
+      pair_q[p] <= pair_t'(prod_a_q[2*p]) - pair_t'(prod_b_q[2*p])
+                 + pair_t'(prod_a_q[2*p+1]) - pair_t'(prod_b_q[2*p+1]);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: word sum
+  // ===========================================================================
+
+  logic signed [ErrWidth-1:0] word_sum;
+
+  always_comb begin
+    word_sum = '0;
+    for (int p = 0; p < Pairs; p++) begin
+      word_sum = word_sum + ErrWidth'(pair_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    err_o <= word_sum;
+  end
+
+  // ===========================================================================
+  // Control pipeline
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_use_q    <= 1'b0;
+      s1_pre_q    <= 1'b0;
+      s2_use_q    <= 1'b0;
+      s2_pre_q    <= 1'b0;
+      err_valid_o <= 1'b0;
+      err_pre_o   <= 1'b0;
+      frag_rise_o <= 1'b0;
+    end else begin
+      s1_use_q    <= eq_valid_i && eq_side_i.rg && !eq_side_i.ta && eq_settled;
+      s1_pre_q    <= eq_side_i.pre;
+      s2_use_q    <= s1_use_q;
+      s2_pre_q    <= s1_pre_q;
+      err_valid_o <= s2_use_q;
+      err_pre_o   <= s2_pre_q;
+      frag_rise_o <= eq_valid_i && eq_side_i.rise;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The sideband obeys its own rules on the way back
+  property p_rise_rg;
+    @(posedge clk_i) disable iff (!rst_ni) eq_valid_i && eq_side_i.rise |-> eq_side_i.rg;
+  endproperty
+  a_rise_rg :
+  assert property (p_rise_rg);
+
+  // A word is never settled ahead of the first settled word
+  property p_settle_order;
+    @(posedge clk_i) disable iff (!rst_ni)
+    out_valid_i && out_settled_i && settle_known_q && !out_rise_i |-> out_index_q >= settle_index_q;
+  endproperty
+  a_settle_order :
+  assert property (p_settle_order);
+`endif
+
+endmodule

@@ -1,0 +1,479 @@
+// =============================================================================
+// rfl_tim_zps.sv : zero-phase start and frequency preset
+// =============================================================================
+
+module rfl_tim_zps
+  import rfl_pkg::*;
+#(
+    parameter rfl_cfg_t Cfg = RflCfgDefault
+) (
+    input  logic                                             clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions use rst_ni as their disable condition
+    input  logic                                             rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                             valid_i,
+    input  logic        [    Cfg.lanes-1:0][SampleWidth-1:0] data_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only rg, rise, dft and ta matter here
+    input  rfl_side_t                                        side_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [BitCountWidth-1:0]                  dft_start_i,
+    input  logic        [BitCountWidth-1:0]                  dft_end_i,
+    input  logic signed [  TargetWidth-1:0]                  g0_i,
+    input  logic signed [  TargetWidth-1:0]                  g1_i,
+    input  logic signed [  TargetWidth-1:0]                  g2_i,
+    input  logic signed [              7:0]                  trim_i,
+    input  logic        [   OmegaWidth-1:0]                  omega_nom_i,
+    input  logic        [   OmegaWidth-1:0]                  omega_i,
+    input  logic        [      MaxTaps-1:0][   TapWidth-1:0] taps_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The whole-sample part of the phase drops out modulo one bit
+    input  logic        [   OmegaWidth-1:0]                  nco_phase_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                             preset_valid_o,
+    output logic signed [             23:0]                  preset_freq_o,
+    output logic                                             jump_valid_o,
+    output logic signed [   OmegaWidth-2:0]                  jump_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned SubSamples = 16;
+  localparam int unsigned SubWords = SubSamples / Lanes;
+  localparam int unsigned LogLanes = $clog2(Lanes);
+  localparam int unsigned MaxLogSubs = 5;
+  localparam int unsigned FracWidth = OmegaWidth - 2;
+  localparam int unsigned PhaseWidth = 16;
+  localparam int unsigned CordicIn = 14;
+  localparam int unsigned TagWidth = 4;
+  localparam int unsigned DftWidth = SampleWidth + $clog2(SubSamples);
+  localparam int unsigned StepWidth = 4;
+
+  // Solve steps, in cycles after the last word of the window is seen
+  localparam int unsigned StepTarget = 3;
+  localparam int unsigned StepEq = 4;
+  localparam int unsigned StepSolve = 10;
+  localparam int unsigned StepExtrap = 11;
+  localparam int unsigned StepSum = 12;
+  localparam int unsigned StepFire = 13;
+
+  // Frequency preset and slope limit, 2^-6 in units of 2^-24
+  localparam int RhoLimit = 1 << 18;
+
+  localparam logic [1:0] TagSub = 2'd0;
+  localparam logic [1:0] TagTarget = 2'd1;
+  localparam logic [1:0] TagEq = 2'd2;
+
+  typedef enum logic [1:0] {
+    ZpsIdle,
+    ZpsMeasure,
+    ZpsSolve
+  } zps_state_e;
+
+  typedef logic signed [DftWidth-1:0] dft_t;
+  typedef logic [PhaseWidth-1:0] phase_t;
+  typedef logic signed [CordicIn-1:0] cordic_t;
+
+  function automatic int clamp(int value, int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Window size
+  // ===========================================================================
+
+  // The window is the largest power of two of 16-sample sub-windows that
+  // fits in the dft span, at most 32 of them
+  logic [BitCountWidth-1:0] span;
+  logic [BitCountWidth-1:0] subs_avail;
+  logic [              2:0] log_subs;
+  logic [              2:0] log_subs_q;
+
+  always_comb begin
+    span       = dft_end_i - dft_start_i;
+    subs_avail = span >> $clog2(SubSamples);
+    log_subs   = '0;
+    for (int i = 1; i <= MaxLogSubs; i++) begin
+      if (subs_avail >= BitCountWidth'(1 << i)) begin
+        log_subs = 3'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_subs_q <= '0;
+    end else begin
+      log_subs_q <= log_subs;
+    end
+  end
+
+  // ===========================================================================
+  // Measurement control
+  // ===========================================================================
+
+  zps_state_e                          state_q;
+  logic                                done_q;
+  logic                                bad_q;
+  logic       [$clog2(SubWords+1)-1:0] word_q;
+  logic       [        MaxLogSubs-1:0] sub_q;
+  logic       [         StepWidth-1:0] step_q;
+  logic                                start;
+  logic                                in_window;
+  logic                                sub_last_word;
+  logic                                window_last_word;
+  logic       [        MaxLogSubs-1:0] sub_count;
+
+  assign sub_count = MaxLogSubs'((1 << log_subs_q) - 1);
+  assign start            = valid_i && side_i.rg && side_i.dft && !done_q && !side_i.rise
+                            && state_q == ZpsIdle && log_subs_q != '0;
+  assign in_window = valid_i && (start || state_q == ZpsMeasure);
+  assign sub_last_word = word_q == ($clog2(SubWords + 1))'(SubWords - 1);
+  assign window_last_word = sub_last_word && sub_q == sub_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ZpsIdle;
+      done_q  <= 1'b0;
+      bad_q   <= 1'b0;
+      word_q  <= '0;
+      sub_q   <= '0;
+      step_q  <= '0;
+    end else if (valid_i && (side_i.rise || !side_i.rg)) begin
+      state_q <= ZpsIdle;
+      done_q  <= 1'b0;
+      bad_q   <= 1'b0;
+      word_q  <= '0;
+      sub_q   <= '0;
+      step_q  <= '0;
+    end else begin
+      unique case (state_q)
+        ZpsIdle: begin
+          if (start) begin
+            state_q <= ZpsMeasure;
+            bad_q   <= side_i.ta;
+            word_q  <= ($clog2(SubWords + 1))'(SubWords > 1 ? 1 : 0);
+            sub_q   <= '0;
+          end
+        end
+        ZpsMeasure: begin
+          if (valid_i) begin
+            if (!side_i.dft) begin
+              state_q <= ZpsIdle;
+              done_q  <= 1'b1;
+            end else begin
+              bad_q <= bad_q || side_i.ta;
+              if (sub_last_word) begin
+                word_q <= '0;
+                sub_q  <= sub_q + 1'b1;
+              end else begin
+                word_q <= word_q + 1'b1;
+              end
+              if (window_last_word) begin
+                state_q <= ZpsSolve;
+                step_q  <= StepWidth'(1);
+              end
+            end
+          end
+        end
+        ZpsSolve: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepWidth'(StepFire)) begin
+            state_q <= ZpsIdle;
+            done_q  <= 1'b1;
+          end
+        end
+        default: state_q <= ZpsIdle;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // DFT at a quarter of the bit rate
+  // ===========================================================================
+
+  // I = x0 - x2 + x4 - ..., Q = -x1 + x3 - x5 + ...
+  dft_t word_i_q;
+  dft_t word_q_q;
+  logic acc_en_q;
+  logic acc_first_q;
+  logic acc_last_q;
+  logic acc_lead_q;
+  logic acc_half_q;
+  dft_t sum_i_q;
+  dft_t sum_q_q;
+  logic sub_valid_q;
+  logic sub_lead_q;
+  logic sub_half_q;
+
+  always_ff @(posedge clk_i) begin
+    dft_t acc_i;
+    dft_t acc_q;
+    acc_i = '0;
+    acc_q = '0;
+    for (int j = 0; j < Lanes; j++) begin
+      unique case (j % 4)
+        0: acc_i = acc_i + dft_t'($signed(data_i[j]));
+        1: acc_q = acc_q - dft_t'($signed(data_i[j]));
+        2: acc_i = acc_i - dft_t'($signed(data_i[j]));
+        default: acc_q = acc_q + dft_t'($signed(data_i[j]));
+      endcase
+    end
+    word_i_q <= acc_i;
+    word_q_q <= acc_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_en_q) begin
+      sum_i_q <= acc_first_q ? word_i_q : sum_i_q + word_i_q;
+      sum_q_q <= acc_first_q ? word_q_q : sum_q_q + word_q_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_en_q    <= 1'b0;
+      acc_first_q <= 1'b0;
+      acc_last_q  <= 1'b0;
+      acc_lead_q  <= 1'b0;
+      acc_half_q  <= 1'b0;
+      sub_valid_q <= 1'b0;
+      sub_lead_q  <= 1'b0;
+      sub_half_q  <= 1'b0;
+    end else begin
+      acc_en_q    <= in_window && side_i.dft;
+      acc_first_q <= start || word_q == '0;
+      acc_last_q  <= start ? SubWords == 1 : sub_last_word;
+      acc_lead_q  <= start || sub_q == '0;
+      acc_half_q  <= !start && (sub_q > (sub_count >> 1));
+      sub_valid_q <= acc_en_q && acc_last_q;
+      sub_lead_q  <= acc_lead_q;
+      sub_half_q  <= acc_half_q;
+    end
+  end
+
+  // ===========================================================================
+  // Target and FIR responses at a quarter of the bit rate
+  // ===========================================================================
+
+  // G = (g0 - g2) - j g1, H = sum of w_i exp(-j pi i / 2)
+  localparam int unsigned TapSumWidth = TapWidth + $clog2(MaxTaps / 4) + 1;
+
+  logic signed [3:0][TapSumWidth-1:0] tap_class_q;
+  cordic_t                            eq_re_q;
+  cordic_t                            eq_im_q;
+  cordic_t                            target_re;
+  cordic_t                            target_im;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < 4; c++) begin
+      logic signed [TapSumWidth-1:0] sum;
+      sum = '0;
+      for (int i = c; i < MaxTaps; i += 4) begin
+        sum = sum + TapSumWidth'($signed(taps_i[i]));
+      end
+      tap_class_q[c] <= sum;
+    end
+    eq_re_q <= cordic_t'(tap_class_q[0]) - cordic_t'(tap_class_q[2]);
+    eq_im_q <= cordic_t'(tap_class_q[3]) - cordic_t'(tap_class_q[1]);
+  end
+
+  assign target_re = (cordic_t'(g0_i) - cordic_t'(g2_i)) <<< 6;
+  assign target_im = -(cordic_t'(g1_i) <<< 6);
+
+  // ===========================================================================
+  // Phase of every sub-window, the target and the FIR
+  // ===========================================================================
+
+  logic                   cordic_valid;
+  logic    [TagWidth-1:0] cordic_tag;
+  cordic_t                cordic_x;
+  cordic_t                cordic_y;
+  logic                   angle_valid;
+  logic    [TagWidth-1:0] angle_tag;
+  phase_t                 angle;
+
+  always_comb begin
+    cordic_valid = 1'b0;
+    cordic_tag   = '0;
+    cordic_x     = cordic_t'(sum_i_q) <<< 1;
+    cordic_y     = cordic_t'(sum_q_q) <<< 1;
+    if (sub_valid_q) begin
+      cordic_valid = 1'b1;
+      cordic_tag   = {TagSub, sub_lead_q, sub_half_q};
+    end else if (state_q == ZpsSolve && step_q == StepWidth'(StepTarget)) begin
+      cordic_valid = 1'b1;
+      cordic_tag   = {TagTarget, 2'b00};
+      cordic_x     = target_re;
+      cordic_y     = target_im;
+    end else if (state_q == ZpsSolve && step_q == StepWidth'(StepEq)) begin
+      cordic_valid = 1'b1;
+      cordic_tag   = {TagEq, 2'b00};
+      cordic_x     = eq_re_q;
+      cordic_y     = eq_im_q;
+    end
+  end
+
+  rfl_tim_cordic #(
+      .InWidth (CordicIn),
+      .TagWidth(TagWidth)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cordic_valid),
+      .tag_i  (cordic_tag),
+      .x_i    (cordic_x),
+      .y_i    (cordic_y),
+      .valid_o(angle_valid),
+      .tag_o  (angle_tag),
+      .angle_o(angle)
+  );
+
+  // ===========================================================================
+  // Unwrap and half sums
+  // ===========================================================================
+
+  // Phases are kept in bit periods (UI): four times the angle in turns,
+  // modulo one
+  phase_t psi;
+  phase_t psi_last_q;
+  int     unwrap_q;
+  logic   unwrap_valid_q;
+  logic   unwrap_half_q;
+  int     sum_lead_q;
+  int     sum_trail_q;
+  phase_t target_angle_q;
+
+  assign psi = {angle[PhaseWidth-3:0], 2'b00};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unwrap_valid_q <= 1'b0;
+      unwrap_half_q  <= 1'b0;
+    end else begin
+      unwrap_valid_q <= angle_valid && angle_tag[3:2] == TagSub;
+      unwrap_half_q  <= angle_tag[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (angle_valid && angle_tag[3:2] == TagSub) begin
+      psi_last_q <= psi;
+      if (angle_tag[1]) begin
+        unwrap_q <= int'($signed(psi));
+      end else begin
+        unwrap_q <= unwrap_q + int'($signed(psi - psi_last_q));
+      end
+    end
+    if (angle_valid && angle_tag[3:2] == TagTarget) begin
+      target_angle_q <= angle;
+    end
+    if (start) begin
+      sum_lead_q  <= 0;
+      sum_trail_q <= 0;
+    end else if (unwrap_valid_q) begin
+      if (unwrap_half_q) begin
+        sum_trail_q <= sum_trail_q + unwrap_q;
+      end else begin
+        sum_lead_q <= sum_lead_q + unwrap_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Solve
+  // ===========================================================================
+
+  // Centre phase u_c at sample 8K - 1/2 of the window and slope rho in UI
+  // per sample, from the two half sums. All later terms are in 2^-24 UI and
+  // only their value modulo one bit is used.
+  phase_t                 centre_q;
+  phase_t                 expect_q;
+  int                     rho_q;
+  logic   [FracWidth-1:0] term_slope_q;
+  logic   [FracWidth-1:0] term_phase_q;
+  logic   [FracWidth-1:0] term_nco_q;
+  logic   [FracWidth-1:0] offset_q;
+  logic                   fire_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ZpsSolve && step_q == StepWidth'(StepSolve)) begin
+      centre_q <= phase_t'((sum_lead_q + sum_trail_q) >>> log_subs_q);
+      rho_q <= clamp(
+          int'((longint'(sum_trail_q) - longint'(sum_lead_q) <<< (FracWidth - PhaseWidth))
+                             >>> (2 * log_subs_q + 2)),
+          RhoLimit
+      );
+      // u_exp = -1/4 turn' + 4 (arg G - arg H) + trim
+      expect_q <= phase_t'(16'h8000 + ((target_angle_q - angle) << 2) + (phase_t'(trim_i) << 8));
+    end
+    if (state_q == ZpsSolve && step_q == StepWidth'(StepExtrap)) begin
+      // rho (8K + 1): from the window centre to the first instant of the jump
+      term_slope_q <= FracWidth'((rho_q <<< (3 + log_subs_q)) + rho_q);
+      term_phase_q  <= FracWidth'(longint'(phase_t'(centre_q - expect_q)) <<< (FracWidth - PhaseWidth));
+      // (omega - 1) 2P: lattice drift over the two cycles to the jump
+      term_nco_q <= FracWidth'((longint'(omega_i) - (64'sd1 <<< FracWidth)) <<< (LogLanes + 1));
+      preset_freq_o <= 24'(clamp((1 << FracWidth) - int'(omega_nom_i) - rho_q, RhoLimit));
+    end
+    if (state_q == ZpsSolve && step_q == StepWidth'(StepSum)) begin
+      offset_q <= term_slope_q + term_phase_q + term_nco_q;
+    end
+  end
+
+  // ===========================================================================
+  // Fire
+  // ===========================================================================
+
+  // The jump uses the live NCO phase two cycles before it applies
+  logic [FracWidth-1:0] error_at_jump;
+
+  assign error_at_jump = nco_phase_i[FracWidth-1:0] + offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_q         <= 1'b0;
+      preset_valid_o <= 1'b0;
+      jump_valid_o   <= 1'b0;
+      jump_o         <= '0;
+    end else begin
+      fire_q         <= state_q == ZpsSolve && step_q == StepWidth'(StepSum);
+      preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !bad_q;
+      jump_valid_o   <= fire_q;
+      jump_o         <= bad_q ? (OmegaWidth - 1)'(0) : -(OmegaWidth - 1)'($signed(error_at_jump));
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (SubSamples % Lanes == 0)
+    else $error("rfl_tim_zps: lanes must divide the sub-window");
+  end
+
+  // Target and FIR slots never meet a sub-window
+  property p_cordic_slot;
+    @(posedge clk_i) disable iff (!rst_ni)
+    sub_valid_q |-> !(state_q == ZpsSolve && step_q > StepWidth'(2));
+  endproperty
+  a_cordic_slot :
+  assert property (p_cordic_slot);
+
+  property p_jump_range;
+    @(posedge clk_i) disable iff (!rst_ni)
+    jump_valid_o |-> jump_o >= -(OmegaWidth - 1)'(1 << (FracWidth - 1))
+                  && jump_o <= (OmegaWidth - 1)'(1 << (FracWidth - 1));
+  endproperty
+  a_jump_range :
+  assert property (p_jump_range);
+`endif
+
+endmodule

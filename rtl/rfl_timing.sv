@@ -1,0 +1,348 @@
+// =============================================================================
+// rfl_timing.sv : interpolated timing recovery
+// =============================================================================
+
+module rfl_timing
+  import rfl_pkg::*;
+#(
+    parameter rfl_cfg_t Cfg = RflCfgDefault
+) (
+    input  logic                                          clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions use rst_ni as their disable condition
+    input  logic                                          rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                          valid_i,
+    input  logic         [Cfg.lanes-1:0][SampleWidth-1:0] data_i,
+    input  rfl_side_t                                     side_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the timing fields of the run configuration are used here
+    input  rfl_run_cfg_t                                  cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                          eq_valid_i,
+    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_y_i,
+    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
+    input  rfl_side_t                                     eq_side_i,
+    input  logic         [  MaxTaps-1:0][   TapWidth-1:0] taps_i,
+    output logic                                          valid_o,
+    output logic         [Cfg.lanes-1:0][SampleWidth-1:0] data_o,
+    output rfl_side_t                                     side_o,
+    output logic                                          lock_o,
+    output logic                                          rate_err_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned Outs = Lanes + 1;
+  localparam int unsigned BaseWidth = $clog2(Lanes + 1);
+  localparam int unsigned ErrWidth = 2 * YWidth + $clog2(Lanes) + 2;
+
+  // A word on data_i reaches the NCO NcoDelay cycles later. The ZPS needs
+  // 16 cycles from the last word of its window to the jump, so the jump
+  // lands on the first word after the window.
+  localparam int unsigned NcoDelay = 15;
+  localparam int unsigned DelayWords = NcoDelay - 4;
+  localparam int unsigned HornerDepth = 4;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  logic                                   in_valid_q;
+  logic      [Lanes-1:0][SampleWidth-1:0] in_data_q;
+  rfl_side_t                              in_side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_side_q  <= '0;
+    end else begin
+      in_valid_q <= valid_i;
+      in_side_q  <= side_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= data_i;
+  end
+
+  // ===========================================================================
+  // Interpolator input delay
+  // ===========================================================================
+
+  // The ZPS measures on the undelayed words, so this delay is outside the
+  // timing loop
+  logic      [DelayWords-1:0]                             delay_valid_q;
+  rfl_side_t [DelayWords-1:0]                             delay_side_q;
+  logic      [DelayWords-1:0][Lanes-1:0][SampleWidth-1:0] delay_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+      delay_side_q  <= '0;
+    end else begin
+      delay_valid_q <= {delay_valid_q[DelayWords-2:0], in_valid_q};
+      delay_side_q  <= {delay_side_q[DelayWords-2:0], in_side_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delay_data_q <= {delay_data_q[DelayWords-2:0], in_data_q};
+  end
+
+  // ===========================================================================
+  // Zero-phase start
+  // ===========================================================================
+
+  logic                         zps_preset;
+  logic signed [          23:0] zps_freq;
+  logic                         zps_jump_valid;
+  logic signed [OmegaWidth-2:0] zps_jump;
+  logic        [OmegaWidth-1:0] nco_phase;
+  logic        [OmegaWidth-1:0] omega;
+
+  rfl_tim_zps #(
+      .Cfg(Cfg)
+  ) u_zps (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (in_valid_q),
+      .data_i        (in_data_q),
+      .side_i        (in_side_q),
+      .dft_start_i   (cfg_i.acq_dft_start),
+      .dft_end_i     (cfg_i.acq_dft_end),
+      .g0_i          (cfg_i.g0),
+      .g1_i          (cfg_i.g1),
+      .g2_i          (cfg_i.g2),
+      .trim_i        (cfg_i.zps_trim),
+      .omega_nom_i   (cfg_i.omega_nom),
+      .omega_i       (omega),
+      .taps_i        (taps_i),
+      .nco_phase_i   (nco_phase),
+      .preset_valid_o(zps_preset),
+      .preset_freq_o (zps_freq),
+      .jump_valid_o  (zps_jump_valid),
+      .jump_o        (zps_jump)
+  );
+
+  // ===========================================================================
+  // Sub-filters
+  // ===========================================================================
+
+  logic                          word_valid;
+  rfl_side_t                     word_side;
+  logic      [Lanes:0][3:0][9:0] coef;
+
+  rfl_tim_subfilt #(
+      .Cfg(Cfg)
+  ) u_subfilt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (delay_valid_q[DelayWords-1]),
+      .data_i      (delay_data_q[DelayWords-1]),
+      .side_i      (delay_side_q[DelayWords-1]),
+      .word_valid_o(word_valid),
+      .word_side_o (word_side),
+      .coef_o      (coef)
+  );
+
+  // ===========================================================================
+  // NCO
+  // ===========================================================================
+
+  logic [Outs-1:0]                inst_valid;
+  logic [Outs-1:0][BaseWidth-1:0] inst_base;
+  logic [Outs-1:0][          7:0] inst_mu;
+  logic                           inst_jumped;
+
+  rfl_tim_nco #(
+      .Cfg(Cfg)
+  ) u_nco (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (word_valid),
+      .omega_i     (omega),
+      .jump_valid_i(zps_jump_valid),
+      .jump_i      (zps_jump),
+      .inst_valid_o(inst_valid),
+      .inst_base_o (inst_base),
+      .inst_mu_o   (inst_mu),
+      .jumped_o    (inst_jumped),
+      .phase_o     (nco_phase)
+  );
+
+  // ===========================================================================
+  // Loop state per word
+  // ===========================================================================
+
+  // Instants from the jump on are post-jump until the next fragment starts
+  rfl_side_t inst_side_q;
+  logic      inst_rise_q;
+  logic      closed_q;
+  logic      inst_post;
+
+  assign inst_post = inst_jumped || (closed_q && !inst_rise_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_side_q <= '0;
+      inst_rise_q <= 1'b0;
+      closed_q    <= 1'b0;
+    end else begin
+      inst_side_q <= word_side;
+      inst_rise_q <= word_valid && word_side.rise;
+      closed_q    <= inst_post;
+    end
+  end
+
+  // ===========================================================================
+  // Horner
+  // ===========================================================================
+
+  logic      [       Outs-1:0]                  interp_valid;
+  logic      [       Outs-1:0][SampleWidth-1:0] interp;
+  rfl_side_t [HornerDepth-1:0]                  interp_side_q;
+  logic      [HornerDepth-1:0]                  interp_post_q;
+
+  rfl_tim_horner #(
+      .Cfg(Cfg)
+  ) u_horner (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .inst_valid_i  (inst_valid),
+      .inst_base_i   (inst_base),
+      .inst_mu_i     (inst_mu),
+      .coef_i        (coef),
+      .interp_valid_o(interp_valid),
+      .interp_o      (interp)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interp_side_q <= '0;
+      interp_post_q <= '0;
+    end else begin
+      interp_side_q <= {interp_side_q[HornerDepth-2:0], inst_side_q};
+      interp_post_q <= {interp_post_q[HornerDepth-2:0], inst_post};
+    end
+  end
+
+  // ===========================================================================
+  // Repacker
+  // ===========================================================================
+
+  logic out_settled;
+
+  rfl_tim_repack #(
+      .Cfg(Cfg)
+  ) u_repack (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(interp_valid),
+      .in_data_i (interp),
+      .in_side_i (interp_side_q[HornerDepth-1]),
+      .in_post_i (interp_post_q[HornerDepth-1]),
+      .valid_o   (valid_o),
+      .data_o    (data_o),
+      .side_o    (side_o),
+      .settled_o (out_settled),
+      .rate_err_o(rate_err_o)
+  );
+
+  // ===========================================================================
+  // Phase detector
+  // ===========================================================================
+
+  logic                       err_valid;
+  logic signed [ErrWidth-1:0] err;
+  logic                       err_pre;
+  logic                       eq_rise;
+
+  rfl_tim_pd #(
+      .Cfg(Cfg)
+  ) u_pd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .out_valid_i  (valid_o),
+      .out_rise_i   (side_o.rise),
+      .out_settled_i(out_settled),
+      .eq_valid_i   (eq_valid_i),
+      .eq_y_i       (eq_y_i),
+      .eq_yhat_i    (eq_yhat_i),
+      .eq_side_i    (eq_side_i),
+      .err_valid_o  (err_valid),
+      .err_o        (err),
+      .err_pre_o    (err_pre),
+      .frag_rise_o  (eq_rise)
+  );
+
+  // ===========================================================================
+  // Loop filter
+  // ===========================================================================
+
+  rfl_tim_loop #(
+      .ErrWidth(ErrWidth)
+  ) u_loop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .err_valid_i  (err_valid),
+      .err_i        (err),
+      .err_pre_i    (err_pre),
+      .kp_acq_i     (cfg_i.kp_acq),
+      .ki_acq_i     (cfg_i.ki_acq),
+      .kp_trk_i     (cfg_i.kp_trk),
+      .ki_trk_i     (cfg_i.ki_trk),
+      .omega_nom_i  (cfg_i.omega_nom),
+      .clear_i      (word_valid && word_side.rise && word_side.first),
+      .preset_i     (zps_preset),
+      .preset_freq_i(zps_freq),
+      .omega_o      (omega)
+  );
+
+  // ===========================================================================
+  // Lock detector
+  // ===========================================================================
+
+  rfl_tim_lock #(
+      .ErrWidth(ErrWidth)
+  ) u_lock (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .err_valid_i(err_valid),
+      .err_i      (err),
+      .clear_i    (eq_rise),
+      .thresh_i   (cfg_i.lock_thresh),
+      .count_i    (cfg_i.lock_count),
+      .lock_o     (lock_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The stream from the frontend has no gaps
+  property p_continuous;
+    @(posedge clk_i) disable iff (!rst_ni) in_valid_q |=> in_valid_q;
+  endproperty
+  a_continuous :
+  assert property (p_continuous);
+
+  property p_side_rg;
+    @(posedge clk_i) disable iff (!rst_ni) valid_o && !side_o.rg |-> side_o[6:0] == '0;
+  endproperty
+  a_side_rg :
+  assert property (p_side_rg);
+
+  // The jump and the integrator preset never meet a fragment start
+  property p_jump_not_rise;
+    @(posedge clk_i) disable iff (!rst_ni) zps_preset |-> !(word_valid && word_side.rise);
+  endproperty
+  a_jump_not_rise :
+  assert property (p_jump_not_rise);
+`endif
+
+endmodule
