@@ -1,0 +1,220 @@
+===================================================
+Riffle-RDC Frontend and Equalizer Microarchitecture
+===================================================
+
+1. Frontend
+===========
+
+The frontend (``rfl_frontend``) registers the ADC word, subtracts a DC and
+baseline-wander estimate, applies a 4.8 gain, and rounds and saturates every
+lane to eight bits. Two loops update the estimate and the gain once per word.
+On the preamble they work on the frontend's own samples, and on data they are
+decision-directed from the equalizer's error. A thermal-asperity (TA) detector
+sets ``side.ta`` and freezes both loops.
+
+1.1 Datapath
+------------
+
+The datapath is three stages after the input register, so ``data_o`` follows
+the registered ADC word by 3 clocks. ``valid_o`` rises with the fourth clock
+edge after reset and stays high. ``side_i`` belongs to the word in the input register, and
+``side_o`` is that sideband three clocks later with ``ta`` replaced. The stages
+are listed below, with x the six-bit ADC sample, D the DC estimate truncated to
+eighths of an ADC LSB (signed, Q6.3) and G the 12-bit gain.
+
+=======  =============================================================================
+Stage    Operation per lane
+=======  =============================================================================
+0        ADC word and sideband registered
+1        d = 8x - D, signed 10 bits (eighths of an ADC LSB)
+2        partial products d·G[11:6] and d·G[5:0], 17 bits each
+3        s = 64·d·G[11:6] + d·G[5:0], y = sat8(floor((s + 1024) / 2048))
+=======  =============================================================================
+
+The output is therefore round-half-up of d·G / 2048, which is (x - dc) times
+the gain in units of one ADC LSB at a gain of 1.0 (G = 256), saturated to
+-128 and +127. The word that starts a read (``rise`` and ``first``) is
+corrected with D = 0 in stage 1, and its gain is already GAIN_INIT in stage 2.
+
+1.2 DC loop
+-----------
+
+The DC accumulator is signed Q6.16 (22 bits) and saturates at -32 and
+32 - 2^-16 ADC LSB. Each word adds a step that is computed from a word sum S
+in eighths of an ADC LSB:
+
+* Preamble (``rg`` and ``pre`` of the word in stage 1): S = Σ d over the lanes.
+  P samples are whole 2T periods, so the preamble tone cancels.
+* Data (``rg`` and not ``pre`` of the word in stage 1, and a usable feedback
+  word as defined in section 1.5): S = Σ 8e over the lanes of the feedback word.
+
+The step is ``(S << (13 - log2 P)) >>> MU`` in units of 2^-16 ADC LSB, with MU
+from DC_CTRL.MU_PRE or DC_CTRL.MU_DD, which is the word mean times 2^-MU. On
+data the equalizer error (Y LSB) is taken as one ADC LSB, so the data loop gain
+also scales with the overall gain in front of the slicer. A word's step
+reaches the accumulator 4 clocks after the word left stage 1, so the fifth
+word after it is the first to see the new estimate. With that delay the
+preamble loop is stable for MU_PRE of 2 and more.
+
+1.3 AGC loop
+------------
+
+The gain accumulator is unsigned Q4.20 (24 bits, the 4.8 gain and 12 more
+fraction bits) and saturates at 0 and its full scale. The gain seen by the
+multiplier is its top 12 bits. Each word forms an error E from the products of
+a shared 8 x 8 multiplier per lane:
+
+* Preamble (``rg`` and ``pre`` of the output word): E = P·T - Σ y², with T the
+  AGC_TARGET register (mean y² per sample at the output). Σ y² over whole 2T
+  periods does not depend on the sampling phase. E is limited to ±P·T, so the
+  power error of one word counts at most one target either way.
+* Data (``rg`` and not ``pre`` of the output word, and a usable feedback word):
+  E = -Σ e·ŷ over the lanes of the feedback word.
+
+The step is ``(E << (12 - log2 P)) >>> (MU + 11 - k)`` in units of 2^-20, with
+MU from AGC_CTRL.MU_PRE or AGC_CTRL.MU_DD and k the position of the leading one
+of the current 12-bit gain (0 for a gain of zero). In gain LSBs the step is
+(E/P)·2^(k - MU - 11). Scaling by 2^k keeps the loop gain within a factor of
+two over the whole gain range. Near the target the preamble loop gain per
+word is (T / 1024)·2^-MU / r, where r = G / 2^k lies in [1, 2). The seventh
+word after a word is the first to see the gain step that the word caused. With
+that delay the preamble loop is stable for MU_PRE of 3 and more at T = 1024,
+and it rings at 2.
+
+1.4 Loads and blanking
+----------------------
+
+When the word in the input register has ``rise`` and ``first``, the DC
+accumulator loads 0 and the gain accumulator loads AGC_CTRL.GAIN_INIT with zero
+fraction bits. Later fragments of the read keep both values. Steps computed
+from words that saw the old values are dropped: DC steps for 4 clocks after a
+DC load and gain steps for 6 clocks after a gain load. After reset the gain
+holds the GAIN_INIT reset value and the DC estimate holds 0.
+
+1.5 Freezing and feedback
+-------------------------
+
+A step is applied only while ``ta`` of the word in stage 3 is clear, so both
+loops hold while ``ta`` is set and outside ``rg``. The equalizer feedback
+(``eq_valid_i``, ``eq_err_i``, ``eq_yhat_i`` and ``eq_side_i``) is registered
+once. A feedback word is usable when it is valid and its sideband has ``rg``
+set and ``pre`` and ``ta`` clear. The same registered feedback word feeds the
+DC sum and the AGC products in the same clock. Words whose frontend side is
+in the preamble never use feedback, so a preamble and the tail of the previous
+fragment cannot mix.
+
+1.6 TA detector
+---------------
+
+The detector judges each word in stage 3 by the word sum S = Σ d of section
+1.2. The word is over the threshold when \|S\| > 8·P·TA_THRESH, which is a word
+mean of the DC-corrected input above TA_THRESH ADC LSBs. Detection is active
+for words with ``rg`` and ``ta_en`` set. Any other word clears ``ta`` and all
+counters. The detector counts as follows.
+
+* With ``ta`` clear, TA_ASSERT consecutive words over the threshold set ``ta``.
+* With ``ta`` set, TA_RELEASE consecutive words not over the threshold clear it.
+* With ``ta`` set for TA_MAX words, ``ta`` is cleared by force and the DC
+  accumulator is loaded with the raw mean of the last of those words (the
+  estimate it was corrected with plus S / 8P).
+* The 4 words after a DC load are not counted as over the threshold, so the
+  words corrected before a forced release cannot assert ``ta`` again.
+
+A count register of zero acts as one word, and TA_MAX of zero is 65,536 words.
+The ``ta`` bit of an output word is the detector state after every earlier
+word, so ``ta`` first appears on the word after the TA_ASSERT-th word over the
+threshold and is last set on the TA_RELEASE-th word under it. ``ta_event_o``
+is high with the first output word of each ``ta`` run.
+
+1.7 Latency
+-----------
+
+The frontend's clocks are summarized in the following table.
+
+==========================================  ======
+Path                                        Clocks
+==========================================  ======
+registered ADC word to ``data_o``           3
+stage 1 register to DC accumulator          4
+stage 2 register to gain accumulator        6
+``eq_*_i`` sampled to DC accumulator        4
+``eq_*_i`` sampled to gain accumulator      5
+DC loop delay, in words                     5
+AGC loop delay, in words                    7
+==========================================  ======
+
+2. Equalizer
+============
+
+The equalizer (``rfl_equalizer``) filters the timing unit's words with an
+N-tap FIR (N = ``Cfg.fir_taps``), slices the result to the nearest noiseless
+target level and adapts the taps by LMS on one lane per word. Every output is
+registered 5 clocks after its input word, and ``valid_o`` and ``side_o`` are
+``valid_i`` and ``side_i`` delayed by 5 clocks.
+
+2.1 FIR
+-------
+
+Let x be the stream of input samples, counted over valid words only, lane 0 of
+a word being its earliest sample. Output lane l of the output word that comes
+from input word k belongs to sample n = kP + l and is
+
+  y[n] = sat8(floor((Σ_{i=0}^{N-1} w_i·x[n-i] + 128) / 256))
+
+with w_i the signed 2.8 taps (256 is 1.0). A history register of N - 1
+samples shifts by P only when ``valid_i`` is high, so gaps do not disturb the
+filter. The products are 10 x 8 bits, and the rounding constant is added to
+the product of tap 0. The stages are listed below.
+
+=======  =================================================================
+Stage    Operation
+=======  =================================================================
+1        N products per lane from ``data_i``, the history and the taps
+2        adder tree, two levels (16 to 4 partial sums, unused taps zero)
+3        adder tree, two levels, shift by 8 and saturate to y
+4        slicer compare (section 2.2)
+5        slicer select, ``y_o``, ``yhat_o`` and ``err_o`` registered
+=======  =================================================================
+
+2.2 Slicer
+----------
+
+The eight levels G0·a0 + G1·a1 + G2·a2 are four magnitudes with both signs:
+\|G0 + G1 + G2\|, \|G0 + G1 - G2\|, \|G0 - G1 + G2\| and \|-G0 + G1 + G2\|. A
+small pipeline sorts them and forms the sums of neighbours, so the slicer
+uses a new target 5 clocks after it appears on ``cfg_i``. The slicer takes the sign of y
+and the magnitude nearest to \|y\|. The tie rule is fixed:
+
+* \|y\| exactly between two magnitudes takes the smaller one.
+* y = 0 takes the positive sign.
+
+The error is e = y - ŷ. It cannot leave the 8-bit range because ŷ is the
+nearest level, and the saturation on ``err_o`` never acts.
+
+2.3 LMS
+-------
+
+One lane is adapted per valid word, in turn 0, 1, ..., P - 1, counted over
+valid words from reset. For that lane every tap other than the held pair
+C = N/2 - 1 and C + 1 updates as
+
+  acc_i ← sat(acc_i - ((e·x[n-i] << 12) >>> LMS_MU))
+
+where acc_i is the signed tap with 12 more fraction bits (22 bits, saturating
+at the 2.8 range) and w_i = floor(acc_i / 4096). The step is subtracted
+because e is defined as y - ŷ. The held pair keeps its loaded values. A word
+adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``ta``
+clear. Its update is written 7 clocks after the word was sampled at the
+input, so the first input word to see it is sampled 8 clocks after. For
+stability LMS_MU must keep 2^-(LMS_MU + 8)·N·E[x²] well below 2. The reset
+value of 8 gives about 0.08 at N = 12 and E[x²] = 425.
+
+2.4 Tap loads
+-------------
+
+All taps load ``cfg_i.fir_tap`` with zero fraction bits on ``reload_i`` and
+when a valid word with ``rise`` and ``first`` enters. The entering word is
+already filtered with the loaded taps. After reset the taps hold the reset
+values of FIR_TAP. LMS updates are dropped in the clock of a load and for the
+6 clocks after it, because they come from words filtered with the old taps.
+``taps_o`` shows the current taps and is zero above N.

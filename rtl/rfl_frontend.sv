@@ -1,0 +1,702 @@
+// =============================================================================
+// rfl_frontend.sv : DC and gain correction, thermal asperity detection
+// =============================================================================
+
+module rfl_frontend
+  import rfl_pkg::*;
+#(
+    parameter rfl_cfg_t Cfg = RflCfgDefault
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic         [Cfg.lanes-1:0][   AdcWidth-1:0] adc_i,
+    input  rfl_side_t                                     side_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the frontend fields of the run-time configuration are read here.
+    input  rfl_run_cfg_t                                  cfg_i,
+    // The feedback word needs only its rg, pre and ta bits.
+    input  logic                                          eq_valid_i,
+    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,
+    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
+    input  rfl_side_t                                     eq_side_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                          valid_o,
+    output logic         [Cfg.lanes-1:0][SampleWidth-1:0] data_o,
+    output rfl_side_t                                     side_o,
+    output logic                                          ta_event_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam int unsigned Lanes     = Cfg.lanes;
+  localparam int unsigned LanesLog2 = $clog2(Lanes);
+  localparam int unsigned TreeLanes = 8;
+
+  // corrected input d = x - dc, Q7.3 in ADC LSBs
+  localparam int unsigned DiffFracWidth = 3;
+  localparam int unsigned DiffWidth     = AdcWidth + 1 + DiffFracWidth;
+  localparam int unsigned DcSubWidth    = AdcWidth + DiffFracWidth;
+
+  // DC estimate, Q6.16 in ADC LSBs
+  localparam int unsigned DcFracWidth = 16;
+  localparam int unsigned DcWidth     = AdcWidth + DcFracWidth;
+  localparam int unsigned DcSumWidth  = DcWidth + 2;
+
+  // gain, unsigned 4.8, kept with 12 more fraction bits
+  localparam int unsigned GainPoint     = 8;
+  localparam int unsigned GainFracWidth = 12;
+  localparam int unsigned GainAccWidth  = GainWidth + GainFracWidth;
+  localparam int unsigned GainLowWidth  = 6;
+  localparam int unsigned GainHighWidth = GainWidth - GainLowWidth;
+
+  // output multiply, split in two partial products
+  localparam int unsigned PartWidth    = DiffWidth + GainLowWidth + 1;
+  localparam int unsigned ScaledWidth  = PartWidth + GainLowWidth + 2;
+  localparam int unsigned ProductShift = DiffFracWidth + GainPoint;
+  localparam int unsigned RoundedWidth = ScaledWidth - ProductShift;
+
+  // DC word sums, eighths of an ADC LSB
+  localparam int unsigned DcLaneWidth  = YWidth + DiffFracWidth;
+  localparam int unsigned DcHalfWidth  = DcLaneWidth + 2;
+  localparam int unsigned DcErrorWidth = DcLaneWidth + 3;
+  localparam int unsigned DcStepShift  = DcFracWidth - DiffFracWidth - LanesLog2;
+  localparam int unsigned TaLimitWidth = DcErrorWidth + 1;
+
+  // AGC word sums
+  localparam int unsigned AgcProdWidth  = 2 * YWidth;
+  localparam int unsigned AgcHalfWidth  = AgcProdWidth + 2;
+  localparam int unsigned AgcSumWidth   = AgcProdWidth + 3;
+  localparam int unsigned AgcErrWidth   = AgcSumWidth + 2;
+  localparam int unsigned AgcShift      = GainFracWidth - 2 - LanesLog2;
+  localparam int unsigned GainExpWidth  = $clog2(GainWidth);
+  localparam int unsigned AgcRightWidth = 5;
+  localparam int unsigned NormExp       = 9;
+  localparam int unsigned NormLeft      = GainWidth - 1 - NormExp;
+  localparam int unsigned AgcStepWidth  = AgcErrWidth + AgcShift + NormLeft;
+  localparam int unsigned GainSumWidth  = AgcStepWidth + 1;
+
+  // update blanking after a reload, in clocks
+  localparam int unsigned          HoldWidth      = 3;
+  localparam logic [HoldWidth-1:0] DcHoldClocks   = 3'd4;
+  localparam logic [HoldWidth-1:0] GainHoldClocks = 3'd6;
+
+  localparam int unsigned TaCountWidth = 8;
+  localparam int unsigned TaRunWidth   = 16;
+
+  localparam rfl_run_cfg_t            CfgReset  = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+  localparam logic [GainAccWidth-1:0] GainReset = {CfgReset.agc_gain_init, GainFracWidth'(0)};
+
+  localparam logic signed [DcSumWidth-1:0]   DcMax      = DcSumWidth'(2 ** (DcWidth - 1) - 1);
+  localparam logic signed [DcSumWidth-1:0]   DcMin      = -DcMax - DcSumWidth'(1);
+  localparam logic signed [GainAccWidth:0]   GainMax    = $signed({1'b0, {GainAccWidth{1'b1}}});
+  localparam logic signed [RoundedWidth-1:0] SampleMax  = RoundedWidth'(127);
+  localparam logic signed [RoundedWidth-1:0] SampleMin  = -RoundedWidth'(128);
+  localparam logic signed [ScaledWidth-1:0]  RoundConst = ScaledWidth'(1) <<< (ProductShift - 1);
+  // verilog_format: on
+
+  typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic signed [PartWidth-1:0] part_t;
+  typedef logic signed [DcLaneWidth-1:0] dc_lane_t;
+  typedef logic signed [DcHalfWidth-1:0] dc_half_t;
+  typedef logic signed [AgcProdWidth-1:0] agc_prod_t;
+  typedef logic signed [AgcHalfWidth-1:0] agc_half_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic logic [SampleWidth-1:0] round_sample(logic signed [ScaledWidth-1:0] value);
+    logic signed [RoundedWidth-1:0] rounded;
+    rounded = RoundedWidth'((value + RoundConst) >>> ProductShift);
+    if (rounded > SampleMax) begin
+      return SampleWidth'(SampleMax);
+    end else if (rounded < SampleMin) begin
+      return SampleWidth'(SampleMin);
+    end
+    return rounded[SampleWidth-1:0];
+  endfunction
+
+  function automatic logic [GainExpWidth-1:0] leading_one(logic [GainWidth-1:0] value);
+    logic [GainExpWidth-1:0] position;
+    position = '0;
+    for (int unsigned b = 0; b < GainWidth; b++) begin
+      if (value[b]) begin
+        position = GainExpWidth'(b);
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic logic signed [DcWidth-1:0] sat_dc(logic signed [DcSumWidth-1:0] value);
+    if (value > DcMax) begin
+      return DcWidth'(DcMax);
+    end else if (value < DcMin) begin
+      return DcWidth'(DcMin);
+    end
+    return DcWidth'(value);
+  endfunction
+
+  // ===========================================================================
+  // Loop state
+  // ===========================================================================
+
+  logic signed [DcWidth-1:0] dc_acc_q;
+  logic [GainAccWidth-1:0] gain_acc_q;
+  logic [HoldWidth-1:0] dc_hold_q;
+  logic [HoldWidth-1:0] gain_hold_q;
+  logic read_start;
+  logic ta_release_forced;
+
+  // ===========================================================================
+  // Stage 0: ADC register
+  // ===========================================================================
+
+  logic [Lanes-1:0][AdcWidth-1:0] adc_q;
+  logic adc_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    adc_q <= adc_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adc_valid_q <= 1'b0;
+    end else begin
+      adc_valid_q <= 1'b1;
+    end
+  end
+
+  assign read_start = side_i.rise & side_i.first;
+
+  // ===========================================================================
+  // Stage 1: DC subtraction
+  // ===========================================================================
+
+  logic signed [DcSubWidth-1:0] dc_sub;
+  diff_t [Lanes-1:0] diff_q;
+  logic signed [DcSubWidth-1:0] dc_used_s1_q;
+  rfl_side_t side_s1_q;
+  logic valid_s1_q;
+
+  // The word that starts a read is already corrected with the reloaded estimate of zero.
+  assign dc_sub = read_start ? DcSubWidth'(0) : $signed(dc_acc_q[DcWidth-1-:DcSubWidth]);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      diff_q[l] <= (DiffWidth'($signed(adc_q[l])) <<< DiffFracWidth) - DiffWidth'(dc_sub);
+    end
+    dc_used_s1_q <= dc_sub;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_s1_q  <= '0;
+      valid_s1_q <= 1'b0;
+    end else begin
+      side_s1_q  <= side_i;
+      valid_s1_q <= adc_valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: gain partial products
+  // ===========================================================================
+
+  logic signed [GainHighWidth:0] gain_high;
+  logic signed [GainLowWidth:0] gain_low;
+  part_t [Lanes-1:0] part_high_q;
+  part_t [Lanes-1:0] part_low_q;
+  rfl_side_t side_s2_q;
+  logic valid_s2_q;
+
+  assign gain_high = $signed({1'b0, gain_acc_q[GainAccWidth-1-:GainHighWidth]});
+  assign gain_low  = $signed({1'b0, gain_acc_q[GainFracWidth+:GainLowWidth]});
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      part_high_q[l] <= PartWidth'(diff_q[l]) * PartWidth'(gain_high);
+      part_low_q[l]  <= PartWidth'(diff_q[l]) * PartWidth'(gain_low);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_s2_q  <= '0;
+      valid_s2_q <= 1'b0;
+    end else begin
+      side_s2_q  <= side_s1_q;
+      valid_s2_q <= valid_s1_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: sum, round and saturate
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      data_o[l] <= round_sample((ScaledWidth'(part_high_q[l]) <<< GainLowWidth) +
+                                ScaledWidth'(part_low_q[l]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= valid_s2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Feedback register
+  // ===========================================================================
+
+  logic [Lanes-1:0][YWidth-1:0] eq_err_q;
+  logic [Lanes-1:0][YWidth-1:0] eq_yhat_q;
+  logic eq_valid_q;
+  logic eq_rg_q;
+  logic eq_pre_q;
+  logic eq_ta_q;
+  logic eq_usable;
+
+  always_ff @(posedge clk_i) begin
+    eq_err_q  <= eq_err_i;
+    eq_yhat_q <= eq_yhat_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_valid_q <= 1'b0;
+      eq_rg_q    <= 1'b0;
+      eq_pre_q   <= 1'b0;
+      eq_ta_q    <= 1'b0;
+    end else begin
+      eq_valid_q <= eq_valid_i;
+      eq_rg_q    <= eq_side_i.rg;
+      eq_pre_q   <= eq_side_i.pre;
+      eq_ta_q    <= eq_side_i.ta;
+    end
+  end
+
+  assign eq_usable = eq_valid_q & eq_rg_q & ~eq_pre_q & ~eq_ta_q;
+
+  // ===========================================================================
+  // DC loop: half-word sums
+  // ===========================================================================
+
+  dc_lane_t [TreeLanes-1:0] diff_lane;
+  dc_lane_t [TreeLanes-1:0] err_lane;
+  dc_half_t [1:0] diff_half_q;
+  dc_half_t [1:0] err_half_q;
+  logic signed [DcSubWidth-1:0] dc_used_s2_q;
+  logic dc_pre_s2_q;
+  logic dc_dd_s2_q;
+
+  for (genvar l = 0; l < TreeLanes; l++) begin : g_dc_lane
+    if (l < Lanes) begin : g_used
+      assign diff_lane[l] = DcLaneWidth'(diff_q[l]);
+      assign err_lane[l]  = DcLaneWidth'($signed(eq_err_q[l])) <<< DiffFracWidth;
+    end else begin : g_pad
+      assign diff_lane[l] = '0;
+      assign err_lane[l]  = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      diff_half_q[h] <= (DcHalfWidth'(diff_lane[4*h]) + DcHalfWidth'(diff_lane[4*h+1]))
+                      + (DcHalfWidth'(diff_lane[4*h+2]) + DcHalfWidth'(diff_lane[4*h+3]));
+      err_half_q[h] <= (DcHalfWidth'(err_lane[4*h]) + DcHalfWidth'(err_lane[4*h+1]))
+                     + (DcHalfWidth'(err_lane[4*h+2]) + DcHalfWidth'(err_lane[4*h+3]));
+    end
+    dc_used_s2_q <= dc_used_s1_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_pre_s2_q <= 1'b0;
+      dc_dd_s2_q  <= 1'b0;
+    end else begin
+      dc_pre_s2_q <= valid_s1_q & side_s1_q.rg & side_s1_q.pre;
+      dc_dd_s2_q  <= valid_s1_q & side_s1_q.rg & ~side_s1_q.pre & eq_usable;
+    end
+  end
+
+  // ===========================================================================
+  // DC loop: word sum, TA compare
+  // ===========================================================================
+
+  logic signed [DcErrorWidth-1:0] diff_sum;
+  logic signed [DcErrorWidth-1:0] err_sum;
+  logic signed [TaLimitWidth-1:0] ta_limit;
+  logic signed [DcErrorWidth-1:0] diff_sum_q;
+  logic signed [DcErrorWidth-1:0] dc_error_q;
+  logic signed [DcSubWidth-1:0] dc_used_s3_q;
+  logic ta_over_q;
+  logic dc_valid_s3_q;
+  logic dc_pre_s3_q;
+
+  assign diff_sum = DcErrorWidth'(diff_half_q[0]) + DcErrorWidth'(diff_half_q[1]);
+  assign err_sum  = DcErrorWidth'(err_half_q[0]) + DcErrorWidth'(err_half_q[1]);
+  assign ta_limit = $signed(TaLimitWidth'({cfg_i.ta_thresh, DiffFracWidth'(0)}) << LanesLog2);
+
+  always_ff @(posedge clk_i) begin
+    diff_sum_q   <= diff_sum;
+    dc_error_q   <= dc_pre_s2_q ? diff_sum : err_sum;
+    dc_used_s3_q <= dc_used_s2_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ta_over_q     <= 1'b0;
+      dc_valid_s3_q <= 1'b0;
+      dc_pre_s3_q   <= 1'b0;
+    end else begin
+      ta_over_q     <= (TaLimitWidth'(diff_sum) > ta_limit) | (TaLimitWidth'(diff_sum) < -ta_limit);
+      dc_valid_s3_q <= (dc_pre_s2_q | dc_dd_s2_q) & ~read_start & ~ta_release_forced;
+      dc_pre_s3_q   <= dc_pre_s2_q;
+    end
+  end
+
+  // ===========================================================================
+  // DC loop: step and accumulator
+  // ===========================================================================
+
+  logic signed [DcSumWidth-1:0] dc_step_q;
+  logic signed [DcSumWidth-1:0] dc_reload_sum;
+  logic dc_valid_s4_q;
+  logic dc_update;
+
+  always_ff @(posedge clk_i) begin
+    dc_step_q <= (DcSumWidth'(dc_error_q) <<< DcStepShift)
+               >>> (dc_pre_s3_q ? cfg_i.dc_mu_pre : cfg_i.dc_mu_dd);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_valid_s4_q <= 1'b0;
+    end else begin
+      dc_valid_s4_q <= dc_valid_s3_q & ~read_start & ~ta_release_forced;
+    end
+  end
+
+  // A forced release loads the raw word mean, the estimate used for the word plus its residual.
+  assign dc_reload_sum = (DcSumWidth'(dc_used_s3_q) <<< (DcFracWidth - DiffFracWidth))
+                       + (DcSumWidth'(diff_sum_q) <<< DcStepShift);
+  assign dc_update = dc_valid_s4_q & ~side_o.ta & (dc_hold_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_acc_q  <= '0;
+      dc_hold_q <= '0;
+    end else begin
+      if (read_start) begin
+        dc_acc_q <= '0;
+      end else if (ta_release_forced) begin
+        dc_acc_q <= sat_dc(dc_reload_sum);
+      end else if (dc_update) begin
+        dc_acc_q <= sat_dc(DcSumWidth'(dc_acc_q) + dc_step_q);
+      end
+
+      if (read_start || ta_release_forced) begin
+        dc_hold_q <= DcHoldClocks;
+      end else if (dc_hold_q != '0) begin
+        dc_hold_q <= dc_hold_q - 3'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // TA detector
+  // ===========================================================================
+
+  logic [TaCountWidth-1:0] ta_count_q;
+  logic [TaCountWidth-1:0] ta_count_next;
+  logic [TaRunWidth-1:0] ta_run_q;
+  logic [TaRunWidth-1:0] ta_run_next;
+  logic ta_active;
+  logic ta_over;
+  logic ta_next;
+  rfl_side_t side_next;
+
+  assign ta_active = valid_o & side_o.rg & side_o.ta_en;
+
+  // Words corrected before a DC reload are not counted, so the stale words that follow a forced
+  // release cannot assert ta again.
+  assign ta_over   = ta_over_q & (dc_hold_q == '0);
+
+  // A count register of zero acts as one word.
+  always_comb begin
+    ta_next           = side_o.ta;
+    ta_count_next     = ta_count_q;
+    ta_run_next       = ta_run_q;
+    ta_release_forced = 1'b0;
+
+    if (!ta_active) begin
+      ta_next       = 1'b0;
+      ta_count_next = '0;
+      ta_run_next   = '0;
+    end else if (!side_o.ta) begin
+      if (ta_over) begin
+        ta_count_next = ta_count_q + 8'd1;
+        if (ta_count_next >= cfg_i.ta_assert) begin
+          ta_next       = 1'b1;
+          ta_count_next = '0;
+          ta_run_next   = '0;
+        end
+      end else begin
+        ta_count_next = '0;
+      end
+    end else begin
+      ta_run_next = ta_run_q + 16'd1;
+      if (ta_run_next == cfg_i.ta_max) begin
+        ta_next           = 1'b0;
+        ta_count_next     = '0;
+        ta_release_forced = 1'b1;
+      end else if (!ta_over) begin
+        ta_count_next = ta_count_q + 8'd1;
+        if (ta_count_next >= cfg_i.ta_release) begin
+          ta_next       = 1'b0;
+          ta_count_next = '0;
+        end
+      end else begin
+        ta_count_next = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    side_next    = side_s2_q;
+    side_next.ta = ta_next & side_s2_q.rg & side_s2_q.ta_en;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ta_count_q <= '0;
+      ta_run_q   <= '0;
+      side_o     <= '0;
+      ta_event_o <= 1'b0;
+    end else begin
+      ta_count_q <= ta_count_next;
+      ta_run_q   <= ta_run_next;
+      side_o     <= side_next;
+      ta_event_o <= side_next.ta & ~side_o.ta;
+    end
+  end
+
+  // ===========================================================================
+  // AGC loop: products
+  // ===========================================================================
+
+  agc_prod_t [Lanes-1:0] agc_prod_q;
+  agc_prod_t [TreeLanes-1:0] agc_lane;
+  logic agc_pre_s1_q;
+  logic agc_dd_s1_q;
+
+  // x * x on the preamble, e * yhat on data
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (side_o.pre) begin
+        agc_prod_q[l] <= AgcProdWidth'($signed(data_o[l])) * AgcProdWidth'($signed(data_o[l]));
+      end else begin
+        agc_prod_q[l] <= AgcProdWidth'($signed(eq_err_q[l])) * AgcProdWidth'($signed(eq_yhat_q[l]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_pre_s1_q <= 1'b0;
+      agc_dd_s1_q  <= 1'b0;
+    end else begin
+      agc_pre_s1_q <= valid_o & side_o.rg & side_o.pre & ~read_start;
+      agc_dd_s1_q  <= valid_o & side_o.rg & ~side_o.pre & eq_usable & ~read_start;
+    end
+  end
+
+  // ===========================================================================
+  // AGC loop: half-word sums
+  // ===========================================================================
+
+  agc_half_t [1:0] agc_half_q;
+  logic agc_pre_s2_q;
+  logic agc_valid_s2_q;
+
+  for (genvar l = 0; l < TreeLanes; l++) begin : g_agc_lane
+    if (l < Lanes) begin : g_used
+      assign agc_lane[l] = agc_prod_q[l];
+    end else begin : g_pad
+      assign agc_lane[l] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      agc_half_q[h] <= (AgcHalfWidth'(agc_lane[4*h]) + AgcHalfWidth'(agc_lane[4*h+1]))
+                     + (AgcHalfWidth'(agc_lane[4*h+2]) + AgcHalfWidth'(agc_lane[4*h+3]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_pre_s2_q   <= 1'b0;
+      agc_valid_s2_q <= 1'b0;
+    end else begin
+      agc_pre_s2_q   <= agc_pre_s1_q;
+      agc_valid_s2_q <= (agc_pre_s1_q | agc_dd_s1_q) & ~read_start;
+    end
+  end
+
+  // ===========================================================================
+  // AGC loop: word sum and error
+  // ===========================================================================
+
+  logic signed [AgcSumWidth-1:0] agc_sum;
+  logic signed [AgcErrWidth-1:0] agc_target_sum;
+  logic signed [AgcErrWidth-1:0] agc_error_q;
+  logic [AgcRightWidth-1:0] agc_right_q;
+  logic agc_pre_s3_q;
+  logic agc_valid_s3_q;
+
+  assign agc_sum = AgcSumWidth'(agc_half_q[0]) + AgcSumWidth'(agc_half_q[1]);
+  assign agc_target_sum = $signed(
+      {{(AgcErrWidth - 16 - LanesLog2) {1'b0}}, cfg_i.agc_target, LanesLog2'(0)}
+  );
+
+  // The step is scaled by the power of two just below the gain, which keeps the loop gain
+  // within a factor of two over the whole gain range.
+  always_ff @(posedge clk_i) begin
+    if (agc_pre_s2_q) begin
+      agc_error_q <= agc_target_sum - AgcErrWidth'(agc_sum);
+    end else begin
+      agc_error_q <= -AgcErrWidth'(agc_sum);
+    end
+    agc_right_q <= AgcRightWidth'(agc_pre_s2_q ? cfg_i.agc_mu_pre : cfg_i.agc_mu_dd)
+                 + AgcRightWidth'(GainWidth - 1)
+                 - AgcRightWidth'(leading_one(
+        gain_acc_q[GainAccWidth-1-:GainWidth]
+    ));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_pre_s3_q   <= 1'b0;
+      agc_valid_s3_q <= 1'b0;
+    end else begin
+      agc_pre_s3_q   <= agc_pre_s2_q;
+      agc_valid_s3_q <= agc_valid_s2_q & ~read_start;
+    end
+  end
+
+  // ===========================================================================
+  // AGC loop: step and accumulator
+  // ===========================================================================
+
+  logic signed [AgcErrWidth-1:0] agc_error_clamped;
+  logic signed [AgcStepWidth-1:0] agc_step_q;
+  logic signed [GainSumWidth-1:0] gain_sum;
+  logic agc_valid_s4_q;
+  logic gain_update;
+
+  // Preamble power error limited to one target either way, to avoid a deep undershoot when the
+  // input arrives far above the target and the loop delay lets several large steps through.
+  always_comb begin
+    agc_error_clamped = agc_error_q;
+    if (agc_pre_s3_q) begin
+      if (agc_error_q > agc_target_sum) begin
+        agc_error_clamped = agc_target_sum;
+      end else if (agc_error_q < -agc_target_sum) begin
+        agc_error_clamped = -agc_target_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    agc_step_q <= (AgcStepWidth'(agc_error_clamped) <<< (AgcShift + NormLeft)) >>> agc_right_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_valid_s4_q <= 1'b0;
+    end else begin
+      agc_valid_s4_q <= agc_valid_s3_q & ~read_start;
+    end
+  end
+
+  assign gain_sum    = GainSumWidth'($signed({1'b0, gain_acc_q})) + GainSumWidth'(agc_step_q);
+  assign gain_update = agc_valid_s4_q & ~side_o.ta & (gain_hold_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_acc_q  <= GainReset;
+      gain_hold_q <= '0;
+    end else begin
+      if (read_start) begin
+        gain_acc_q <= {cfg_i.agc_gain_init, GainFracWidth'(0)};
+      end else if (gain_update) begin
+        if (gain_sum < 0) begin
+          gain_acc_q <= '0;
+        end else if (gain_sum > GainSumWidth'(GainMax)) begin
+          gain_acc_q <= '1;
+        end else begin
+          gain_acc_q <= gain_sum[GainAccWidth-1:0];
+        end
+      end
+
+      if (read_start) begin
+        gain_hold_q <= GainHoldClocks;
+      end else if (gain_hold_q != '0) begin
+        gain_hold_q <= gain_hold_q - 3'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic ta_previous_q;
+  logic loops_frozen_q;
+  logic read_start_previous_q;
+  logic signed [DcWidth-1:0] dc_previous_q;
+  logic [GainAccWidth-1:0] gain_previous_q;
+  logic [GainWidth-1:0] gain_init_previous_q;
+
+  always_ff @(posedge clk_i) begin
+    ta_previous_q         <= side_o.ta;
+    loops_frozen_q        <= side_o.ta & ~read_start & ~ta_release_forced;
+    read_start_previous_q <= read_start;
+    dc_previous_q         <= dc_acc_q;
+    gain_previous_q       <= gain_acc_q;
+    gain_init_previous_q  <= cfg_i.agc_gain_init;
+  end
+
+  // verilator lint_off SYNCASYNCNET
+  // The reset is sampled by the disable clauses below only, never by logic.
+  a_valid_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |=> valid_o);
+
+  a_ta_in_fragment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_o.ta |-> side_o.rg && side_o.ta_en);
+
+  a_ta_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ta_event_o == (side_o.ta && !ta_previous_q));
+
+  a_frozen_under_ta :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loops_frozen_q |-> dc_acc_q == dc_previous_q && gain_acc_q == gain_previous_q);
+
+  a_read_start_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_start_previous_q |-> dc_acc_q == '0
+      && gain_acc_q == {gain_init_previous_q, GainFracWidth'(0)});
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
