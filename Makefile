@@ -36,12 +36,12 @@ ci: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module rfl_rdc
-	$(foreach b,$(BUILDS),$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(LINT_TOP) \
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) --top-module rfl_rdc
+	$(foreach b,$(BUILDS),$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) $(LINT_TOP) \
 	  --top-module rfl_lint_top $(call build_params,$(b)) &&) true
 
 lint-slang:
-	$(foreach b,$(BUILDS),slang -q --error-limit=20 -Werror -f $(RTL_F) $(LINT_TOP) \
+	$(foreach b,$(BUILDS),slang -q --error-limit=20 -Werror -f $(RTL_F) -f $(MODELS_F) $(LINT_TOP) \
 	  --top rfl_lint_top $(subst -G,-G ,$(call build_params,$(b))) &&) true
 
 # =============================================================================
@@ -49,19 +49,9 @@ lint-slang:
 # multiply driven net
 # =============================================================================
 
-ELAB_LATCH_SEL := t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u rfl_clock_gate/* %d
-
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p " \
-	  read_slang -D SYNTHESIS -f $(RTL_F) dv/models/fakeram7_2048x39.sv --top rfl_rdc; \
-	  hierarchy -top rfl_rdc; \
-	  blackbox fakeram7_2048x39; \
-	  proc; \
-	  select -assert-none $(ELAB_LATCH_SEL); \
-	  flatten; \
-	  opt_clean; \
-	  check -assert"
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # =============================================================================
 # Tests

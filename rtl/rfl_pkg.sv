@@ -43,9 +43,12 @@ package rfl_pkg;
   endfunction
 
   // Window W = warm-up + core + D + D/2
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the SOVA fields of the configuration enter the window length
   function automatic int unsigned rfl_sova_window(rfl_cfg_t cfg);
     return cfg.sova_warmup + cfg.sova_block + cfg.sova_depth + cfg.sova_depth / 2;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic int unsigned rfl_sova_engines(rfl_cfg_t cfg);
     return (cfg.lanes * rfl_sova_window(cfg) + cfg.sova_block - 1) / cfg.sova_block;
