@@ -339,10 +339,10 @@ Offset    Name              Access  Reset      Fields
 0x08C     ZPS_TRIM          CFG     0x0        [7:0] signed, 1/256 of T
 0x0A0     AGC_TARGET        CFG     0x400      [15:0] mean x² of the preamble at the
                                                frontend output
-0x0A4     AGC_CTRL          CFG     0x44200    [11:0] GAIN_INIT (unsigned 4.8),
+0x0A4     AGC_CTRL          CFG     0x440200   [11:0] GAIN_INIT (unsigned 4.8),
                                                [19:16] MU_PRE, [23:20] MU_DD (right shifts)
 0x0A8     DC_CTRL           CFG     0x64       [3:0] MU_PRE, [7:4] MU_DD (right shifts)
-0x0AC     TA_CTRL           CFG     0x08040410 [7:0] TA_THRESH (ADC LSB), [15:8] TA_ASSERT (N words),
+0x0AC     TA_CTRL           CFG     0x00040410 [7:0] TA_THRESH (ADC LSB), [15:8] TA_ASSERT (N words),
                                                [23:16] TA_RELEASE (M words), [31] TA_ERASE
 0x0B0     TA_MAX            CFG     0x400      [15:0] longest ``ta`` in words
 0x0C0     LMS_MU            CFG     0x8        [3:0] right shift of the LMS step

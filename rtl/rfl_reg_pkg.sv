@@ -6,6 +6,7 @@ package rfl_reg_pkg;
 
   import rfl_pkg::*;
 
+  // verilog_format: off
   // ===========================================================================
   // Offsets
   // ===========================================================================
@@ -50,7 +51,192 @@ package rfl_reg_pkg;
   localparam logic [ApbAddrWidth-1:0] RegPdnpWeight0    = 12'h220;
   localparam logic [ApbAddrWidth-1:0] RegBranchM0       = 12'h280;
 
-  localparam logic [ApbDataWidth-1:0] IdValue           = 32'h5246_4C01;
+  localparam logic [ApbDataWidth-1:0] IdValue = 32'h5246_4C01;
+
+  // ===========================================================================
+  // Register arrays and counters
+  // ===========================================================================
+
+  localparam int unsigned PdnpPredCount  = PdnpClasses;
+  localparam int unsigned BranchCount    = Branches;
+  localparam int unsigned CounterCount   = 6;
+  localparam int unsigned DescLevelWidth = 4;
+
+  localparam int unsigned CntSectors     = 0;
+  localparam int unsigned CntOverflow    = 1;
+  localparam int unsigned CntTrunc       = 2;
+  localparam int unsigned CntSyncTimeout = 3;
+  localparam int unsigned CntTa          = 4;
+  localparam int unsigned CntDiscard     = 5;
+
+  // ===========================================================================
+  // Fields (least significant bit and width)
+  // ===========================================================================
+
+  localparam int unsigned BuildLanesLsb   = 0;
+  localparam int unsigned BuildLanesWidth = 8;
+  localparam int unsigned BuildTapsLsb    = 8;
+  localparam int unsigned BuildTapsWidth  = 8;
+  localparam int unsigned BuildDepthLsb   = 16;
+  localparam int unsigned BuildDepthWidth = 8;
+
+  localparam int unsigned CtrlEnableLsb    = 0;
+  localparam int unsigned CtrlAbortLsb     = 1;
+  localparam int unsigned CtrlFirReloadLsb = 2;
+  localparam int unsigned CtrlCntClearLsb  = 3;
+
+  localparam int unsigned StatusBusyLsb       = 0;
+  localparam int unsigned StatusLockLsb       = 1;
+  localparam int unsigned StatusChanResetLsb  = 2;
+  localparam int unsigned StatusCfgLockedLsb  = 3;
+  localparam int unsigned StatusSyncErrsLsb   = 4;
+  localparam int unsigned StatusSyncErrsWidth = SyncErrWidth;
+
+  localparam int unsigned IrqReadDone    = 0;
+  localparam int unsigned IrqNoDesc      = 1;
+  localparam int unsigned IrqDiscard     = 2;
+  localparam int unsigned IrqSyncTimeout = 3;
+  localparam int unsigned IrqRgDrop      = 4;
+  localparam int unsigned IrqTa          = 5;
+  localparam int unsigned IrqOverflow    = 6;
+  localparam int unsigned IrqRateErr     = 7;
+  localparam int unsigned IrqAbort       = 8;
+  localparam int unsigned IrqWidth       = EventCount;
+
+  localparam int unsigned DescFragBitsLsb   = 0;
+  localparam int unsigned DescFragBitsWidth = FragBitsWidth;
+  localparam int unsigned DescFirstLsb      = 24;
+  localparam int unsigned DescLastLsb       = 25;
+  localparam int unsigned DescRestartLsb    = 26;
+
+  localparam int unsigned SyncCtrlSyncLenLsb   = 0;
+  localparam int unsigned SyncCtrlSyncLenWidth = 6;
+  localparam int unsigned SyncCtrlSyncTolLsb   = 8;
+  localparam int unsigned SyncCtrlSyncTolWidth = 2;
+
+  localparam int unsigned WindowStartLsb = 0;
+  localparam int unsigned WindowEndLsb   = 16;
+  localparam int unsigned WindowWidth    = BitCountWidth;
+
+  localparam int unsigned LoopGainsKpAcqLsb = 0;
+  localparam int unsigned LoopGainsKiAcqLsb = 4;
+  localparam int unsigned LoopGainsKpTrkLsb = 8;
+  localparam int unsigned LoopGainsKiTrkLsb = 12;
+  localparam int unsigned LoopGainsWidth    = 4;
+
+  localparam int unsigned LockCtrlThreshLsb = 0;
+  localparam int unsigned LockCtrlCountLsb  = 8;
+  localparam int unsigned LockCtrlWidth     = 8;
+
+  localparam int unsigned AgcCtrlGainInitLsb   = 0;
+  localparam int unsigned AgcCtrlGainInitWidth = GainWidth;
+  localparam int unsigned AgcCtrlMuPreLsb      = 16;
+  localparam int unsigned AgcCtrlMuDdLsb       = 20;
+  localparam int unsigned AgcCtrlMuWidth       = 4;
+
+  localparam int unsigned DcCtrlMuPreLsb = 0;
+  localparam int unsigned DcCtrlMuDdLsb  = 4;
+  localparam int unsigned DcCtrlMuWidth  = 4;
+
+  localparam int unsigned TaCtrlThreshLsb  = 0;
+  localparam int unsigned TaCtrlAssertLsb  = 8;
+  localparam int unsigned TaCtrlReleaseLsb = 16;
+  localparam int unsigned TaCtrlFieldWidth = 8;
+  localparam int unsigned TaCtrlEraseLsb   = 31;
+
+  localparam int unsigned TargetG0Lsb = 0;
+  localparam int unsigned TargetG1Lsb = 8;
+  localparam int unsigned TargetG2Lsb = 16;
+
+  localparam int unsigned PdnpPredP1Lsb = 0;
+  localparam int unsigned PdnpPredP2Lsb = 8;
+  localparam int unsigned PdnpPredWidth = 8;
+
+  localparam int unsigned PdnpWeightWshiftLsb   = 0;
+  localparam int unsigned PdnpWeightWshiftWidth = 3;
+  localparam int unsigned PdnpWeightWaddLsb     = 3;
+  localparam int unsigned PdnpWeightBiasLsb     = 8;
+  localparam int unsigned PdnpWeightBiasWidth   = 8;
+
+  // Single-field registers
+  localparam int unsigned SectorBitsValueWidth  = SectorBitsWidth;
+  localparam int unsigned SyncPatternValueWidth = 32;
+  localparam int unsigned AcqValueWidth         = BitCountWidth;
+  localparam int unsigned OmegaNomValueWidth    = OmegaWidth;
+  localparam int unsigned ZpsTrimValueWidth     = 8;
+  localparam int unsigned AgcTargetValueWidth   = 16;
+  localparam int unsigned TaMaxValueWidth       = 16;
+  localparam int unsigned LmsMuValueWidth       = 4;
+  localparam int unsigned LlrScaleValueWidth    = 4;
+  localparam int unsigned FirTapValueWidth      = TapWidth;
+  localparam int unsigned BranchMValueWidth     = 8;
+
+  // ===========================================================================
+  // Field limits
+  // ===========================================================================
+
+  localparam int unsigned SectorBitsMin = 4096;
+  localparam int unsigned SectorBitsMax = 40960;
+  localparam int unsigned SyncLenMin    = 8;
+  localparam int unsigned SyncLenMax    = 32;
+  localparam int unsigned SyncTolMax    = 2;
+
+  // ===========================================================================
+  // Reset values of the registers with a fixed reset
+  // ===========================================================================
+
+  localparam logic [ApbDataWidth-1:0] StatusReset      = 32'h0000_0004;
+  localparam logic [ApbDataWidth-1:0] SectorBitsReset  = 32'h0000_8000;
+  localparam logic [ApbDataWidth-1:0] SyncPatternReset = 32'h0000_A1B7;
+  localparam logic [ApbDataWidth-1:0] SyncCtrlReset    = 32'h0000_0110;
+  localparam logic [ApbDataWidth-1:0] SyncWindowReset  = 32'h0240_0100;
+  localparam logic [ApbDataWidth-1:0] AcqDftReset      = 32'h00C0_0040;
+  localparam logic [ApbDataWidth-1:0] AcqTrackReset    = 32'h0000_0100;
+  localparam logic [ApbDataWidth-1:0] AcqLmsReset      = 32'h0000_0200;
+  localparam logic [ApbDataWidth-1:0] AcqTaReset       = 32'h0000_0080;
+  localparam logic [ApbDataWidth-1:0] OmegaNomReset    = 32'h0100_0000;
+  localparam logic [ApbDataWidth-1:0] LoopGainsReset   = 32'h0000_9786;
+  localparam logic [ApbDataWidth-1:0] LockCtrlReset    = 32'h0000_2010;
+  localparam logic [ApbDataWidth-1:0] ZpsTrimReset     = 32'h0000_0000;
+  localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0400;
+  // The package holds MU_DD 4, so the word is 0x440200 and not 0x44200
+  localparam logic [ApbDataWidth-1:0] AgcCtrlReset = 32'h0044_0200;
+  localparam logic [ApbDataWidth-1:0] DcCtrlReset  = 32'h0000_0064;
+  // Bit 27 of the datasheet value 0x08040410 is not a field, so it reads 0
+  localparam logic [ApbDataWidth-1:0] TaCtrlReset       = 32'h0004_0410;
+  localparam logic [ApbDataWidth-1:0] TaMaxReset        = 32'h0000_0400;
+  localparam logic [ApbDataWidth-1:0] LmsMuReset        = 32'h0000_0008;
+  localparam logic [ApbDataWidth-1:0] TargetReset       = 32'h0008_1008;
+  localparam logic [ApbDataWidth-1:0] LlrScaleReset     = 32'h0000_0004;
+  localparam logic [ApbDataWidth-1:0] FirTapCursorReset = 32'h0000_0100;
+  localparam logic [ApbDataWidth-1:0] PdnpPredReset     = 32'h0000_0000;
+  localparam logic [ApbDataWidth-1:0] PdnpWeightReset   = 32'h0000_0002;
+  // verilog_format: on
+
+  function automatic logic [ApbDataWidth-1:0] build_value(logic [BuildLanesWidth-1:0] lanes,
+                                                          logic [BuildTapsWidth-1:0] taps,
+                                                          logic [BuildDepthWidth-1:0] depth);
+    logic [ApbDataWidth-1:0] value;
+    value                                 = '0;
+    value[BuildLanesLsb+:BuildLanesWidth] = lanes;
+    value[BuildTapsLsb+:BuildTapsWidth]   = taps;
+    value[BuildDepthLsb+:BuildDepthWidth] = depth;
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Status snapshot carried from clk to pclk
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                                    busy;
+    logic                                    lock;
+    logic [SyncErrWidth-1:0]                 sync_errs;
+    rfl_event_t                              events;
+    logic [ReadCountWidth-1:0]               reads_finished;
+    logic [CounterCount-1:0][CountWidth-1:0] counters;
+    logic [MaxTaps-1:0][TapWidth-1:0]        taps;
+  } rfl_snapshot_t;
 
   // ===========================================================================
   // Reset values of the run-time configuration
@@ -62,56 +248,60 @@ package rfl_reg_pkg;
 
   // Noiseless level of branch t = {b_k, b_k-1, b_k-2, b_k-3, b_k-4}, zero predictors
   function automatic logic [7:0] branch_level(int unsigned branch);
-    int level;
-    level = (((branch >> 4) & 1) != 0 ? 1 : -1) * int'(G0Reset)
-          + (((branch >> 3) & 1) != 0 ? 1 : -1) * int'(G1Reset)
-          + (((branch >> 2) & 1) != 0 ? 1 : -1) * int'(G2Reset);
-    return 8'(level);
+    logic signed [7:0] g0;
+    logic signed [7:0] g1;
+    logic signed [7:0] g2;
+    g0 = 8'(G0Reset);
+    g1 = 8'(G1Reset);
+    g2 = 8'(G2Reset);
+    return unsigned'((((branch >> 4) & 1) != 0 ? g0 : -g0)
+                  + (((branch >> 3) & 1) != 0 ? g1 : -g1)
+                  + (((branch >> 2) & 1) != 0 ? g2 : -g2));
   endfunction
 
   function automatic rfl_run_cfg_t run_cfg_reset(int unsigned fir_taps);
     rfl_run_cfg_t cfg;
-    cfg                = '0;
-    cfg.sector_bits    = 16'h8000;
-    cfg.sync_pattern   = 32'h0000_A1B7;
-    cfg.sync_len       = 6'd16;
-    cfg.sync_tol       = 2'd1;
-    cfg.sync_win_start = 16'h0100;
-    cfg.sync_win_end   = 16'h0240;
-    cfg.acq_dft_start  = 16'h0040;
-    cfg.acq_dft_end    = 16'h00C0;
-    cfg.acq_track      = 16'h0100;
-    cfg.acq_lms        = 16'h0200;
-    cfg.acq_ta         = 16'h0080;
-    cfg.omega_nom      = 26'h100_0000;
-    cfg.kp_acq         = 4'h6;
-    cfg.ki_acq         = 4'h8;
-    cfg.kp_trk         = 4'h7;
-    cfg.ki_trk         = 4'h9;
-    cfg.lock_thresh    = 8'h10;
-    cfg.lock_count     = 8'h20;
-    cfg.zps_trim       = 8'sh00;
-    cfg.agc_target     = 16'h0400;
-    cfg.agc_gain_init  = 12'h200;
-    cfg.agc_mu_pre     = 4'h4;
-    cfg.agc_mu_dd      = 4'h4;
-    cfg.dc_mu_pre      = 4'h4;
-    cfg.dc_mu_dd       = 4'h6;
-    cfg.ta_thresh      = 8'h10;
-    cfg.ta_assert      = 8'h04;
-    cfg.ta_release     = 8'h04;
-    cfg.ta_max         = 16'h0400;
-    cfg.ta_erase       = 1'b0;
+    cfg                       = '0;
+    cfg.sector_bits           = 16'h8000;
+    cfg.sync_pattern          = 32'h0000_A1B7;
+    cfg.sync_len              = 6'd16;
+    cfg.sync_tol              = 2'd1;
+    cfg.sync_win_start        = 16'h0100;
+    cfg.sync_win_end          = 16'h0240;
+    cfg.acq_dft_start         = 16'h0040;
+    cfg.acq_dft_end           = 16'h00C0;
+    cfg.acq_track             = 16'h0100;
+    cfg.acq_lms               = 16'h0200;
+    cfg.acq_ta                = 16'h0080;
+    cfg.omega_nom             = 26'h100_0000;
+    cfg.kp_acq                = 4'h6;
+    cfg.ki_acq                = 4'h8;
+    cfg.kp_trk                = 4'h7;
+    cfg.ki_trk                = 4'h9;
+    cfg.lock_thresh           = 8'h10;
+    cfg.lock_count            = 8'h20;
+    cfg.zps_trim              = 8'sh00;
+    cfg.agc_target            = 16'h0400;
+    cfg.agc_gain_init         = 12'h200;
+    cfg.agc_mu_pre            = 4'h4;
+    cfg.agc_mu_dd             = 4'h4;
+    cfg.dc_mu_pre             = 4'h4;
+    cfg.dc_mu_dd              = 4'h6;
+    cfg.ta_thresh             = 8'h10;
+    cfg.ta_assert             = 8'h04;
+    cfg.ta_release            = 8'h04;
+    cfg.ta_max                = 16'h0400;
+    cfg.ta_erase              = 1'b0;
     cfg.fir_tap[fir_taps/2-1] = TapWidth'(256);
-    cfg.lms_mu         = 4'h8;
-    cfg.g0             = G0Reset;
-    cfg.g1             = G1Reset;
-    cfg.g2             = G2Reset;
-    cfg.llr_scale      = 4'h4;
-    for (int c = 0; c < PdnpClasses; c++) begin
+    cfg.lms_mu                = 4'h8;
+    cfg.g0                    = G0Reset;
+    cfg.g1                    = G1Reset;
+    cfg.g2                    = G2Reset;
+    cfg.llr_scale             = 4'h4;
+    for (int unsigned c = 0; c < PdnpClasses; c++) begin
       cfg.pdnp[c].wshift = 3'd2;
     end
-    for (int t = 0; t < Branches; t++) begin
+    for (int unsigned t = 0; t < Branches; t++) begin
       cfg.branch_m[t] = branch_level(t);
     end
     return cfg;

@@ -1,0 +1,189 @@
+================================================
+Riffle-RDC Register Block and Clock Crossings
+================================================
+
+1. Design
+=========
+
+The register block sits between the APB4 slave port in the ``pclk`` domain
+and the channel in the ``clk`` domain. The register file, the interrupt and
+the count of pushed reads are kept in ``pclk``. The counters, pending events
+and the channel side of every crossing are kept in ``clk``. The block is
+split into the modules listed below.
+
+=======================  ======================  ==========================================
+Module                   Domain                  Contents
+=======================  ======================  ==========================================
+``rfl_regs``             both                    crossings, command toggles, presetn abort
+``rfl_regs_file``        ``pclk``                APB slave, decode, checks, registers, IRQ
+``rfl_regs_counters``    ``clk``                 the six CNT_* counters
+``rfl_regs_snapshot``    both                    status snapshot handshake
+``rfl_cdc_fifo``         both                    descriptor FIFO with combined reset
+``rfl_sync``             any                     level synchronizer, 2 flops by default
+``rfl_reset_sync``       any                     reset synchronizer, 2 flops
+=======================  ======================  ==========================================
+
+2. APB access
+=============
+
+Every transfer is decoded in its setup phase. The address selects one
+register and an array index, the read value is formed and registered, and
+for a write the merged word (old value under the cleared strobes, ``pwdata``
+under the set strobes) is checked against the field rules. The result of
+these static checks is registered with the merged word, so ``prdata`` and
+most of ``pslverr`` come from flops in the access phase.
+
+The configuration lock and the FIFO state can change between the two
+phases, so they are checked again in the access phase. The write is
+committed at the end of the access phase only if no check refused it. The
+checks are shown in the following table.
+
+=============================================  ===========  =========================
+Check                                          Phase        Registers
+=============================================  ===========  =========================
+unmapped, unaligned or array index past N      setup        all
+write to an RO register                        setup        RO
+field rule on the merged word                  setup        CFG
+``pstrb`` not 0xF, bad descriptor fields       setup        DESC_PUSH
+configuration lock closed                      access       CFG
+FIFO full or in its combined reset             access       DESC_PUSH
+=============================================  ===========  =========================
+
+An address with ``paddr[1:0]`` other than zero is treated as unmapped.
+``pprot`` is ignored. W1C and W1P bits are merged against zero, so the
+registered word holds exactly the bits to clear or pulse. A snapshot that
+sets an IRQ_STATUS bit in the same cycle as a W1C of that bit wins, so no
+event is lost. ``irq_o`` is registered and follows IRQ_STATUS by one
+``pclk`` cycle.
+
+3. Clock crossings
+==================
+
+Every signal that crosses between ``clk`` and ``pclk`` uses one of the
+mechanisms in the following table.
+
+=========================  ==========  =================================  ======
+Signal                     Direction   Mechanism                          Flops
+=========================  ==========  =================================  ======
+descriptors                p to c      ``rfl_cdc_fifo``, Gray pointers    3
+FIFO reset request, echo   both        ``rfl_sync`` levels                2
+CTRL.ENABLE                p to c      ``rfl_sync`` level                 2
+ABORT, FIR_RELOAD,         p to c      one toggle each, ``rfl_sync``      2
+CNT_CLEAR
+snapshot request           c to p      toggle, ``rfl_sync``               2
+snapshot acknowledge       p to c      toggle, ``rfl_sync``               2
+snapshot data              c to p      held stable while the request is   0
+                                       in flight
+STATUS.CHAN_RESET          c to p      ``rst_ni`` level, ``rfl_sync``     2
+CFG registers              p to c      sampled by the channel only at     0
+                                       the capture, under the lock
+=========================  ==========  =================================  ======
+
+The Gray pointers pass one flop more than the reset request, so a side sees
+its combined reset no later than the pointer change that the other side's
+reset caused.
+
+4. Combined reset of the descriptor FIFO
+========================================
+
+Each side of the FIFO has a request flop that is set by its own reset and
+held until the other side has echoed it back. A side is in its combined
+reset while its own request is set, while it sees the other side's request,
+or while it sees the echo of its own request. Its own reset asserts it
+asynchronously, and the other side's reset asserts it through the two-flop
+synchronizer, so it asserts synchronously in the running domain. While a
+side is in its combined reset its pointer returns to zero and it refuses
+pushes or pops.
+
+The request is held for the whole round trip, so a reset pulse that is
+shorter than a cycle of the other clock is not missed. Either side can leave
+the combined reset first. By then both pointers are zero, and a side's view
+of the other pointer has been zero for at least one cycle, so neither side
+sees a pointer step backwards.
+
+The following durations were measured in a simulation with ``pclk`` at
+102.7 MHz and ``clk`` at 400 MHz. They are counted from the release of the
+synchronized reset and include one cycle of the measuring monitor.
+
+======================  ====================  ====================
+Reset                   ``clk`` side ends     ``pclk`` side ends
+======================  ====================  ====================
+``rst_ni`` alone        9 to 15 ``clk``       13 to 16 ``clk``
+``presetn_ni`` alone    3 ``pclk``            5 ``pclk``
+======================  ====================  ====================
+
+A DESC_PUSH whose setup phase falls in the first ``pclk`` cycle after either
+reset is refused, and the next one is accepted.
+
+5. Status snapshot
+==================
+
+The ``clk`` side captures a snapshot whenever the acknowledge it sees equals
+its request, then toggles the request. The ``pclk`` side copies the snapshot
+when the synchronized request differs from its acknowledge, then toggles the
+acknowledge. The handshake runs continuously. A snapshot holds BUSY, LOCK,
+SYNC_ERRS, the six counters, the finished-read count, the adapted taps and
+the events collected since the last capture. At the clocks of section 4 a
+new snapshot reaches ``pclk`` every 3 ``pclk`` cycles, so a value is at most
+about 7 ``pclk`` cycles old when it is read.
+
+Events are ORed into a pending register in ``clk`` and move into the
+snapshot at its capture. If the combined reset cuts a snapshot off in
+flight, its events are returned to the pending register and sent again,
+which at worst sets an IRQ_STATUS bit twice. Pending events are cleared only
+by ``rst_ni``, so the ABORT event of a ``presetn_ni`` abort reaches
+IRQ_STATUS once the handshake restarts.
+
+Both sides of the handshake stop and return to idle during the combined
+reset. The ``pclk`` copy is cleared then, so STATUS, the counters and
+FIR_ADAPT read 0 until the first snapshot after the reset, and no snapshot
+taken before the reset can land after it. The counters are also cleared by
+the combined reset, so a ``presetn_ni`` reset returns them to 0 like every
+other register.
+
+6. Configuration lock
+=====================
+
+The ``pclk`` side counts each accepted DESC_PUSH with ``first``. The channel
+provides its count of finished reads on ``reads_finished_i``, and the
+snapshot brings it to ``pclk``. STATUS.CFG_LOCKED is the inequality of the
+two 8-bit counts, taken combinationally, so a CFG write in the access phase
+that follows a push already sees the lock. Snapshot latency can only keep
+the lock closed longer, never open it early.
+
+Both counts are cleared by the combined reset. The ``pclk`` count is cleared
+in the register file and the copy of the finished count with the snapshot.
+The channel must clear its own finished count while ``desc_rst_o`` is
+asserted. The counts wrap at 256, which is far above the number of reads
+that can be outstanding.
+
+7. Commands and ``presetn_ni`` abort
+====================================
+
+CTRL.ABORT, FIR_RELOAD and CNT_CLEAR each flip a toggle in ``pclk``. In
+``clk`` the synchronized toggles are compared with their previous value,
+registered once more, and masked while ``desc_rst_o`` is asserted. A reset
+of either domain alone moves a toggle or its synchronizer without a command,
+and the mask drops that false edge because both resets raise the combined
+reset first.
+
+``preset_abort_o`` is a one-cycle pulse in ``clk`` at the rise of the FIFO's
+view of the ``pclk`` reset request while ``rst_ni`` is released. It is raised
+only by ``presetn_ni`` alone, and never when both domains are reset. It
+pulses whether or not a read is active, and the sequencer decides whether a
+read is aborted.
+
+8. Reset values
+===============
+
+The register reset values come from ``run_cfg_reset`` in the register
+package. Two of them differ from the hexadecimal value of the interface
+datasheet, which does not match its own field list. The values are listed
+below.
+
+=============  ==============  ==============  ==========================================
+Register       Datasheet       Implemented     Reason
+=============  ==============  ==============  ==========================================
+AGC_CTRL       0x44200         0x440200        MU_DD is 4 and sits at bits 23:20
+TA_CTRL        0x08040410      0x00040410      bit 27 is not a field, so it reads 0
+=============  ==============  ==============  ==========================================

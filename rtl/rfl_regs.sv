@@ -1,0 +1,271 @@
+// =============================================================================
+// rfl_regs.sv : register block and clock crossings
+// =============================================================================
+
+module rfl_regs
+  import rfl_pkg::*;
+  import rfl_reg_pkg::*;
+#(
+    parameter rfl_cfg_t Cfg       = RflCfgDefault,
+    parameter type      apb_req_t = rfl_apb_req_t,
+    parameter type      apb_rsp_t = rfl_apb_rsp_t
+) (
+    // pclk domain
+    input  logic                                                pclk_i,
+    input  logic                                                prst_ni,
+    input  apb_req_t                                            apb_req_i,
+    output apb_rsp_t                                            apb_rsp_o,
+    output logic                                                irq_o,
+    // clk domain
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    output logic                                                desc_valid_o,
+    output rfl_desc_t                                           desc_o,
+    input  logic                                                desc_pop_i,
+    output logic                                                desc_rst_o,
+    output logic                                                enable_o,
+    output logic                                                abort_cmd_o,
+    output logic                                                fir_reload_o,
+    output logic                                                preset_abort_o,
+    output rfl_run_cfg_t                                        cfg_o,
+    input  rfl_event_t                                          event_i,
+    input  rfl_sector_stat_t                                    sector_stat_i,
+    input  logic                                                busy_i,
+    input  logic                                                lock_i,
+    input  logic             [  SyncErrWidth-1:0]               sync_errs_i,
+    input  logic             [ReadCountWidth-1:0]               reads_finished_i,
+    input  logic             [       MaxTaps-1:0][TapWidth-1:0] taps_i
+);
+
+  localparam int unsigned Taps = Cfg.fir_taps;
+  localparam int unsigned DescDepth = Cfg.desc_depth;
+  localparam int unsigned CommandBits = 3;
+  localparam int unsigned CmdAbort = 0;
+  localparam int unsigned CmdReload = 1;
+  localparam int unsigned CmdClear = 2;
+
+  // ===========================================================================
+  // Descriptor FIFO
+  // ===========================================================================
+
+  logic                            desc_push;
+  rfl_desc_t                       desc_push_data;
+  logic                            desc_full;
+  logic      [$clog2(DescDepth):0] desc_level_raw;
+  logic      [ DescLevelWidth-1:0] desc_level;
+  logic                            desc_wrst;
+  logic                            desc_rrst;
+  logic                            desc_wpeer_rst;
+  logic                            desc_rpeer_rst;
+
+  rfl_cdc_fifo #(
+      .entry_t(rfl_desc_t),
+      .Depth  (DescDepth)
+  ) u_desc_fifo (
+      .w_clk_i     (pclk_i),
+      .w_rst_ni    (prst_ni),
+      .w_push_i    (desc_push),
+      .w_data_i    (desc_push_data),
+      .w_full_o    (desc_full),
+      .w_level_o   (desc_level_raw),
+      .w_rst_o     (desc_wrst),
+      .w_peer_rst_o(desc_wpeer_rst),
+      .r_clk_i     (clk_i),
+      .r_rst_ni    (rst_ni),
+      .r_valid_o   (desc_valid_o),
+      .r_data_o    (desc_o),
+      .r_pop_i     (desc_pop_i),
+      .r_rst_o     (desc_rrst),
+      .r_peer_rst_o(desc_rpeer_rst)
+  );
+
+  assign desc_level = desc_wrst ? '0 : desc_level_raw;
+  assign desc_rst_o = desc_rrst;
+
+  // ===========================================================================
+  // Register file
+  // ===========================================================================
+
+  logic                            enable_reg;
+  logic          [CommandBits-1:0] cmd_toggle;
+  logic                            chan_reset;
+  rfl_snapshot_t                   snapshot;
+  logic                            snapshot_update;
+
+  rfl_regs_file #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_file (
+      .pclk_i             (pclk_i),
+      .prst_ni            (prst_ni),
+      .apb_req_i          (apb_req_i),
+      .apb_rsp_o          (apb_rsp_o),
+      .irq_o              (irq_o),
+      .desc_push_o        (desc_push),
+      .desc_o             (desc_push_data),
+      .desc_full_i        (desc_full),
+      .desc_rst_i         (desc_wrst),
+      .desc_level_i       (desc_level),
+      .enable_o           (enable_reg),
+      .abort_toggle_o     (cmd_toggle[CmdAbort]),
+      .fir_reload_toggle_o(cmd_toggle[CmdReload]),
+      .cnt_clear_toggle_o (cmd_toggle[CmdClear]),
+      .cfg_o              (cfg_o),
+      .chan_reset_i       (chan_reset),
+      .snapshot_i         (snapshot),
+      .snapshot_update_i  (snapshot_update)
+  );
+
+  // ===========================================================================
+  // Levels into clk and pclk
+  // ===========================================================================
+
+  rfl_sync #(
+      .Width (1),
+      .Stages(2)
+  ) u_enable_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (enable_reg),
+      .q_o   (enable_o)
+  );
+
+  rfl_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(StatusReset[StatusChanResetLsb])
+  ) u_chan_reset_sync (
+      .clk_i (pclk_i),
+      .rst_ni(prst_ni),
+      .d_i   (~rst_ni),
+      .q_o   (chan_reset)
+  );
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+
+  // The toggles return to zero with presetn_ni, and the clk flops with
+  // rst_ni, which looks like a command. Edges are registered once more and
+  // dropped while the FIFO's combined reset is active, which both resets
+  // raise before such an edge can get through.
+
+  logic [CommandBits-1:0] cmd_sync;
+  logic [CommandBits-1:0] cmd_prev_q;
+  logic [CommandBits-1:0] cmd_edge_q;
+  logic [CommandBits-1:0] cmd_pulse;
+
+  rfl_sync #(
+      .Width (CommandBits),
+      .Stages(2)
+  ) u_cmd_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (cmd_toggle),
+      .q_o   (cmd_sync)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_prev_q <= '0;
+      cmd_edge_q <= '0;
+    end else begin
+      cmd_prev_q <= cmd_sync;
+      cmd_edge_q <= cmd_sync ^ cmd_prev_q;
+    end
+  end
+
+  assign cmd_pulse    = desc_rrst ? '0 : cmd_edge_q;
+  assign abort_cmd_o  = cmd_pulse[CmdAbort];
+  assign fir_reload_o = cmd_pulse[CmdReload];
+
+  // ===========================================================================
+  // presetn_ni alone while the channel runs
+  // ===========================================================================
+
+  logic preset_seen_q;
+  logic preset_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preset_seen_q  <= 1'b1;
+      preset_abort_q <= 1'b0;
+    end else begin
+      preset_seen_q  <= desc_rpeer_rst;
+      preset_abort_q <= desc_rpeer_rst & ~preset_seen_q;
+    end
+  end
+
+  assign preset_abort_o = preset_abort_q;
+
+  // ===========================================================================
+  // Counters and snapshot
+  // ===========================================================================
+
+  logic          [CounterCount-1:0][CountWidth-1:0] counters;
+  rfl_snapshot_t                                    live;
+
+  rfl_regs_counters u_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (cmd_pulse[CmdClear] | desc_rrst),
+      .sector_stat_i (sector_stat_i),
+      .sync_timeout_i(event_i.sync_timeout),
+      .ta_i          (event_i.ta),
+      .discard_i     (event_i.discard),
+      .counters_o    (counters)
+  );
+
+  always_comb begin
+    live                = '0;
+    live.busy           = busy_i;
+    live.lock           = lock_i;
+    live.sync_errs      = sync_errs_i;
+    live.reads_finished = reads_finished_i;
+    live.counters       = counters;
+    for (int unsigned tap = 0; tap < Taps; tap++) begin
+      live.taps[tap] = taps_i[tap];
+    end
+  end
+
+  rfl_regs_snapshot u_snapshot (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .crst_i    (desc_rrst),
+      .live_i    (live),
+      .event_i   (event_i),
+      .pclk_i    (pclk_i),
+      .prst_ni   (prst_ni),
+      .pcrst_i   (desc_wrst),
+      .snapshot_o(snapshot),
+      .update_o  (snapshot_update)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  if (unsigned'($clog2(DescDepth)) + 1 != DescLevelWidth) begin : gen_level_check
+    $error("DESC_LEVEL does not fit the descriptor FIFO depth");
+  end
+
+  // The reset disables the properties, which is not a second reset path
+  // verilator lint_off SYNCASYNCNET
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_abort_o |=> !preset_abort_o)
+  else $error("presetn abort longer than one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preset_abort_o |-> desc_rst_o)
+  else $error("presetn abort outside the combined reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   desc_rst_o |-> !abort_cmd_o && !fir_reload_o)
+  else $error("command pulse in the combined reset");
+
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) desc_wpeer_rst |-> desc_wrst)
+  else $error("channel reset seen without the combined reset");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
