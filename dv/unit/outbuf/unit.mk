@@ -18,6 +18,8 @@ UNIT_OUTBUF_SOURCES := \
 UNIT_OUTBUF_VFLAGS := --binary --timing --assert -j 2 --top-module tb_outbuf \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
+TESTS += unit-outbuf
+
 # P = 8 runs every phase, P = 4 a shorter random phase
 .PHONY: unit-outbuf
 unit-outbuf: $(UNIT_OUTBUF_BUILD)/p8/Vtb_outbuf $(UNIT_OUTBUF_BUILD)/p4/Vtb_outbuf
