@@ -34,19 +34,19 @@ to. The output buffer absorbs LDPC backpressure of up to two sectors.
 The build is set by one structure, ``rfl_cfg_t``, the ``Cfg`` parameter of
 ``rfl_rdc``. The following table gives its fields.
 
-=====================  ========  =============  ==========================================
-Field                  Default   Range          Meaning
-=====================  ========  =============  ==========================================
-``lanes``              8         4, 8           P, samples and LLRs per clock
-``fir_taps``           12        8 to 16        FIR taps N
-``sova_depth``         32        16 to 64       SOVA survivor depth D (multiple of 16)
-``sova_block``         128       128            SOVA core block B in bits
-``sova_warmup``        16        16             SOVA warm-up A in bits
-``sector_bits_max``    40960     40960          largest sector in bits
-``desc_depth``         8         8              descriptor FIFO entries
-``inflight_depth``     4         4              in-flight fragment queue entries
-``sector_queue_depth`` 8         8              output-buffer sector queue entries
-=====================  ========  =============  ==========================================
+======================  ========  =============  ==========================================
+Field                   Default   Range          Meaning
+======================  ========  =============  ==========================================
+``lanes``               8         4, 8           P, samples and LLRs per clock
+``fir_taps``            12        8 to 16        FIR taps N
+``sova_depth``          32        16 to 64       SOVA survivor depth D (multiple of 16)
+``sova_block``          128       128            SOVA core block B in bits
+``sova_warmup``         16        16             SOVA warm-up A in bits
+``sector_bits_max``     40960     40960          largest sector in bits
+``desc_depth``          8         8              descriptor FIFO entries
+``inflight_depth``      4         4              in-flight fragment queue entries
+``sector_queue_depth``  8         8              output-buffer sector queue entries
+======================  ========  =============  ==========================================
 
 The SOVA update depth is U = D/2, the window is W = A + B + D + U bits and the
 number of engines is N_E = ceil(P·W/B). At the default W is 192 and N_E is 12.
@@ -205,8 +205,8 @@ discard state. Sectors already in the buffer still drain.
 ===========================================  ===============================  =========  ============
 Case                                         Action                           Flag       Event
 ===========================================  ===============================  =========  ============
-read gate rises with no descriptor, no read  fragment ignored                            NO_DESC
-read gate rises with no descriptor in a read read aborted                     TRUNCATED  NO_DESC
+gate rise with no descriptor, no read        fragment ignored                            NO_DESC
+gate rise with no descriptor, read active    read aborted                     TRUNCATED  NO_DESC
 descriptor without ``first``, no read        discarded, counted                          DISCARD
 descriptor without ``restart``, discard      discarded, counted                          DISCARD
 no sync mark in the window                   no data, read aborted            TRUNCATED  SYNC_TIMEOUT
@@ -305,55 +305,55 @@ configuration lock is closed.
 The register map is given below. Unlisted addresses end with PSLVERR.
 Reserved bits read 0 and ignore writes.
 
-========  ================  ======  =========  =============================================
-Offset    Name              Access  Reset      Fields
-========  ================  ======  =========  =============================================
-0x000     ID                RO      0x52464C01 identifier and version
-0x004     BUILD             RO      build      [7:0] LANES, [15:8] TAPS, [23:16] DEPTH
-0x008     CTRL              RW/W1P  0x0        [0] ENABLE (RW), [1] ABORT (W1P),
-                                               [2] FIR_RELOAD (W1P), [3] CNT_CLEAR (W1P)
-0x00C     STATUS            RO      0x4        [0] BUSY, [1] LOCK, [2] CHAN_RESET,
-                                               [3] CFG_LOCKED, [5:4] SYNC_ERRS
-0x010     IRQ_STATUS        W1C     0x0        [8:0] one bit per event, section 6.4
-0x014     IRQ_ENABLE        RW      0x0        [8:0]
-0x018     DESC_PUSH         WO      0x0        descriptor, section 4.2
-0x01C     DESC_LEVEL        RO      0x0        [3:0] descriptors in the FIFO, pclk view
-0x020     CNT_SECTORS       RO      0x0        sectors sent on AXI4-Stream
-0x024     CNT_OVERFLOW      RO      0x0        sectors sent with OVERFLOW
-0x028     CNT_TRUNC         RO      0x0        sectors sent with TRUNCATED
-0x02C     CNT_SYNC_TIMEOUT  RO      0x0        SYNC_TIMEOUT events
-0x030     CNT_TA            RO      0x0        TA events
-0x034     CNT_DISCARD       RO      0x0        discarded descriptors
-0x040     SECTOR_BITS       CFG     0x8000     [15:0] 4,096 to 40,960, multiple of P
-0x044     SYNC_PATTERN      CFG     0x0000A1B7 [31:0] mark, last SYNC_LEN bits used
-0x048     SYNC_CTRL         CFG     0x110      [5:0] SYNC_LEN (8 to 32), [9:8] SYNC_TOL (0 to 2)
-0x04C     SYNC_WINDOW       CFG     0x02400100 [15:0] SYNC_WIN_START, [31:16] SYNC_WIN_END
-0x060     ACQ_DFT           CFG     0x00C00040 [15:0] ACQ_DFT_START, [31:16] ACQ_DFT_END
-0x064     ACQ_TRACK         CFG     0x100      [15:0] ACQ_TRACK
-0x068     ACQ_LMS           CFG     0x200      [15:0] ACQ_LMS
-0x06C     ACQ_TA            CFG     0x80       [15:0] ACQ_TA
-0x080     OMEGA_NOM         CFG     0x1000000  [25:0] ω_nom, unsigned 2.24
-0x084     LOOP_GAINS        CFG     0x9786     [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
-                                               [15:12] KI_TRK (right shifts)
-0x088     LOCK_CTRL         CFG     0x2010     [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
-0x08C     ZPS_TRIM          CFG     0x0        [7:0] signed, 1/256 of T
-0x0A0     AGC_TARGET        CFG     0x400      [15:0] mean x² of the preamble at the
-                                               frontend output
-0x0A4     AGC_CTRL          CFG     0x440200   [11:0] GAIN_INIT (unsigned 4.8),
-                                               [19:16] MU_PRE, [23:20] MU_DD (right shifts)
-0x0A8     DC_CTRL           CFG     0x64       [3:0] MU_PRE, [7:4] MU_DD (right shifts)
-0x0AC     TA_CTRL           CFG     0x00040410 [7:0] TA_THRESH (ADC LSB), [15:8] TA_ASSERT (N words),
-                                               [23:16] TA_RELEASE (M words), [31] TA_ERASE
-0x0B0     TA_MAX            CFG     0x400      [15:0] longest ``ta`` in words
-0x0C0     LMS_MU            CFG     0x8        [3:0] right shift of the LMS step
-0x0C4     TARGET            CFG     0x081008   [5:0] G0, [13:8] G1, [21:16] G2, signed
-0x0C8     LLR_SCALE         CFG     0x4        [3:0] unsigned 2.2
-0x100+4i  FIR_TAP[i]        CFG     see text   [9:0] initial tap i, signed 2.8, i below N
-0x140+4i  FIR_ADAPT[i]      RO      0x0        [9:0] adapted tap i, i below N
-0x200+4c  PDNP_PRED[c]      CFG     0x0        [7:0] P1, [15:8] P2, signed 1.6
-0x220+4c  PDNP_WEIGHT[c]    CFG     0x2        [2:0] WSHIFT, [3] WADD, [15:8] BIAS
-0x280+4t  BRANCH_M[t]       CFG     see text   [7:0] signed branch constant of branch t
-========  ================  ======  =========  =============================================
+========  ================  ======  ===========  =============================================
+Offset    Name              Access  Reset        Fields
+========  ================  ======  ===========  =============================================
+0x000     ID                RO      0x52464C01   identifier and version
+0x004     BUILD             RO      build        [7:0] LANES, [15:8] TAPS, [23:16] DEPTH
+0x008     CTRL              RW/W1P  0x0          [0] ENABLE (RW), [1] ABORT (W1P),
+                                                 [2] FIR_RELOAD (W1P), [3] CNT_CLEAR (W1P)
+0x00C     STATUS            RO      0x4          [0] BUSY, [1] LOCK, [2] CHAN_RESET,
+                                                 [3] CFG_LOCKED, [5:4] SYNC_ERRS
+0x010     IRQ_STATUS        W1C     0x0          [8:0] one bit per event, section 6.4
+0x014     IRQ_ENABLE        RW      0x0          [8:0]
+0x018     DESC_PUSH         WO      0x0          descriptor, section 4.2
+0x01C     DESC_LEVEL        RO      0x0          [3:0] descriptors in the FIFO, pclk view
+0x020     CNT_SECTORS       RO      0x0          sectors sent on AXI4-Stream
+0x024     CNT_OVERFLOW      RO      0x0          sectors sent with OVERFLOW
+0x028     CNT_TRUNC         RO      0x0          sectors sent with TRUNCATED
+0x02C     CNT_SYNC_TIMEOUT  RO      0x0          SYNC_TIMEOUT events
+0x030     CNT_TA            RO      0x0          TA events
+0x034     CNT_DISCARD       RO      0x0          discarded descriptors
+0x040     SECTOR_BITS       CFG     0x8000       [15:0] 4,096 to 40,960, multiple of P
+0x044     SYNC_PATTERN      CFG     0x0000A1B7   [31:0] mark, last SYNC_LEN bits used
+0x048     SYNC_CTRL         CFG     0x110        [5:0] SYNC_LEN (8 to 32), [9:8] SYNC_TOL (0 to 2)
+0x04C     SYNC_WINDOW       CFG     0x02400100   [15:0] SYNC_WIN_START, [31:16] SYNC_WIN_END
+0x060     ACQ_DFT           CFG     0x00C00040   [15:0] ACQ_DFT_START, [31:16] ACQ_DFT_END
+0x064     ACQ_TRACK         CFG     0x100        [15:0] ACQ_TRACK
+0x068     ACQ_LMS           CFG     0x200        [15:0] ACQ_LMS
+0x06C     ACQ_TA            CFG     0x80         [15:0] ACQ_TA
+0x080     OMEGA_NOM         CFG     0x1000000    [25:0] ω_nom, unsigned 2.24
+0x084     LOOP_GAINS        CFG     0x9786       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
+                                                 [15:12] KI_TRK (right shifts)
+0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
+0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T
+0x0A0     AGC_TARGET        CFG     0x400        [15:0] mean x² of the preamble at the
+                                                 frontend output
+0x0A4     AGC_CTRL          CFG     0x440200     [11:0] GAIN_INIT (unsigned 4.8),
+                                                 [19:16] MU_PRE, [23:20] MU_DD (right shifts)
+0x0A8     DC_CTRL           CFG     0x64         [3:0] MU_PRE, [7:4] MU_DD (right shifts)
+0x0AC     TA_CTRL           CFG     0x00040410   [7:0] TA_THRESH (ADC LSB), [15:8] TA_ASSERT (N words),
+                                                 [23:16] TA_RELEASE (M words), [31] TA_ERASE
+0x0B0     TA_MAX            CFG     0x400        [15:0] longest ``ta`` in words
+0x0C0     LMS_MU            CFG     0x8          [3:0] right shift of the LMS step
+0x0C4     TARGET            CFG     0x081008     [5:0] G0, [13:8] G1, [21:16] G2, signed
+0x0C8     LLR_SCALE         CFG     0x4          [3:0] unsigned 2.2
+0x100+4i  FIR_TAP[i]        CFG     see text     [9:0] initial tap i, signed 2.8, i below N
+0x140+4i  FIR_ADAPT[i]      RO      0x0          [9:0] adapted tap i, i below N
+0x200+4c  PDNP_PRED[c]      CFG     0x0          [7:0] P1, [15:8] P2, signed 1.6
+0x220+4c  PDNP_WEIGHT[c]    CFG     0x2          [2:0] WSHIFT, [3] WADD, [15:8] BIAS
+0x280+4t  BRANCH_M[t]       CFG     see text     [7:0] signed branch constant of branch t
+========  ================  ======  ===========  =============================================
 
 FIR_TAP[i] resets to 256 (1.0) at the cursor tap C = N/2 - 1 and to 0
 elsewhere. BRANCH_M[t] resets to the noiseless target level of branch t with
@@ -468,18 +468,18 @@ fragment, back-to-back sectors leave the port with at most one idle clock
 between them while ``tready`` is high. The latencies are given below in clocks
 of ``clk_i`` at the default build.
 
-======================================  ==========  ======================================
-Path                                    Budget      Figure
-======================================  ==========  ======================================
-ADC word to frontend output             4           registered input plus 3
-frontend to timing output               8
-timing to equalizer output              5
-timing loop, NCO decision to correction 18
-SOVA input to output                    256         W + B/P + 16 at most
-SOVA output to output buffer            3
-output buffer, cut-through              2
-ADC word to AXI4-Stream, LDPC ready     320
-======================================  ==========  ======================================
+==========================================  ========  ========================================
+Path                                        Budget    Figure
+==========================================  ========  ========================================
+ADC word to frontend output                 4         registered input plus 3
+frontend to timing output                   8
+timing to equalizer output                  5
+timing loop, NCO decision to correction     18
+SOVA input to output                        256       W + B/P + 16 at most
+SOVA output to output buffer                3
+output buffer, cut-through                  2
+ADC word to AXI4-Stream, LDPC ready         320
+==========================================  ========  ========================================
 
 9. Area estimate
 ================

@@ -15,20 +15,20 @@ corrects both in one clock, after which the loop closes.
 
 The unit is built from the modules below.
 
-================  ==========================================================
-Module            Function
-================  ==========================================================
-``rfl_timing``    input register, 11-word input delay, glue, loop state
-``rfl_tim_zps``   DFT, CORDIC use, phase and slope estimate, jump
-``rfl_tim_cordic`` pipelined vectoring CORDIC, 11 iterations, 6 stages
-``rfl_tim_subfilt`` Farrow sub-filters for every base sample (shift-add)
-``rfl_tim_nco``   instant recursion over P + 2 candidates
-``rfl_tim_horner`` lane select and three Horner multiply-add stages
-``rfl_tim_repack`` 3P-sample repacker, rate error
-``rfl_tim_pd``    MM phase detector, blanking
-``rfl_tim_loop``  PI filter, integrator, ω register
-``rfl_tim_lock``  lock detector
-================  ==========================================================
+====================  ==========================================================
+Module                Function
+====================  ==========================================================
+``rfl_timing``        input register, 11-word input delay, glue, loop state
+``rfl_tim_zps``       DFT, CORDIC use, phase and slope estimate, jump
+``rfl_tim_cordic``    pipelined vectoring CORDIC, 11 iterations, 6 stages
+``rfl_tim_subfilt``   Farrow sub-filters for every base sample (shift-add)
+``rfl_tim_nco``       instant recursion over P + 2 candidates
+``rfl_tim_horner``    lane select and three Horner multiply-add stages
+``rfl_tim_repack``    3P-sample repacker, rate error
+``rfl_tim_pd``        MM phase detector, blanking
+``rfl_tim_loop``      PI filter, integrator, ω register
+``rfl_tim_lock``      lock detector
+====================  ==========================================================
 
 2. Ports
 ========

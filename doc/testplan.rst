@@ -1,0 +1,267 @@
+==============================
+Riffle-RDC Top-Level Test Plan
+==============================
+
+1. Testbench
+============
+
+The top-level testbench ``rfl_tb_top`` instantiates ``rfl_rdc`` with the
+build set by its integer parameters ``LANES``, ``TAPS`` and ``DEPTH``, and
+builds ``Cfg`` with ``rfl_pkg::rfl_cfg_make``. The build with four lanes
+passes its own AXI4-Stream request type with 4 x 6-bit ``tdata``. ``clk``
+runs at 400 MHz and ``pclk`` at a period of 9.7 ns with an unrelated phase.
+
+The classes live in ``rfl_tb_pkg``. Their roles are given in the following
+table.
+
+=======================  ================================================================
+Class                    Role
+=======================  ================================================================
+``rfl_tb_scenario``      randomizes a read under constraints and writes the scenario file
+``rfl_tb_model``         predicts sectors, events, counters and status from the scenario
+``rfl_tb_afe_driver``    plays the waveform file on ``adc_i`` and ``rd_gate_i``
+``rfl_tb_apb_agent``     APB4 accesses, each checked for ``pready`` and ``pslverr``
+``rfl_tb_axis_agent``    AXI4-Stream sink with random and long backpressure, and monitor
+``rfl_tb_scoreboard``    compares every observed sector with the model
+``rfl_tb_coverage``      covergroups on scenarios and observed sectors
+``rfl_tb_env``           firmware sequence, resets, end-of-run checks
+=======================  ================================================================
+
+The module ``rfl_tb_port_sva`` is bound into ``rfl_rdc`` and checks the
+port rules of section 3.
+
+1.1 Three-step flow
+-------------------
+
+Every case runs in three steps. The simulation binary is started with
+``+plan=<dir>/case.scn +seed=<n>`` and writes the scenario file. The waveform
+generator then writes the ADC waveform and the trained register values. The
+binary runs again with ``+run=<dir>/case +seed=<n>`` and rebuilds the same
+scenario from the seed. Payload bits come from a splitmix64 generator seeded
+by the case seed, so both runs hold the same bits.
+
+In the run step the testbench resets both domains, programs its own register
+setup and then every line of the register file, sets CTRL.ENABLE, pushes the
+descriptors and plays the waveform. The run step is started with
+``--x-initial unique`` in the build and ``+verilator+rand+reset+2``, so every
+flop starts at a random value.
+
+1.2 Scenario figures
+--------------------
+
+The scenario fixes the medium and register figures below. The case list
+fixes the sector size, the sector count and the kind.
+
+================  ===============  ==========================================
+Figure            Value            Note
+================  ===============  ==========================================
+ω                 1.0              OMEGA_NOM = 0x1000000
+PW50/T            2.0
+SNR               30 dB            as defined by the waveform generator
+amp               16 ADC LSB       peak of the isolated transition response
+target            8, 16, 8         TARGET reset value
+preamble          288 to 352 bits  multiple of 4, random per case
+sync mark         0xA1B7, 16 bits  SYNC_TOL 1, or 2 in ``sync_err2``
+sync window       256 to 576 bits  SYNC_WINDOW reset value
+pad               D + U + 64 bits
+gap               1,500 to 2,500   clocks after each fragment
+================  ===============  ==========================================
+
+2. Reference model
+==================
+
+The model replays the read at transaction level, fragment by fragment, in
+the order of the read gate rises found in the waveform file. Descriptor
+pushes, resets and aborts are placed on the same clock axis. At each rise it
+applies the rules of the front half: no descriptor, discard state, a
+descriptor without ``first`` outside a read, a ``first`` descriptor, or a
+continuation. An accepted fragment delivers its data bits to the open sector
+and opens a new sector every SECTOR_BITS bits. Every abort closes the open
+sector as TRUNCATED, flushes the model's descriptor FIFO and enters the
+discard state.
+
+The sync search is run on the written bits. A scenario is rejected unless
+the mark is the only match in the search window for every framer bit count
+from 2 bits before to P + 2 bits after the medium index. The distance of
+that match is the expected STATUS.SYNC_ERRS.
+
+2.1 Timing bounds
+-----------------
+
+The model does not know the latency of the design. Where a prediction
+depends on it, the model gives a range from the bounds below.
+
+========================  ==========  =========================================
+Bound                     Value       Use
+========================  ==========  =========================================
+ADC to AXIS latency       400 clocks  stated with the waveform format
+timing slack              32 clocks   synchronizers and the status snapshot
+guaranteed buffer         2 sectors   no OVERFLOW below this backlog
+largest buffer            8 sectors   sector queue, or 2 x 40,960 bits of RAM
+========================  ==========  =========================================
+
+An abort at clock t closes the open sector between the data bit that reached
+the ADC at t - 432 and the one at t + 32. A case places the abort so that
+this range lies inside one sector. A channel reset cuts the read's output.
+Every sector whose last bit reached the ADC 432 clocks plus the stall budget
+before the reset must have left the port.
+
+Under a long stall a sector is expected to leave without OVERFLOW when its
+last beat enters the buffer with a backlog below two sectors. It is expected
+to leave with OVERFLOW when its first beat enters after more beats than the
+largest buffer holds, while the stall still lasts. Other sectors may carry
+either flag.
+
+A thermal asperity of L bits starting at data bit a can set ``ta`` on the
+bits from a - P to a + L - 1 + 6P, which allows N = 4 words of assert delay,
+M = 4 words of release delay and one word of slack. Every sector holding
+such a bit must carry TA. With TA_ERASE set, the bits from a + 7P to
+a + L - 1 - 2P must be erased. Bit signs are not checked from a - 4P to
+64P past the end of that range.
+
+3. Checks
+=========
+
+3.1 Per sector
+--------------
+
+The scoreboard checks the items below on every sector that leaves the port.
+
+* The sector has SECTOR_BITS/P beats, ``sos`` is set on the first beat only
+  and ``tlast`` on the last beat only.
+* OVERFLOW, TRUNCATED and TA flags are zero before ``tlast`` and equal the
+  prediction on ``tlast``.
+* Every bit before the zero tail is a non-zero LLR whose sign equals the
+  written bit. A single bit error or erasure fails the case.
+* The zero tail starts where the model predicts. A sector with OVERFLOW may
+  start its zero tail anywhere, and every LLR after its start is zero.
+* Sectors leave in order and none is missing or extra.
+
+3.2 End of run
+--------------
+
+After the last expected sector the testbench waits 64 pclk cycles for the
+status snapshot and checks the following.
+
+* IRQ_STATUS equals the predicted event set exactly, and ``irq_o`` equals its
+  OR with IRQ_ENABLE.
+* CNT_SECTORS, CNT_TRUNC, CNT_SYNC_TIMEOUT, CNT_TA and CNT_DISCARD equal the
+  model. CNT_SECTORS also equals the sectors seen since the last channel
+  reset, and CNT_OVERFLOW the sectors seen with OVERFLOW.
+* DESC_LEVEL equals the model, STATUS.CHAN_RESET and STATUS.CFG_LOCKED are
+  clear, and STATUS.SYNC_ERRS equals the distance of the last match.
+* A W1C write clears IRQ_STATUS and ``irq_o``, and CTRL.CNT_CLEAR clears the
+  counters.
+
+Every test with a ``first`` descriptor also checks that STATUS.CFG_LOCKED is
+set after the push and that a CFG write then ends with PSLVERR and changes
+nothing. A watchdog fails the run 40,000 clocks after the end of the
+waveform.
+
+3.3 Port assertions
+-------------------
+
+The bound assertions are listed below.
+
+==========================  ==========================================================
+Assertion                   Rule
+==========================  ==========================================================
+a_axis_idle_in_reset        ``tvalid`` low while ``rst_ni`` is low
+a_axis_valid_held           ``tvalid`` stays high until ``tready``
+a_axis_payload_stable       ``tdata``, ``tlast`` and ``tuser`` stable while stalled
+a_axis_flags_on_last        ``tuser[3:1]`` zero on beats without ``tlast``
+a_axis_llr_range            no LLR of -32
+a_axis_known                no unknown value on a valid beat
+a_apb_ready                 ``pready`` high in every access phase
+a_apb_response_known        ``pready`` and ``pslverr`` known in an access phase
+a_apb_irq_known             ``irq_o`` known out of APB reset
+a_apb_setup_then_access     requester rule, setup followed by access
+a_apb_request_stable        requester rule, request held from setup to access
+==========================  ==========================================================
+
+4. Test cases
+=============
+
+The cases are listed in ``dv/tests/cases/top.cases`` with their seeds and
+plusargs. They are described in the following table.
+
+=============  ==================================================================
+Case           Scenario and checks
+=============  ==================================================================
+main_4k        one fragment of six 4,096-bit sectors, random backpressure within
+               two sectors, every beat and flag, READ_DONE only, counters
+main_32k       the same with two 32,768-bit sectors
+split          three fragments of one read cut inside sectors, split sectors
+               intact
+sync_err2      SYNC_TOL 2 and two bit errors in the written mark, STATUS.SYNC_ERRS
+               of 2, data intact
+overflow       twenty 4,096-bit sectors with ``tready`` low for 7,000 clocks,
+               full length of every sector, OVERFLOW on the predicted sectors,
+               data before every zero tail intact, CNT_OVERFLOW
+rg_drop        the read gate falls inside a sector of fragment 1, the pushed
+               continuation is discarded, a restart read follows intact,
+               RG_DROP, DISCARD and READ_DONE
+no_desc        a fragment with no descriptor is ignored, then a read loses its
+               second descriptor and its split sector is closed TRUNCATED at the
+               fragment boundary, a restart read follows intact
+discard        a continuation descriptor with no read active is discarded and its
+               fragment ignored, the next read is intact
+rst_chan       ``rst_ni`` alone inside a sector, AXIS idle in reset, CHAN_RESET
+               seen, DESC_PUSH refused and the FIFO empty in reset, a push from
+               the first pclk cycle after the reset, restart read intact,
+               counters cleared by the reset
+rst_apb        ``presetn_ni`` alone inside a sector, ABORT, open sector TRUNCATED,
+               a write from the first pclk cycle after the reset, registers back
+               to reset values, restart read intact
+abort          CTRL.ABORT inside a sector, ABORT, open sector TRUNCATED, restart
+               read intact
+ta             a 256-bit thermal asperity of 26 LSB in the middle of a sector,
+               TA on that sector only, TA event, CNT_TA of 1, data outside the
+               asperity intact
+ta_erase       the same with TA_ERASE set, LLRs erased over the asperity and
+               nowhere else
+regs           reset values, field masks, byte strobes, every PSLVERR case of
+               the datasheet, configuration lock, full FIFO, each reset alone
+               with the FIFO full and an access in its first cycle
+=============  ==================================================================
+
+A push or write in the first cycle after a reset is started so that the
+first pclk edge after the reset input rises samples its setup phase. If it
+ends with PSLVERR it is repeated, and it must be taken within 64 accesses.
+An access that ends without PSLVERR must have taken effect.
+
+5. Cover points
+===============
+
+The covergroups sample once per case and once per observed sector. Their
+points are given below. Verilator writes them to ``coverage.dat`` in each
+case folder.
+
+====================  ==================================================================
+Point                 Bins
+====================  ==================================================================
+cp_kind               every case kind
+cp_sector_bits        4,096, between, 32,768 and above
+cp_frags              none, one, two or three, four or more
+cp_backpressure       always ready, random within budget, long stall
+cp_sync_tol           0, 1, 2
+cp_sync_errs          0, 1, 2
+cp_lanes              4, 8
+cp_overflow           sector flag
+cp_trunc              sector flag
+cp_ta                 sector flag
+cp_stalled            ``tready`` low during the sector
+cp_split              sector spans two fragments
+cp_ending             read ended normally, aborted, cut by a channel reset
+x_flags               OVERFLOW by TRUNCATED
+x_split_stalled       split by stalled
+====================  ==================================================================
+
+6. Running
+==========
+
+``make test-top`` builds the testbench in ``build/tb/`` and runs every case.
+The build is selected with ``LANES``, ``TAPS`` and ``DEPTH``, for example
+``make test-top LANES=4 TAPS=8 DEPTH=16``. ``TB_ONLY`` limits the run to the
+named cases. A case marked ``xfail`` that fails is reported as XFAIL and does
+not fail the target. Any other failing case fails it.
