@@ -188,7 +188,7 @@ where τ is ``nco_phase_q`` two cycles before the jump. The jump is ``J = -e``
 in [-1/2, 1/2) and the integrator is preset to ``1 - ρ - ω_nom``, limited
 to ±2^-6. ω takes the preset value in the same cycle as the jump. The terms
 left out (ρ·(τ - 1/2), the second order of ω - 1 and the instant count over
-the last two cycles) stay below 2·|ω - 1| UI. When ``ta`` was seen in the
+the last two cycles) stay below 2·abs(ω - 1) UI. When ``ta`` was seen in the
 window the jump is zero and there is no preset.
 
 The DFT assumes ω_nom near 1 (within about ±0.5 %). The FIR taps are read
