@@ -1,0 +1,468 @@
+#!/usr/bin/env python3
+# =============================================================================
+# acquisition.py : floating-point model of timing acquisition
+# =============================================================================
+"""Usage: acquisition.py [--snr DB] [--trials N] [--ppm LIST] [--site SITE] ..."""
+
+import argparse
+import math
+import sys
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+from channel import adc, synthesize
+from scenario import Fragment, Scenario, lay_out
+from training import Training
+
+# =============================================================================
+# Pipeline, read format and targets
+# =============================================================================
+
+LANES          = 8
+FRONTEND_DELAY = 4        # clocks, ADC word to frontend output
+FARROW_DELAY   = 8        # clocks, NCO decision to interpolant word out
+LOOP_DELAY     = 18       # clocks, NCO decision to its correction
+DFT_DELAY      = 2        # clocks, word sum and sub-window accumulator
+CORDIC_DELAY   = 6        # clocks, 12 vectoring iterations
+FIT_DELAY      = 5        # clocks, unwrap, weight, accumulate, extrapolate, scale
+
+PREAMBLE       = 256
+SYNC_LEN       = 16
+SYNC_PATTERN   = 0xA1B7
+DATA_BITS      = 4096
+PAD_BITS       = 64
+LEAD_WORDS     = 16
+
+OMEGA_NOM      = 1.0012
+SNR_DB         = 23.6
+LOCK_LIMIT     = 0.10
+JITTER_LIMIT   = 0.03
+
+# The word sum enters the phase path with its LSB at 2^-KP_POINT sample and
+# the frequency integrator at 2^-KI_POINT sample per bit, ahead of the shifts.
+KP_POINT       = 10
+KI_POINT       = 18
+
+
+@dataclass
+class Setup:
+    """Acquisition schedule, estimator and loop settings."""
+    site: str = "input"
+    delay: int = 13
+    dft_start: int = 16
+    dft_end: int = 256
+    window: int = 16
+    kp_acq: int = 6
+    ki_acq: int = 8
+    kp_trk: int = 7
+    ki_trk: int = 12
+    track: int = 1024
+    trim: float = 0.0
+    cordic: int = 0
+    blank: int = 2
+    preamble: int = PREAMBLE
+    latency: int = LOOP_DELAY
+
+    def jump_clock(self):
+        """Clock of the NCO decision that takes the jump, rd_gate_i rise at clock 0."""
+        estimate = DFT_DELAY + CORDIC_DELAY + FIT_DELAY
+        if self.site == "input":
+            return self.dft_end // LANES - 1 + FRONTEND_DELAY + estimate
+        last = self.dft_end // LANES - 1 + FRONTEND_DELAY + self.delay
+        return last + FARROW_DELAY + estimate
+
+    def jump_word(self):
+        """First input word (from the rise) whose interpolants follow the jump."""
+        return self.jump_clock() - FRONTEND_DELAY - self.delay
+
+
+@dataclass
+class Trial:
+    ppm: float
+    seed: int
+    snr_db: float
+    errors: np.ndarray = None
+    bits: np.ndarray = None
+    offset: float = 0.0
+    peak: float = 0.0
+    peak_bit: int = 0
+    jitter: float = 0.0
+    jump_error: float = 0.0
+    ppm_error: float = 0.0
+    slipped: bool = False
+
+    @property
+    def locked(self):
+        return not self.slipped and self.peak <= LOCK_LIMIT
+
+
+# =============================================================================
+# Channel, training and readback
+# =============================================================================
+
+class Readback:
+    """Finish-line channel at one SNR with its trained gain and FIR."""
+
+    def __init__(self, snr_db, seed=1):
+        self.scn = Scenario(lanes=LANES, pw50=2.0, snr_db=snr_db, amp=20.0, target=(8, 16, 8),
+                            taps=12, agc_target=1024)
+        training = Training(self.scn, [seed, 99])
+        self.gain = training.gain / 256.0
+        self.taps = training.taps / 256.0
+        self.levels = np.unique([self._level(t) for t in range(8)]).astype(np.float64)
+
+        # preamble phase at 1/(4T) that puts the FIR output on the target
+        quarter = (-1j) ** np.arange(len(self.taps))
+        fir = np.angle(np.sum(self.taps * quarter)) / (np.pi / 2)
+        target = np.angle(np.sum(np.array(self.scn.target) * quarter[:3])) / (np.pi / 2)
+        self.fir_phase = fir - round(fir)
+        self.target_phase = target - round(target)
+
+    def _level(self, t):
+        g0, g1, g2 = self.scn.target
+        a = [2 * ((t >> j) & 1) - 1 for j in range(3)]
+        return g0 * a[0] + g1 * a[1] + g2 * a[2]
+
+    def readback(self, ppm, seed, omega_nom, preamble=PREAMBLE):
+        """Frontend output, scenario, rise word and first preamble bit of one fragment."""
+        rng = np.random.default_rng([seed, 7])
+        scn = replace(self.scn, omega=omega_nom * (1 + ppm * 1e-6), phase=rng.uniform(0, 1),
+                      lead=LEAD_WORDS + int(rng.integers(0, LANES)), noise_seed=seed)
+        data = rng.integers(0, 2, DATA_BITS, dtype=np.int8)
+        scn.fragments = [Fragment(preamble, SYNC_LEN, SYNC_PATTERN, DATA_BITS, PAD_BITS, 1,
+                                  data=data)]
+        bits_seed, wave_seed = np.random.SeedSequence([seed, 11]).spawn(2)
+        layout = lay_out(scn, bits_seed)
+        rise = int(np.argmax(layout.gate))
+        count = (rise + (preamble + SYNC_LEN + DATA_BITS + PAD_BITS) // LANES + 8) * LANES
+        times = layout.times[:count]
+        analog = synthesize(scn.channel(), layout.a, layout.first_bit, times, seed=wave_seed)
+        x = adc(analog) * self.gain
+        return x, scn, rise, layout.starts[0]
+
+
+# =============================================================================
+# Zero-phase start estimator
+# =============================================================================
+
+def cordic_angle(i, q, iterations):
+    """Vectoring CORDIC on integer I and Q, angle in radians."""
+    x, y = int(i) << 4, int(q) << 4
+    angle = 0.0
+    if x < 0:
+        x, y = -x, -y
+        angle = math.pi
+    for k in range(iterations):
+        if y > 0:
+            x, y = x + (y >> k), y - (x >> k)
+            angle += math.atan(2.0 ** -k)
+        else:
+            x, y = x - (y >> k), y + (x >> k)
+            angle -= math.atan(2.0 ** -k)
+    return wrap(angle, 2 * math.pi)
+
+
+def estimate(values, positions, setup):
+    """Intercept, slope (rad per sample) and mean position of the preamble tone phase.
+
+    values are the DFT input samples, positions their places in samples, and
+    the reference turns by -pi/2 per sample of the stream.
+    """
+    count = len(values) // setup.window * setup.window
+    values = np.asarray(values[:count]).reshape(-1, setup.window)
+    positions = np.asarray(positions[:count]).reshape(-1, setup.window)
+    index = np.arange(count).reshape(-1, setup.window)
+    reference = (-1j) ** (index % 4)
+    sums = np.sum(values * reference, axis=1)
+    if setup.cordic:
+        word = np.clip(np.floor(values + 0.5), -128, 127)
+        sums = np.sum(word * reference, axis=1)
+        phases = np.array([cordic_angle(s.real, s.imag, setup.cordic) for s in sums])
+    else:
+        phases = np.angle(sums)
+
+    # tone phase at each sub-window centre, then a straight line through them
+    tone = np.unwrap(phases) + np.pi / 2 * np.mean(index, axis=1)
+    centre = np.mean(positions, axis=1)
+    mean = np.mean(centre)
+    slope = np.sum((centre - mean) * (tone - np.mean(tone))) / np.sum((centre - mean) ** 2)
+    return np.mean(tone), slope, mean
+
+
+def wrap(phase, period):
+    return (phase + period / 2) % period - period / 2
+
+
+# =============================================================================
+# Timing loop
+# =============================================================================
+
+def farrow(x, position):
+    base = math.floor(position)
+    mu = position - base
+    xm, x0, x1, x2 = x[base - 1], x[base], x[base + 1], x[base + 2]
+    return (-mu * (mu - 1) * (mu - 2) / 6 * xm + (mu + 1) * (mu - 1) * (mu - 2) / 2 * x0
+            - (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2)
+
+
+def run(channel, setup, x, rise, omega_nom, words, log=None):
+    """Clocked timing loop: interpolant positions (samples) and decision clocks."""
+    taps = channel.taps[::-1]
+    span = len(taps)
+    levels = channel.levels
+    jump_clock = setup.jump_clock()
+    first_clock = FRONTEND_DELAY + setup.delay
+
+    positions = []
+    clocks = []
+    z = []
+    y_prev = 0.0
+    decided_prev = 0.0
+    word_sum = 0.0
+    word_blank = False
+    word_track = False
+    pending = {}
+
+    tau = rise * LANES + 0.5
+    step = omega_nom
+    closed = False
+    first_after_jump = None
+    dft_values = []
+    dft_positions = []
+    jump = None
+    preset = None
+
+    for w in range(words):
+        clock = first_clock + w
+        bit_count = w * LANES
+
+        # zero-phase start
+        if clock == jump_clock:
+            if setup.site == "input":
+                lo = rise * LANES + setup.dft_start
+                hi = rise * LANES + setup.dft_end
+                values = x[lo:hi]
+                where = np.arange(lo, hi, dtype=np.float64)
+            else:
+                values = dft_values
+                where = dft_positions
+            intercept, slope, mean = estimate(values, where, setup)
+            wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
+                                               + setup.trim)
+            error = wrap(intercept + slope * (tau - mean) - wanted, np.pi / 2)
+            jump = -error / slope
+            tau += jump
+            step = (np.pi / 2) / slope
+            preset = step
+            closed = True
+            first_after_jump = len(positions)
+
+        # loop corrections due in this clock
+        if clock in pending:
+            total, track, decided = pending.pop(clock)
+            if log is not None:
+                log.append((decided, clock))
+            kp = setup.kp_trk if track else setup.kp_acq
+            ki = setup.ki_trk if track else setup.ki_acq
+            tau += total * 2.0 ** -(KP_POINT + kp)
+            step += total * 2.0 ** -(KI_POINT + ki)
+
+        # interpolants of this word
+        end = (rise + w + 1) * LANES
+        while tau < end:
+            k = len(positions)
+            value = farrow(x, tau)
+            positions.append(tau)
+            clocks.append(clock)
+            z.append(value)
+            if setup.site == "farrow" and setup.dft_start <= bit_count < setup.dft_end:
+                dft_values.append(value)
+                dft_positions.append(tau)
+
+            # equalizer, slicer and Mueller-Muller detector
+            if k >= span:
+                y = float(np.dot(taps, z[k - span + 1:k + 1]))
+            else:
+                y = 0.0
+            decided = levels[np.argmin(np.abs(levels - y))]
+            pd = y * decided_prev - y_prev * decided
+            y_prev, decided_prev = y, decided
+
+            word_sum += pd
+            if first_after_jump is None or k < first_after_jump + setup.blank * LANES:
+                word_blank = True
+            if k % LANES == 0:
+                word_track = bit_count >= setup.track
+            if k % LANES == LANES - 1:
+                if closed and not word_blank:
+                    due = clock + setup.latency
+                    old = pending.get(due, (0.0, word_track, clock))
+                    pending[due] = (old[0] + word_sum, word_track, clock)
+                word_sum = 0.0
+                word_blank = False
+            tau += step
+
+    return np.array(positions), np.array(clocks), jump, preset
+
+
+# =============================================================================
+# One trial and its figures
+# =============================================================================
+
+def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
+    x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble)
+    preamble = setup.preamble
+    words = (preamble + SYNC_LEN + DATA_BITS) // LANES + 4
+    positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words)
+    result = Trial(ppm, seed, channel.scn.snr_db)
+
+    # interpolant times against the nearest bit instants, from bit 256 on
+    times = positions / scn.omega + scn.phase - k0
+    end = preamble + SYNC_LEN + DATA_BITS
+    keep = (times > preamble - 0.5) & (times < end - 0.5)
+    times = times[keep]
+    bits = np.floor(times + 0.5)
+    error = times - bits
+    data = bits >= preamble + SYNC_LEN
+
+    result.slipped = bool(bits[0] != preamble or np.any(np.diff(bits) != 1))
+    result.offset = float(np.mean(error[data]))
+    centred = error - result.offset
+    worst = int(np.argmax(np.abs(centred)))
+    result.errors = centred
+    result.bits = bits.astype(np.int64)
+    result.peak = float(abs(centred[worst]))
+    result.peak_bit = int(bits[worst])
+    result.jitter = float(np.sqrt(np.mean(centred[data] ** 2)))
+    result.jump_error = float(error[0])
+    result.ppm_error = (preset / scn.omega - 1) * 1e6
+    return result
+
+
+def trials(channel, setup, ppm, count, first_seed=1, omega_nom=OMEGA_NOM):
+    return [trial(channel, setup, ppm, first_seed + n, omega_nom) for n in range(count)]
+
+
+# =============================================================================
+# Timeline
+# =============================================================================
+
+def timeline(setup):
+    """Clock-by-clock events from the rd_gate_i rise (clock 0) to tracking."""
+    start = setup.dft_start // LANES
+    last = setup.dft_end // LANES - 1
+    jump = setup.jump_clock()
+    word = setup.jump_word()
+    nco = FRONTEND_DELAY + setup.delay
+    if setup.site == "input":
+        seen, done = start + FRONTEND_DELAY, last + FRONTEND_DELAY
+    else:
+        seen, done = start + nco + FARROW_DELAY, last + nco + FARROW_DELAY
+    closed = jump + setup.blank
+    track = setup.track // LANES + nco
+    return sorted([
+        (0, "rd_gate_i high, word 0 at adc_i; the NCO runs open at omega_nom"),
+        (FRONTEND_DELAY, "word 0 at the frontend output"),
+        (nco, "word 0 at the Farrow input, first NCO decision"),
+        (seen, f"first DFT word (word {start}, bit {setup.dft_start})"),
+        (done, f"last DFT word (word {last}, bit {setup.dft_end - 1})"),
+        (done + DFT_DELAY, "last sub-window sum registered"),
+        (done + DFT_DELAY + CORDIC_DELAY, "last sub-window phase out of the CORDIC"),
+        (jump, f"phase jump and frequency preset, NCO decision for word {word}; loop closed"),
+        (closed, f"first NCO decision whose word is not blanked (word {word + setup.blank})"),
+        (closed + setup.latency, "first correction from an unblanked word"),
+        (track, f"first NCO decision of a word at bit {setup.track} (tracking sideband)"),
+        (track + setup.latency, "first correction with tracking gains"),
+    ], key=lambda row: row[0])
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+def print_lock(channel, setup, ppms, count, first_seed, omega_nom):
+    print(f"{'ppm':>6s} {'locked':>8s} {'peak_med':>9s} {'peak_max':>9s} {'jit_mean':>9s} "
+          f"{'jit_max':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s}")
+    for ppm in ppms:
+        results = trials(channel, setup, ppm, count, first_seed, omega_nom)
+        jump = np.array([r.jump_error for r in results])
+        preset = np.array([r.ppm_error for r in results])
+        peak = np.array([r.peak for r in results])
+        jitter = np.array([r.jitter for r in results])
+        offset = np.array([r.offset for r in results])
+        locked = sum(r.locked for r in results)
+        print(f"{ppm:+6.0f} {locked:4d}/{count:<3d} {np.median(peak):9.4f} {np.max(peak):9.4f} "
+              f"{np.mean(jitter):9.4f} {np.max(jitter):8.4f} {np.mean(offset):+8.4f} "
+              f"{np.sqrt(np.mean(jump ** 2)):9.4f} {np.sqrt(np.mean(preset ** 2)):10.0f}")
+
+
+def print_jitter(setup, snrs, count, first_seed):
+    print(f"{'snr_db':>7s} {'locked':>8s} {'jit_rms':>8s} {'jit_p90':>8s} {'jit_max':>8s}")
+    for snr in snrs:
+        channel = Readback(snr)
+        results = trials(channel, setup, 0.0, count, first_seed, 1.0)
+        jitter = np.array([r.jitter for r in results if r.locked])
+        if len(jitter) == 0:
+            jitter = np.array([math.nan])
+        print(f"{snr:7.1f} {len(results) - np.sum([not r.locked for r in results]):4d}/{count:<3d} "
+              f"{np.sqrt(np.mean(jitter ** 2)):8.4f} {np.percentile(jitter, 90):8.4f} "
+              f"{np.max(jitter):8.4f}")
+
+
+def numbers(text, kind=float):
+    return [kind(v) for v in text.split(",") if v]
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="timing acquisition model")
+    parser.add_argument("--snr", type=float, default=SNR_DB, help="dB")
+    parser.add_argument("--trials", type=int, default=100)
+    parser.add_argument("--seed", type=int, default=1, help="first trial seed")
+    parser.add_argument("--ppm", default="1000,0,-1000", help="offsets from omega_nom")
+    parser.add_argument("--omega-nom", type=float, default=OMEGA_NOM)
+    parser.add_argument("--site", choices=("input", "farrow"), default=Setup.site)
+    parser.add_argument("--delay", type=int, default=Setup.delay, help="clocks ahead of the Farrow")
+    parser.add_argument("--dft", default=f"{Setup.dft_start},{Setup.dft_end}",
+                        help="ACQ_DFT_START,ACQ_DFT_END in bits")
+    parser.add_argument("--window", type=int, default=Setup.window, help="sub-window in samples")
+    parser.add_argument("--gains", default=f"{Setup.kp_acq},{Setup.ki_acq},{Setup.kp_trk},"
+                        f"{Setup.ki_trk}", help="KP_ACQ,KI_ACQ,KP_TRK,KI_TRK")
+    parser.add_argument("--track", type=int, default=Setup.track, help="ACQ_TRACK in bits")
+    parser.add_argument("--trim", type=float, default=Setup.trim, help="ZPS trim in T")
+    parser.add_argument("--cordic", type=int, default=Setup.cordic,
+                        help="CORDIC iterations on 8-bit samples, 0 for atan2")
+    parser.add_argument("--blank", type=int, default=Setup.blank,
+                        help="words after the jump also blanked")
+    parser.add_argument("--preamble", type=int, default=PREAMBLE, help="bits, lock counted from its end")
+    parser.add_argument("--latency", type=int, default=LOOP_DELAY, help="loop clocks")
+    parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
+    parser.add_argument("--jitter-snr", help="list of SNRs for the jitter table at omega = 1")
+    args = parser.parse_args(argv[1:])
+
+    start, end = numbers(args.dft, int)
+    kp_acq, ki_acq, kp_trk, ki_trk = numbers(args.gains, int)
+    setup = Setup(site=args.site, delay=args.delay, dft_start=start, dft_end=end,
+                  window=args.window, kp_acq=kp_acq, ki_acq=ki_acq, kp_trk=kp_trk,
+                  ki_trk=ki_trk, track=args.track, trim=args.trim, cordic=args.cordic,
+                  blank=args.blank, preamble=args.preamble, latency=args.latency)
+
+    if args.timeline:
+        for clock, event in timeline(setup):
+            print(f"{clock:5d}  {event}")
+        return 0
+    if args.jitter_snr:
+        print_jitter(setup, numbers(args.jitter_snr), args.trials, args.seed)
+        return 0
+
+    channel = Readback(args.snr)
+    print(f"snr {args.snr} dB, omega_nom {args.omega_nom}, site {setup.site}, delay {setup.delay}, "
+          f"DFT {setup.dft_start}..{setup.dft_end} in {setup.window}-sample windows, "
+          f"jump at clock {setup.jump_clock()} (word {setup.jump_word()}), gains {args.gains}, "
+          f"track {setup.track}")
+    print_lock(channel, setup, numbers(args.ppm), args.trials, args.seed, args.omega_nom)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
