@@ -8,3 +8,20 @@ TESTS += test-py
 test-py:
 	mkdir -p $(BUILD)/py
 	cd $(BUILD)/py && python3 $(CURDIR)/dv/py/selfcheck.py
+
+# The float model misses the lock target at the BER operating point. The
+# check stays in and is expected to fail on exactly its two lock lines, so a
+# crash or any other failing line still fails the target, and a pass shows
+# that the known issue can be closed.
+TESTS += test-acq
+
+.PHONY: test-acq
+test-acq:
+	mkdir -p $(BUILD)/acq
+	cd $(BUILD)/acq && { python3 $(CURDIR)/dv/py/acq_check.py > acq_check.log 2>&1; echo $$? > acq_check.rc; }; \
+	cat acq_check.log; \
+	fails=$$(grep -c '^FAIL' acq_check.log); \
+	lock_fails=$$(grep -c '^FAIL  lock at [+-]1000 ppm' acq_check.log); \
+	if [ "$$(cat acq_check.rc)" = 0 ]; then echo "XPASS test-acq: the lock target is met, close its known issue"; exit 1; \
+	elif [ "$$(cat acq_check.rc)" = 1 ] && [ $$fails -eq 2 ] && [ $$lock_fails -eq 2 ]; then echo "XFAIL test-acq: lock target missed (known issue)"; \
+	else echo "FAIL test-acq"; exit 1; fi
