@@ -50,7 +50,10 @@ flop starts at a random value.
 --------------------
 
 The scenario fixes the medium and register figures below. The case list
-fixes the sector size, the sector count and the kind.
+fixes the sector size, the sector count and the kind. The main-path
+cases main_4k and main_32k keep LMS_MU at its reset value. Most other cases
+set LMS_MU to 15, so that their sequencing checks do not depend on the
+adaptation of the equalizer.
 
 ================  ===============  ==========================================
 Figure            Value            Note
@@ -112,12 +115,22 @@ to leave with OVERFLOW when its first beat enters after more beats than the
 largest buffer holds, while the stall still lasts. Other sectors may carry
 either flag.
 
-A thermal asperity of L bits starting at data bit a can set ``ta`` on the
-bits from a - P to a + L - 1 + 6P, which allows N = 4 words of assert delay,
-M = 4 words of release delay and one word of slack. Every sector holding
-such a bit must carry TA. With TA_ERASE set, the bits from a + 7P to
-a + L - 1 - 2P must be erased. Bit signs are not checked from a - 4P to
-64P past the end of that range.
+The ``ta`` sideband of a thermal asperity is predicted from the waveform
+itself. The word mean of the ADC samples is run through the detection rule
+of TA_CTRL: ``ta`` rises after N = 4 words above TA_THRESH and falls after
+M = 4 words at or below it. Because a word mean close to the threshold may
+fall either way, the rule is run at TA_THRESH and at 2 LSB either side. A
+word flagged in all three runs must carry ``ta`` and a word flagged in any
+run may carry it, with one word of slack at each end. A case whose
+asperity is flagged in none of the runs at TA_THRESH + 2 is rejected. Every
+sector holding a possible ``ta`` bit must carry TA, and with TA_ERASE set
+the sure bits must be erased. CNT_TA must lie between the smallest and the
+largest count of the three runs.
+
+Bit signs are not checked from the asperity's first word until its tail has
+decayed below 2 LSB over 16 words, and for at least 256 words after the last
+possible ``ta`` word, because the DC loop only starts to follow the tail
+when ``ta`` falls.
 
 3. Checks
 =========
@@ -136,6 +149,13 @@ The scoreboard checks the items below on every sector that leaves the port.
 * The zero tail starts where the model predicts. A sector with OVERFLOW may
   start its zero tail anywhere, and every LLR after its start is zero.
 * Sectors leave in order and none is missing or extra.
+
+When the LDPC is always ready, three more checks apply to every sector that
+lies within one fragment and is not truncated: no idle clock between its
+first and last beat, at most one idle clock after the previous sector of the
+same fragment, and its last beat within 320 clocks (plus 2 clocks of
+bookkeeping slack) of the ADC word that held its last bit. The longest such
+latency is printed in the run log.
 
 3.2 End of run
 --------------
@@ -185,45 +205,51 @@ a_apb_request_stable        requester rule, request held from setup to access
 The cases are listed in ``dv/tests/cases/top.cases`` with their seeds and
 plusargs. They are described in the following table.
 
-=============  ==================================================================
-Case           Scenario and checks
-=============  ==================================================================
-main_4k        one fragment of six 4,096-bit sectors, random backpressure within
-               two sectors, every beat and flag, READ_DONE only, counters
-main_32k       the same with two 32,768-bit sectors
-split          three fragments of one read cut inside sectors, split sectors
-               intact
-sync_err2      SYNC_TOL 2 and two bit errors in the written mark, STATUS.SYNC_ERRS
-               of 2, data intact
-overflow       twenty 4,096-bit sectors with ``tready`` low for 7,000 clocks,
-               full length of every sector, OVERFLOW on the predicted sectors,
-               data before every zero tail intact, CNT_OVERFLOW
-rg_drop        the read gate falls inside a sector of fragment 1, the pushed
-               continuation is discarded, a restart read follows intact,
-               RG_DROP, DISCARD and READ_DONE
-no_desc        a fragment with no descriptor is ignored, then a read loses its
-               second descriptor and its split sector is closed TRUNCATED at the
-               fragment boundary, a restart read follows intact
-discard        a continuation descriptor with no read active is discarded and its
-               fragment ignored, the next read is intact
-rst_chan       ``rst_ni`` alone inside a sector, AXIS idle in reset, CHAN_RESET
-               seen, DESC_PUSH refused and the FIFO empty in reset, a push from
-               the first pclk cycle after the reset, restart read intact,
-               counters cleared by the reset
-rst_apb        ``presetn_ni`` alone inside a sector, ABORT, open sector TRUNCATED,
-               a write from the first pclk cycle after the reset, registers back
-               to reset values, restart read intact
-abort          CTRL.ABORT inside a sector, ABORT, open sector TRUNCATED, restart
-               read intact
-ta             a 256-bit thermal asperity of 26 LSB in the middle of a sector,
-               TA on that sector only, TA event, CNT_TA of 1, data outside the
-               asperity intact
-ta_erase       the same with TA_ERASE set, LLRs erased over the asperity and
-               nowhere else
-regs           reset values, field masks, byte strobes, every PSLVERR case of
-               the datasheet, configuration lock, full FIFO, each reset alone
-               with the FIFO full and an access in its first cycle
-=============  ==================================================================
+==================  ==============================================================
+Case                Scenario and checks
+==================  ==============================================================
+main_4k             one fragment of six 4,096-bit sectors, random backpressure
+                    within two sectors, every beat and flag, READ_DONE only,
+                    counters
+main_32k            the same with two 32,768-bit sectors
+main_4k_slow_lms    main_4k with LMS_MU of 15
+main_4k_no_lms      main_4k with ACQ_LMS of 0xFFF8, so the taps never adapt
+throughput          64 contiguous 4,096-bit sectors, LDPC always ready, idle
+                    clocks and latency
+main_no_lms_slip    a further seed of main_4k_no_lms with a timing slip
+split               three fragments of one read cut inside sectors, split sectors
+                    intact
+sync_err2           SYNC_TOL 2 and two bit errors in the written mark,
+                    STATUS.SYNC_ERRS of 2, data intact
+overflow            twenty 4,096-bit sectors with ``tready`` low for 7,000 clocks,
+                    full length of every sector, OVERFLOW on the predicted
+                    sectors, data before every zero tail intact, CNT_OVERFLOW
+rg_drop             the read gate falls inside a sector of fragment 1, the pushed
+                    continuation is discarded, a restart read follows intact,
+                    RG_DROP, DISCARD and READ_DONE
+no_desc             a fragment with no descriptor is ignored, then a read loses
+                    its second descriptor and its split sector is closed
+                    TRUNCATED at the fragment boundary, a restart read follows
+discard             a continuation descriptor with no read active is discarded
+                    and its fragment ignored, the next read is intact
+rst_chan            ``rst_ni`` alone inside a sector, AXIS idle in reset,
+                    CHAN_RESET seen, DESC_PUSH refused and the FIFO empty in
+                    reset, a push from the first pclk cycle after the reset,
+                    restart read intact, counters cleared by the reset
+rst_apb             ``presetn_ni`` alone inside a sector, ABORT, open sector
+                    TRUNCATED, a write from the first pclk cycle after the reset,
+                    registers back to reset values, restart read intact
+abort               CTRL.ABORT inside a sector, ABORT, open sector TRUNCATED,
+                    restart read intact
+ta                  a thermal asperity of 60 LSB peak with a 1,024-bit decay,
+                    early in a sector, TA on that sector only, TA event, CNT_TA,
+                    data outside the asperity and its recovery intact
+ta_erase            the same with TA_ERASE set, LLRs erased where ``ta`` is sure
+                    and nowhere outside the possible range
+regs                reset values, field masks, byte strobes, every PSLVERR case
+                    of the datasheet, configuration lock, full FIFO, each reset
+                    alone with the FIFO full and an access in its first cycle
+==================  ==============================================================
 
 A push or write in the first cycle after a reset is started so that the
 first pclk edge after the reset input rises samples its setup phase. If it
@@ -261,6 +287,24 @@ x_split_stalled       split by stalled
 ==========
 
 ``make test-top`` builds the testbench in ``build/tb/`` and runs every case.
+The plusargs of the case list are given in the following table.
+
+======================  ==============================================================
+Plusarg                 Meaning
+======================  ==============================================================
+``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
+                        rst_chan, rst_apb, abort, ta or regs
+``+sector_bits=<n>``    SECTOR_BITS of every read
+``+sectors=<n>``        sectors of the main read
+``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
+``+snr_db=<n>``         SNR written to the scenario file
+``+ta_erase=1``         TA_ERASE set
+``+lms_mu=<n>``         LMS_MU written after the register file
+``+acq_lms=<n>``        ACQ_LMS written after the register file
+``+ready``              LDPC always ready, with the throughput checks
+``+dump=<file>``        observed and expected bits of every sector, for debug
+======================  ==============================================================
+
 The build is selected with ``LANES``, ``TAPS`` and ``DEPTH``, for example
 ``make test-top LANES=4 TAPS=8 DEPTH=16``. ``TB_ONLY`` limits the run to the
 named cases. A case marked ``xfail`` that fails is reported as XFAIL and does

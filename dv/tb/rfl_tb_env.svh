@@ -1,0 +1,596 @@
+// =============================================================================
+// rfl_tb_env.svh : test flow, firmware sequence and end-of-run checks
+// =============================================================================
+
+class rfl_tb_env;
+  virtual rfl_tb_apb_if  apb_vif;
+  virtual rfl_tb_rst_if  rst_vif;
+  virtual rfl_tb_afe_if  afe_vif;
+
+  int unsigned           lanes;
+  int unsigned           taps;
+  int unsigned           depth;
+  int unsigned           seed;
+  rfl_tb_kind_e          kind;
+
+  rfl_tb_rng             rng;
+  rfl_tb_scenario        sc;
+  rfl_tb_model           model;
+  rfl_tb_apb_agent       apb;
+  rfl_tb_afe_driver      afe;
+  rfl_tb_axis_agent      axis;
+  rfl_tb_scoreboard      sb;
+  rfl_tb_coverage        cov;
+
+  bit [11:0]             reg_addr[$];
+  bit [31:0]             reg_data[$];
+
+  function new(virtual rfl_tb_apb_if apb_vif, virtual rfl_tb_rst_if rst_vif,
+               virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif,
+               int unsigned lanes, int unsigned taps, int unsigned depth);
+    string name;
+    this.apb_vif = apb_vif;
+    this.rst_vif = rst_vif;
+    this.afe_vif = afe_vif;
+    this.lanes   = lanes;
+    this.taps    = taps;
+    this.depth   = depth;
+    if (!$value$plusargs("seed=%d", seed)) $fatal(1, "+seed=<n> is required");
+    if (!$value$plusargs("kind=%s", name)) name = "main";
+    kind = kind_of(name);
+    rng  = new(64'(seed) ^ 64'h5DEECE66D);
+    apb  = new(apb_vif, rng);
+    afe  = new(afe_vif, lanes);
+    axis = new(axis_vif, rst_vif, afe, rng, lanes);
+    cov  = new();
+  endfunction
+
+  static function rfl_tb_kind_e kind_of(string name);
+    case (name)
+      "main":     return KindMain;
+      "split":    return KindSplit;
+      "sync_err": return KindSyncErr;
+      "overflow": return KindOverflow;
+      "rg_drop":  return KindRgDrop;
+      "no_desc":  return KindNoDesc;
+      "discard":  return KindDiscard;
+      "rst_chan": return KindRstChan;
+      "rst_apb":  return KindRstApb;
+      "abort":    return KindAbort;
+      "ta":       return KindTa;
+      "regs":     return KindRegs;
+      default:    $fatal(1, "unknown +kind=%s", name);
+    endcase
+    return KindMain;
+  endfunction
+
+  // ===========================================================================
+  // Scenario
+  // ===========================================================================
+
+  function void make_scenario();
+    int value;
+    sc = new(kind, lanes, taps, depth, seed);
+    if ($value$plusargs("sector_bits=%d", value)) sc.fix_sector_bits = value;
+    if ($value$plusargs("sectors=%d", value)) sc.fix_sectors = value;
+    if ($value$plusargs("bp=%d", value)) sc.fix_bp_percent = value;
+    if ($value$plusargs("snr_db=%d", value)) sc.snr_db = value;
+    if ($value$plusargs("ta_erase=%d", value)) sc.ta_erase = value != 0;
+    if ($value$plusargs("lms_mu=%d", value)) sc.lms_mu = value;
+    if ($value$plusargs("acq_lms=%d", value)) sc.acq_lms = value;
+    sc.srandom(seed);
+    if (!sc.randomize()) $fatal(1, "scenario randomization failed");
+    sc.build();
+    if ($test$plusargs("ready")) sc.stall_budget = 0;
+  endfunction
+
+  task plan(string path);
+    make_scenario();
+    sc.write(path);
+    rfl_tb_log::info($sformatf("scenario %s seed %0d: %0d fragments, %0d-bit sectors", kind.name(),
+                               seed, sc.frags.size(), sc.sector_bits));
+  endtask
+
+  function void load_regs(string path);
+    int    fd;
+    string addr_text;
+    string data_text;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot read %s", path);
+    while ($fscanf(fd, "%s %s", addr_text, data_text) == 2) begin
+      if (addr_text.substr(0, 1) != "0x" || data_text.substr(0, 1) != "0x")
+        $fatal(1, "%s: bad line '%s %s'", path, addr_text, data_text);
+      reg_addr.push_back(12'(addr_text.substr(2, addr_text.len() - 1).atohex()));
+      reg_data.push_back(data_text.substr(2, data_text.len() - 1).atohex());
+    end
+    $fclose(fd);
+  endfunction
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  task run(string prefix);
+    int    limit;
+    string dump_path;
+    make_scenario();
+    afe.load({prefix, ".wave"});
+    load_regs({prefix, ".regs"});
+    if (afe.rises.size() != sc.frags.size())
+      $fatal(1, "waveform has %0d read gate periods, scenario %0d", afe.rises.size(),
+             sc.frags.size());
+    foreach (sc.frags[k]) begin
+      sc.frags[k].rise_clock = afe.rises[k];
+      sc.frags[k].fall_clock = afe.falls[k];
+    end
+    foreach (afe.words[w]) begin
+      int sum;
+      sum = 0;
+      for (int lane = 0; lane < int'(lanes); lane++) sum += int'($signed(afe.words[w][lane]));
+      sc.word_mean.push_back(real'(sum) / real'(lanes));
+    end
+
+    model = new(sc);
+    model.predict();
+    sb      = new(model, cov, lanes);
+    axis.sb = sb;
+    if ($value$plusargs("dump=%s", dump_path)) sb.open_dump(dump_path);
+    if (sc.stall_budget > 0) begin
+      axis.bp_percent = sc.bp_percent;
+      axis.budget     = sc.stall_budget;
+    end
+    axis.stall_start  = sc.stall_start;
+    axis.stall_clocks = sc.stall_clocks;
+    rfl_tb_log::info($sformatf("%s seed %0d: %0d reads, %0d sectors expected, %0d clocks",
+                               kind.name(), seed, model.reads.size(), model.cnt_sectors,
+                               afe.length()));
+
+    apb.idle();
+    fork
+      afe.run();
+      axis.run_sink();
+    join_none
+    reset_both();
+    fork
+      axis.run_monitor();
+    join_none
+
+    limit = afe.length() + 40000;
+    fork
+      begin
+        repeat (limit) @(posedge afe_vif.clk);
+        rfl_tb_log::error($sformatf("watchdog: no end after %0d clocks", limit));
+        report();
+      end
+    join_none
+
+    firmware();
+    end_checks();
+    cov.sample_scenario(sc, model.sync_errs);
+    report();
+  endtask
+
+  function void report();
+    rfl_tb_log::info($sformatf("%0d sectors, %0d bits checked, %0d bit errors, %0d APB accesses",
+                               sb.obs_sectors, sb.checked_bits, sb.bit_errors, apb.accesses));
+    if (sc.stall_budget == 0 && sc.stall_clocks == 0)
+      rfl_tb_log::info($sformatf("longest ADC to tlast latency %0d clocks", sb.latency_max));
+    if (rfl_tb_log::errors == 0) begin
+      $display("TEST PASSED %s seed %0d", kind.name(), seed);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s seed %0d: %0d errors", kind.name(), seed, rfl_tb_log::errors);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+
+  // Both resets are already low from the test top
+  task reset_both();
+    repeat (16) @(posedge apb_vif.pclk);
+    #(rng.below(5000) * 1ps);
+    rst_vif.presetn = 1'b1;
+    #(rng.below(20000) * 1ps);
+    rst_vif.rst_n = 1'b1;
+    wait_chan_ready();
+  endtask
+
+  task wait_chan_ready();
+    bit [31:0] status;
+    for (int i = 0; i < 64; i++) begin
+      apb.read(RegStatus, status);
+      if (!status[StatusChanReset]) return;
+    end
+    rfl_tb_log::error("STATUS.CHAN_RESET still set 64 reads after the channel reset ended");
+  endtask
+
+  task wait_chan_reset_seen();
+    bit [31:0] status;
+    for (int i = 0; i < 64; i++) begin
+      apb.read(RegStatus, status);
+      if (status[StatusChanReset]) return;
+    end
+    rfl_tb_log::error("STATUS.CHAN_RESET not set during the channel reset");
+  endtask
+
+  // Push that starts in the first pclk cycle after a reset ends. A refused
+  // push is retried; one that ends without PSLVERR must have been taken.
+  task push_first_cycle(rfl_tb_desc desc);
+    bit [31:0] rdata;
+    bit        err;
+    apb.access(1, RegDescPush, desc.word(), 4'hF, rdata, err, 1);
+    for (int i = 0; err && i < 64; i++) apb.access(1, RegDescPush, desc.word(), 4'hF, rdata, err);
+    rfl_tb_log::check(!err, "DESC_PUSH still refused 64 accesses after the reset ended");
+  endtask
+
+  // ===========================================================================
+  // Firmware
+  // ===========================================================================
+
+  task configure();
+    apb.write_check(RegSectorBits, sc.sector_bits, taps);
+    apb.write_check(RegSyncPattern, sc.sync_pattern, taps);
+    apb.write_check(RegSyncCtrl, (sc.sync_tol << 8) | sc.sync_len, taps);
+    apb.write_check(RegSyncWindow, (sc.win_end << 16) | sc.win_start, taps);
+    apb.write_check(RegOmegaNom, 32'(int'(sc.omega * real'(1 << 24))), taps);
+    apb.write_check(RegTarget, {10'd0, 6'(sc.g2), 2'd0, 6'(sc.g1), 2'd0, 6'(sc.g0)}, taps);
+    if (sc.ta_erase) apb.write_check(RegTaCtrl, 32'h80040410, taps);
+    foreach (reg_addr[i]) apb.write_check(reg_addr[i], reg_data[i], taps);
+    if (sc.lms_mu >= 0) apb.write_check(RegLmsMu, sc.lms_mu, taps);
+    if (sc.acq_lms >= 0) apb.write_check(RegAcqLms, sc.acq_lms, taps);
+    apb.write_check(RegIrqEnable, EvAll, taps);
+    apb.write_check(RegCtrl, CtrlEnable, taps);
+  endtask
+
+  task push(rfl_tb_desc desc);
+    apb.write(RegDescPush, desc.word());
+  endtask
+
+  task firmware();
+    bit        has_first;
+    bit [31:0] data;
+
+    apb.expect_read(RegId, IdValue, 32'hFFFFFFFF, "ID");
+    apb.expect_read(RegBuild, {8'd0, 8'(depth), 8'(taps), 8'(lanes)}, 32'h00FFFFFF, "BUILD");
+
+    if (kind == KindRegs) begin
+      afe.started = 1;
+      register_checks();
+      return;
+    end
+
+    configure();
+    has_first = 0;
+    foreach (sc.start_descs[i]) begin
+      push(sc.start_descs[i]);
+      has_first |= sc.start_descs[i].first;
+    end
+    apb.expect_read(RegDescLevel, sc.start_descs.size(), 32'hF, "DESC_LEVEL after pushes");
+
+    // configuration lock while a read is pushed
+    if (has_first) begin
+      apb.read(RegStatus, data);
+      rfl_tb_log::check(data[StatusCfgLocked], "CFG_LOCKED clear after a first descriptor");
+      apb.write(RegSyncPattern, ~sc.sync_pattern, 1);
+      apb.expect_read(RegSyncPattern, sc.sync_pattern, 32'hFFFFFFFF, "locked");
+    end
+
+    afe.started = 1;
+    for (int i = 0; i < sc.actions.size(); i++) begin
+      rfl_tb_action action;
+      action = next_action(i);
+      afe.wait_clock(action.clock);
+      do_action(action);
+    end
+
+    afe.wait_clock(afe.length());
+    while (!sb.complete() && afe.clock < afe.length() + 20000) @(posedge afe_vif.clk);
+    repeat (64) @(posedge apb_vif.pclk);
+  endtask
+
+  function rfl_tb_action next_action(int i);
+    rfl_tb_action sorted[$];
+    sorted = sc.actions;
+    sorted.sort(a) with (a.clock);
+    return sorted[i];
+  endfunction
+
+  task do_action(rfl_tb_action action);
+    rfl_tb_desc probe;
+    bit [31:0]  data;
+    case (action.kind)
+      ActPush: push(action.desc);
+
+      ActRstChan: begin
+        #(rng.below(2000) * 1ps);
+        rst_vif.rst_n = 1'b0;
+        wait_chan_reset_seen();
+        probe = sc.new_desc(lanes, 0, 0, 0);
+        apb.write(RegDescPush, probe.word(), 1);
+        apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL in channel reset");
+        // Released after the read gate falls: whether a gate already high at
+        // the end of a channel reset counts as a rise is not specified.
+        afe.wait_clock(action.clock + action.hold);
+        afe.wait_clock(sc.frags[action.frag].fall_clock + SlackClocks);
+        @(posedge apb_vif.pclk);
+        #(1ns);
+        rst_vif.rst_n = 1'b1;
+        foreach (action.after[i]) push_first_cycle(action.after[i]);
+      end
+
+      ActRstApb: begin
+        @(posedge apb_vif.pclk);
+        #(rng.below(2000) * 1ps);
+        rst_vif.presetn = 1'b0;
+        afe.wait_clock(action.clock + action.hold);
+        @(posedge apb_vif.pclk);
+        #(1ns);
+        rst_vif.presetn = 1'b1;
+        first_cycle_write();
+        apb.expect_read(RegSectorBits, 32'h8000, 32'hFFFF, "reset value after the APB reset");
+        apb.expect_read(RegCtrl, 32'h0, 32'h1, "CTRL after the APB reset");
+        apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after the APB reset");
+        configure();
+        foreach (action.after[i]) push(action.after[i]);
+      end
+
+      ActAbort: begin
+        apb.write(RegCtrl, CtrlEnable | CtrlAbort);
+        apb.expect_read(RegCtrl, CtrlEnable, 32'hFFFFFFFF, "CTRL after ABORT");
+        afe.wait_clock(afe.clock + SlackClocks);
+        foreach (action.after[i]) push(action.after[i]);
+      end
+
+      default: ;
+    endcase
+  endtask
+
+  // RW write in the first pclk cycle after the APB reset ends
+  task first_cycle_write();
+    bit [31:0] rdata;
+    bit        err;
+    apb.access(1, RegIrqEnable, EvAll, 4'hF, rdata, err, 1);
+    for (int i = 0; err && i < 64; i++) apb.access(1, RegIrqEnable, EvAll, 4'hF, rdata, err);
+    rfl_tb_log::check(!err, "IRQ_ENABLE write still refused 64 accesses after the APB reset");
+    apb.expect_read(RegIrqEnable, EvAll, 32'hFFFFFFFF, "written in the first cycle");
+  endtask
+
+  // ===========================================================================
+  // End of run
+  // ===========================================================================
+
+  task end_checks();
+    bit [31:0] events;
+    bit [31:0] data;
+
+    sb.final_check();
+    events = model.events;
+    if (sb.obs_overflow > 0) events[EvOverflow] = 1'b1;
+
+    apb.expect_read(RegIrqStatus, events, 32'hFFFFFFFF, "events");
+    rfl_tb_log::check(apb_vif.irq === |(events & EvAll), "irq_o differs from IRQ_STATUS");
+    apb.expect_read(RegCntSectors, model.cnt_sectors, 32'hFFFFFFFF, "CNT_SECTORS");
+    apb.expect_read(RegCntSectors, sb.counted_sectors, 32'hFFFFFFFF, "CNT_SECTORS against port");
+    apb.expect_read(RegCntOverflow, sb.counted_overflow, 32'hFFFFFFFF, "CNT_OVERFLOW");
+    apb.expect_read(RegCntTrunc, model.cnt_trunc, 32'hFFFFFFFF, "CNT_TRUNC");
+    apb.expect_read(RegCntSyncTimeout, model.cnt_sync_timeout, 32'hFFFFFFFF, "CNT_SYNC_TIMEOUT");
+    apb.read(RegCntTa, data);
+    rfl_tb_log::check(int'(data) >= model.cnt_ta - (model.ta_count_max - model.ta_count_min) &&
+                      int'(data) <= model.cnt_ta,
+                      $sformatf("CNT_TA %0d, expected %0d to %0d", data,
+                                model.cnt_ta - (model.ta_count_max - model.ta_count_min),
+                                model.cnt_ta));
+    apb.expect_read(RegCntDiscard, model.cnt_discard, 32'hFFFFFFFF, "CNT_DISCARD");
+    apb.expect_read(RegDescLevel, model.desc_level, 32'hF, "DESC_LEVEL");
+
+    apb.read(RegStatus, data);
+    rfl_tb_log::check(!data[StatusChanReset], "STATUS.CHAN_RESET set at the end");
+    rfl_tb_log::check(!data[StatusCfgLocked], "STATUS.CFG_LOCKED set after every read finished");
+    if (model.reads.size() > 0)
+      rfl_tb_log::check(data[5:4] == 2'(model.sync_errs),
+                        $sformatf("STATUS.SYNC_ERRS %0d, expected %0d", data[5:4],
+                                  model.sync_errs));
+
+    // clear the events and counters
+    apb.write(RegIrqStatus, events);
+    apb.expect_read(RegIrqStatus, 32'h0, 32'hFFFFFFFF, "after W1C");
+    repeat (2) @(posedge apb_vif.pclk);
+    rfl_tb_log::check(apb_vif.irq === 1'b0, "irq_o set after IRQ_STATUS was cleared");
+    apb.write(RegCtrl, CtrlEnable | CtrlCntClear);
+    repeat (64) @(posedge apb_vif.pclk);
+    apb.expect_read(RegCntSectors, 32'h0, 32'hFFFFFFFF, "CNT_SECTORS after CNT_CLEAR");
+    apb.expect_read(RegCntTrunc, 32'h0, 32'hFFFFFFFF, "CNT_TRUNC after CNT_CLEAR");
+    apb.expect_read(RegCntDiscard, 32'h0, 32'hFFFFFFFF, "CNT_DISCARD after CNT_CLEAR");
+  endtask
+
+  // ===========================================================================
+  // Register checks
+  // ===========================================================================
+
+  task register_checks();
+    bit [31:0]  data;
+    bit [31:0]  value;
+    bit [11:0]  addr;
+    rfl_tb_desc desc;
+    int         bad_frag;
+
+    // reset values
+    for (int a = 0; a < 12'h300; a += 4) begin
+      addr = 12'(a);
+      if (!rfl_tb_regmap::mapped(addr, taps)) continue;
+      apb.read(addr, data);
+      if (addr == RegStatus) begin
+        rfl_tb_log::check(data[StatusChanReset] == 0 && data[StatusCfgLocked] == 0,
+                          $sformatf("STATUS after reset 0x%08h", data));
+      end else if (addr >= RegBranchM && addr < RegBranchM + 4 * Branches) begin
+        rfl_tb_log::check(data[31:8] == 0 && $signed(data[7:0]) inside {-32, -16, 0, 16, 32},
+                          $sformatf("BRANCH_M at 0x%03h resets to 0x%08h", addr, data));
+      end else begin
+        value = rfl_tb_regmap::reset_value(addr, lanes, taps, depth);
+        rfl_tb_log::check(data == value, $sformatf("reset value at 0x%03h: 0x%08h, expected 0x%08h",
+                                                   addr, data, value));
+      end
+    end
+
+    // unmapped addresses
+    unmapped(12'h038);
+    unmapped(12'h050);
+    unmapped(12'h0CC);
+    unmapped(12'h300);
+    unmapped(12'hFFC);
+    if (taps < MaxTaps) begin
+      unmapped(RegFirTap + 12'(4 * taps));
+      unmapped(RegFirAdapt + 12'(4 * taps));
+    end
+
+    // read-write fields
+    apb.write_check(RegSectorBits, 4096 + 16 * lanes, taps);
+    apb.write_check(RegSyncPattern, 32'(rng.next64()), taps);
+    apb.write_check(RegSyncCtrl, 32'h218, taps);
+    apb.write_check(RegSyncWindow, 32'h03000120, taps);
+    apb.write_check(RegAcqDft, {16'(32 * lanes), 16'(8 * lanes)}, taps);
+    apb.write_check(RegAcqTrack, 40 * lanes, taps);
+    apb.write_check(RegAcqLms, 80 * lanes, taps);
+    apb.write_check(RegAcqTa, 12 * lanes, taps);
+    apb.write_check(RegOmegaNom, 32'hFFFFFFFF, taps);
+    apb.write_check(RegLoopGains, 32'hFFFF1234, taps);
+    apb.write_check(RegLockCtrl, 32'hFFFF3020, taps);
+    apb.write_check(RegZpsTrim, 32'hFFFFFF85, taps);
+    apb.write_check(RegAgcTarget, 32'hFFFF0500, taps);
+    apb.write_check(RegAgcCtrl, 32'hFFFFFFFF, taps);
+    apb.write_check(RegDcCtrl, 32'hFFFFFF75, taps);
+    apb.write_check(RegTaCtrl, 32'hFFFFFFFF, taps);
+    apb.write_check(RegTaMax, 32'hFFFF0123, taps);
+    apb.write_check(RegLmsMu, 32'hFFFFFFF6, taps);
+    apb.write_check(RegTarget, 32'hFFFFFFFF, taps);
+    apb.write_check(RegLlrScale, 32'hFFFFFFF5, taps);
+    apb.write_check(RegIrqEnable, 32'hFFFFFFFF, taps);
+    for (int i = 0; i < int'(taps); i++) apb.write_check(RegFirTap + 12'(4 * i), 32'(rng.next64()), taps);
+    for (int c = 0; c < int'(PdnpClasses); c++) begin
+      apb.write_check(RegPdnpPred + 12'(4 * c), 32'(rng.next64()), taps);
+      apb.write_check(RegPdnpWeight + 12'(4 * c), 32'(rng.next64()), taps);
+    end
+    for (int t = 0; t < int'(Branches); t++)
+      apb.write_check(RegBranchM + 12'(4 * t), 32'(rng.next64()), taps);
+    rfl_tb_log::check(apb_vif.irq === 1'b0, "irq_o set with IRQ_STATUS clear");
+
+    // byte strobes
+    apb.write(RegSyncPattern, 32'h11223344);
+    apb.write(RegSyncPattern, 32'hAABBCCDD, 0, 4'b0010);
+    apb.expect_read(RegSyncPattern, 32'h1122CC44, 32'hFFFFFFFF, "pstrb 0010");
+
+    // read-only and write-only
+    refused_write(RegId, 32'h0, IdValue);
+    refused_write(RegBuild, 32'h0, {8'd0, 8'(depth), 8'(taps), 8'(lanes)});
+    refused_write(RegDescLevel, 32'h3, 32'h0);
+    refused_write(RegCntSectors, 32'h5, 32'h0);
+    refused_write(RegCntDiscard, 32'h5, 32'h0);
+    refused_write(RegFirAdapt, 32'h5, 32'h0);
+    apb.write(RegStatus, 32'h0, 1);
+    apb.expect_read(RegDescPush, 32'h0, 32'hFFFFFFFF, "DESC_PUSH reads 0");
+
+    // field checks, including a partial strobe checked on the merged value
+    apb.write(RegSectorBits, 32'h1000);
+    refused_write(RegSectorBits, 4096 - lanes, 32'h1000);
+    refused_write(RegSectorBits, 40960 + lanes, 32'h1000);
+    refused_write(RegSectorBits, 4096 + lanes / 2, 32'h1000);
+    apb.write(RegSectorBits, 32'h00000001, 1, 4'b0001);
+    apb.expect_read(RegSectorBits, 32'h1000, 32'hFFFF, "merged strobe refused");
+    apb.write(RegSyncCtrl, 32'h110);
+    refused_write(RegSyncCtrl, 32'h107, 32'h110);
+    refused_write(RegSyncCtrl, 32'h121, 32'h110);
+    refused_write(RegSyncCtrl, 32'h310, 32'h110);
+    apb.write(RegSyncWindow, 32'h02400100);
+    refused_write(RegSyncWindow, 32'h01000100, 32'h02400100);
+    refused_write(RegSyncWindow, 32'h01000240, 32'h02400100);
+    apb.write(RegAcqDft, 32'h00C00040);
+    refused_write(RegAcqDft, 32'h00400040, 32'h00C00040);
+    refused_write(RegAcqDft, 32'h00C00041, 32'h00C00040);
+    apb.write(RegAcqTrack, 32'h100);
+    refused_write(RegAcqTrack, 32'h100 + lanes / 2, 32'h100);
+    apb.write(RegAcqLms, 32'h200);
+    refused_write(RegAcqLms, 32'h201, 32'h200);
+    apb.write(RegAcqTa, 32'h80);
+    refused_write(RegAcqTa, 32'h83, 32'h80);
+
+    // commands read 0
+    apb.write(RegCtrl, CtrlAbort | CtrlFirReload | CtrlCntClear);
+    apb.expect_read(RegCtrl, 32'h0, 32'hFFFFFFFF, "CTRL pulses");
+    apb.write(RegCtrl, CtrlEnable);
+    apb.expect_read(RegCtrl, CtrlEnable, 32'hFFFFFFFF, "CTRL.ENABLE");
+    apb.write(RegIrqStatus, EvAll);
+    apb.expect_read(RegIrqStatus, 32'h0, 32'hFFFFFFFF, "IRQ_STATUS with no event");
+
+    // refused descriptors
+    bad_frag = lanes / 2;
+    desc     = sc.new_desc(8 * lanes, 0, 0, 0);
+    apb.write(RegDescPush, desc.word(), 1, 4'b0111);
+    desc     = sc.new_desc(0, 1, 1, 0);
+    apb.write(RegDescPush, desc.word(), 1);
+    desc     = sc.new_desc(8 * lanes + bad_frag, 1, 1, 0);
+    apb.write(RegDescPush, desc.word(), 1);
+    desc     = sc.new_desc(8 * lanes, 0, 1, 1);
+    apb.write(RegDescPush, desc.word(), 1);
+    apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after refused pushes");
+
+    // configuration lock from a first descriptor, FIFO full
+    desc = sc.new_desc(8 * lanes, 1, 1, 0);
+    push(desc);
+    apb.read(RegStatus, data);
+    rfl_tb_log::check(data[StatusCfgLocked], "CFG_LOCKED clear after a first descriptor");
+    refused_write(RegSectorBits, 32'h2000, 32'h1000);
+    apb.read(RegFirTap, value);
+    refused_write(RegFirTap, ~value, value);
+    apb.write_check(RegIrqEnable, 32'h3, taps);
+    for (int i = 1; i < 8; i++) push(sc.new_desc(8 * lanes * (i + 1), 0, 0, 0));
+    apb.expect_read(RegDescLevel, 8, 32'hF, "DESC_LEVEL full");
+    apb.write(RegDescPush, sc.new_desc(8 * lanes, 0, 0, 0).word(), 1);
+    apb.expect_read(RegDescLevel, 8, 32'hF, "DESC_LEVEL after a push to a full FIFO");
+
+    // channel reset alone: FIFO flushed, lock counts cleared, push in the first cycle
+    #(rng.below(2000) * 1ps);
+    rst_vif.rst_n = 1'b0;
+    wait_chan_reset_seen();
+    apb.write(RegDescPush, sc.new_desc(8 * lanes, 0, 0, 0).word(), 1);
+    apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL in channel reset");
+    apb.expect_read(RegSectorBits, 32'h1000, 32'hFFFF, "SECTOR_BITS kept by the channel reset");
+    repeat (20) @(posedge apb_vif.pclk);
+    #(1ns);
+    rst_vif.rst_n = 1'b1;
+    push_first_cycle(sc.new_desc(8 * lanes, 0, 0, 0));
+    apb.expect_read(RegDescLevel, 1, 32'hF, "DESC_LEVEL after the channel reset");
+    wait_chan_ready();
+    apb.read(RegStatus, data);
+    rfl_tb_log::check(!data[StatusCfgLocked], "CFG_LOCKED set after the channel reset");
+    apb.write_check(RegSectorBits, 32'h2000, taps);
+
+    // APB reset alone: registers to reset values, FIFO flushed
+    @(posedge apb_vif.pclk);
+    #(rng.below(2000) * 1ps);
+    rst_vif.presetn = 1'b0;
+    repeat (20) @(posedge apb_vif.pclk);
+    #(1ns);
+    rst_vif.presetn = 1'b1;
+    first_cycle_write();
+    apb.expect_read(RegSectorBits, 32'h8000, 32'hFFFF, "SECTOR_BITS after the APB reset");
+    apb.expect_read(RegCtrl, 32'h0, 32'hFFFFFFFF, "CTRL after the APB reset");
+    apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after the APB reset");
+    apb.write(RegIrqEnable, 32'h0);
+
+    afe.wait_clock(afe.length());
+  endtask
+
+  task unmapped(bit [11:0] addr);
+    bit [31:0] data;
+    apb.read(addr, data, 1);
+    apb.write(addr, 32'hFFFFFFFF, 1);
+  endtask
+
+  task refused_write(bit [11:0] addr, bit [31:0] data, bit [31:0] keep);
+    apb.write(addr, data, 1);
+    apb.expect_read(addr, keep, rfl_tb_regmap::read_mask(addr, taps), "after a refused write");
+  endtask
+endclass

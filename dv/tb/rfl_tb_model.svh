@@ -1,0 +1,543 @@
+// =============================================================================
+// rfl_tb_model.svh : transaction-level reference model of a read
+// =============================================================================
+
+// =============================================================================
+// Expected sector and read
+// =============================================================================
+
+class rfl_tb_exp_sector;
+  int          read_id;
+  int          index;
+  int          len_bits;
+  bit          bits[$];
+  int          data_known;
+  int          zero_min;
+  int          zero_max;
+  bit          trunc;
+  bit          ta;
+  rfl_tb_ovf_e ovf;
+  bit          split;
+  int          first_frag;
+  int          first_clock;
+  int          last_clock;
+  int          read_offset;
+
+  // Bits whose sign is not checked, erasures allowed, erasures required
+  int          free_lo  = -1;
+  int          free_hi  = -1;
+  int          erase_lo = -1;
+  int          erase_hi = -1;
+  int          must_lo  = -1;
+  int          must_hi  = -1;
+
+  function string image();
+    return $sformatf("read %0d sector %0d", read_id, index);
+  endfunction
+endclass
+
+class rfl_tb_exp_read;
+  int               id;
+  rfl_tb_exp_sector sectors[$];
+  rfl_tb_end_e      ending;
+  int               count_min;
+  int               sector_bits;
+endclass
+
+// =============================================================================
+// Model
+// =============================================================================
+
+class rfl_tb_model;
+  rfl_tb_scenario   sc;
+  rfl_tb_exp_read   reads[$];
+
+  bit [31:0]        events;
+  int               cnt_sectors;
+  int               cnt_trunc;
+  int               cnt_sync_timeout;
+  int               cnt_ta;
+  int               cnt_discard;
+  int               sync_errs;
+  int               desc_level;
+  int               ovf_must;
+  int               ta_count_min;
+  int               ta_count_max;
+
+  // Sequencer state
+  bit               active;
+  bit               discard;
+  rfl_tb_desc       fifo[$];
+  rfl_tb_exp_read   current;
+  rfl_tb_exp_sector open;
+  int               read_sector_bits;
+  rfl_tb_action     pending[$];
+  int               read_offset;
+  int               frag_read_offset[int];
+  rfl_tb_exp_read   frag_read[int];
+
+  function new(rfl_tb_scenario sc);
+    this.sc = sc;
+  endfunction
+
+  // ===========================================================================
+  // Timing on the medium
+  // ===========================================================================
+
+  function int data_clock(int frag, int bit_index);
+    rfl_tb_frag f;
+    f = sc.frags[frag];
+    return f.rise_clock +
+        int'($floor(real'(f.preamble_bits + f.sync_len + bit_index) / (sc.lanes * sc.omega)));
+  endfunction
+
+  function int data_bit_at(int frag, int clock);
+    rfl_tb_frag f;
+    f = sc.frags[frag];
+    return int'($floor(real'(clock - f.rise_clock) * sc.lanes * sc.omega)) -
+        int'(f.preamble_bits + f.sync_len);
+  endfunction
+
+  // Wave clock of an anchored action
+  function int resolve(rfl_tb_anchor_e anchor, int frag, int offset);
+    case (anchor)
+      AnchorRise: return sc.frags[frag].rise_clock + offset;
+      AnchorFall: return sc.frags[frag].fall_clock + offset;
+      AnchorData: return data_clock(frag, offset);
+      default:    return -1;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Prediction
+  // ===========================================================================
+
+  function void predict();
+    events           = 32'h0;
+    cnt_sectors      = 0;
+    cnt_trunc        = 0;
+    cnt_sync_timeout = 0;
+    cnt_ta           = 0;
+    cnt_discard      = 0;
+    sync_errs        = 0;
+    ovf_must         = 0;
+    ta_count_min     = 0;
+    ta_count_max     = 0;
+    active           = 0;
+    discard          = 0;
+    open             = null;
+    current          = null;
+    reads.delete();
+    fifo.delete();
+
+    foreach (sc.actions[i]) sc.actions[i].clock = resolve(sc.actions[i].anchor,
+                                                         sc.actions[i].frag,
+                                                         sc.actions[i].offset);
+    pending = sc.actions;
+    pending.sort(a) with (a.clock);
+    if (sc.stall_frag >= 0) sc.stall_start = data_clock(sc.stall_frag, sc.stall_offset);
+
+    foreach (sc.start_descs[i]) fifo.push_back(sc.start_descs[i]);
+
+    foreach (sc.frags[k]) begin
+      run_until(sc.frags[k].rise_clock);
+      fragment(k);
+    end
+    run_until(32'h7FFFFFFF);
+
+    desc_level = fifo.size();
+    classify_overflow();
+    foreach (sc.frags[k]) thermal_asperity(k);
+  endfunction
+
+  // Pushes and out-of-fragment actions before a clock
+  function void run_until(int clock);
+    while (pending.size() > 0 && pending[0].clock < clock) begin
+      rfl_tb_action action;
+      action = pending.pop_front();
+      case (action.kind)
+        ActPush:    fifo.push_back(action.desc);
+        ActRstChan: chan_reset(action, -1);
+        default:    begin
+          abort_at(action, -1);
+          foreach (action.after[i]) fifo.push_back(action.after[i]);
+        end
+      endcase
+    end
+  endfunction
+
+  function rfl_tb_action take_action(int frag);
+    foreach (pending[i]) begin
+      if (pending[i].kind != ActPush && pending[i].anchor == AnchorData && pending[i].frag == frag)
+      begin
+        rfl_tb_action action;
+        action = pending[i];
+        pending.delete(i);
+        return action;
+      end
+    end
+    return null;
+  endfunction
+
+  // ===========================================================================
+  // Front half and framer, one fragment
+  // ===========================================================================
+
+  function void fragment(int k);
+    rfl_tb_frag   f;
+    rfl_tb_desc   desc;
+    rfl_tb_action action;
+    int           frag_bits;
+    f = sc.frags[k];
+
+    if (fifo.size() == 0) begin
+      events[EvNoDesc] = 1;
+      if (active) abort_exact();
+      return;
+    end
+    desc = fifo.pop_front();
+    if (discard) begin
+      if (!desc.restart) begin
+        events[EvDiscard] = 1;
+        cnt_discard++;
+        return;
+      end
+      discard = 0;
+    end else if (!desc.first && !active) begin
+      events[EvDiscard] = 1;
+      cnt_discard++;
+      return;
+    end
+    if (desc.first) start_read();
+
+    sync_errs = sc.distance(f, f.preamble_bits + f.sync_len - 1);
+    frag_bits = desc.frag_bits;
+
+    action = take_action(k);
+    if (action != null) begin
+      if (action.kind == ActRstChan) chan_reset(action, k);
+      else abort_at(action, k);
+      foreach (action.after[i]) fifo.push_back(action.after[i]);
+      return;
+    end
+
+    if (int'(f.data_bits) < frag_bits) begin
+      add_bits(k, 0, f.data_bits);
+      if (open == null) $fatal(1, "model: read gate drop on a sector boundary");
+      open.data_known = open.bits.size();
+      open.zero_min   = open.bits.size();
+      open.zero_max   = open.bits.size() + f.pad_bits + 2 * sc.lanes;
+      if (open.zero_max >= open.len_bits) $fatal(1, "model: read gate drop too close to sector end");
+      events[EvRgDrop] = 1;
+      abort_close();
+      return;
+    end
+
+    add_bits(k, 0, frag_bits);
+    frag_read[k] = current;
+    if (desc.last) begin
+      if (open != null) begin
+        open.trunc    = 1;
+        open.zero_min = open.bits.size();
+        open.zero_max = open.bits.size();
+        close_sector();
+      end
+      events[EvReadDone] = 1;
+      current.ending     = EndFull;
+      active             = 0;
+    end
+  endfunction
+
+  function void start_read();
+    current             = new();
+    current.id          = reads.size();
+    current.ending      = EndFull;
+    current.count_min   = 0;
+    current.sector_bits = sc.sector_bits;
+    read_sector_bits    = sc.sector_bits;
+    read_offset         = 0;
+    reads.push_back(current);
+    active = 1;
+    open   = null;
+  endfunction
+
+  // ===========================================================================
+  // Sectors
+  // ===========================================================================
+
+  function void add_bits(int k, int from, int to);
+    rfl_tb_frag f;
+    f = sc.frags[k];
+    for (int i = from; i < to; i++) begin
+      if (open == null) begin
+        open             = new();
+        open.read_id     = current.id;
+        open.index       = current.sectors.size();
+        open.len_bits    = read_sector_bits;
+        open.trunc       = 0;
+        open.ta          = 0;
+        open.ovf         = OvfNever;
+        open.split       = 0;
+        open.first_frag  = k;
+        open.first_clock = data_clock(k, i);
+        open.zero_min    = read_sector_bits;
+        open.zero_max    = read_sector_bits;
+        open.read_offset = read_offset;
+        current.sectors.push_back(open);
+      end
+      if (open.first_frag != k) open.split = 1;
+      if (i == from) frag_read_offset[k] = read_offset - i;
+      read_offset++;
+      open.bits.push_back(f.bits[i]);
+      open.last_clock = data_clock(k, i);
+      if (open.bits.size() == read_sector_bits) begin
+        open.data_known = read_sector_bits;
+        close_sector();
+      end
+    end
+  endfunction
+
+  function void close_sector();
+    cnt_sectors++;
+    if (open.trunc) cnt_trunc++;
+    open = null;
+  endfunction
+
+  // Abort with the open sector closed where it stands
+  function void abort_exact();
+    if (open != null) begin
+      open.data_known = open.bits.size();
+      open.zero_min   = open.bits.size();
+      open.zero_max   = open.bits.size();
+    end
+    abort_close();
+  endfunction
+
+  function void abort_close();
+    if (open != null) begin
+      open.trunc = 1;
+      close_sector();
+    end
+    if (current != null) current.ending = EndCut;
+    fifo.delete();
+    discard = 1;
+    active  = 0;
+  endfunction
+
+  // CTRL.ABORT or the APB reset alone, at a known clock with latency unknown
+  function void abort_at(rfl_tb_action action, int k);
+    int lo;
+    int hi;
+    int base;
+    if (action.kind == ActRstApb) events = 32'h0;
+    events[EvAbort] = 1;
+    if (k < 0 || !active) begin
+      if (active) abort_exact();
+      else begin
+        fifo.delete();
+        discard = 1;
+      end
+      return;
+    end
+    lo = data_bit_at(k, action.clock - LatencyMax - SlackClocks);
+    hi = data_bit_at(k, action.clock + SlackClocks);
+    if (lo < 0) lo = 0;
+    add_bits(k, 0, lo);
+    if (open == null || (open.bits.size() + (hi - lo)) >= open.len_bits)
+      $fatal(1, "model: abort window [%0d, %0d] crosses a sector boundary", lo, hi);
+    base            = open.bits.size();
+    open.data_known = base + (hi - lo);
+    for (int i = lo; i < hi; i++) open.bits.push_back(sc.frags[k].bits[i]);
+    open.zero_min   = base;
+    open.zero_max   = base + (hi - lo);
+    abort_close();
+  endfunction
+
+  // Channel reset alone: the output is cut wherever it stands
+  function void chan_reset(rfl_tb_action action, int k);
+    int hi;
+    int limit;
+    int count;
+    if (k >= 0 && active) begin
+      hi = data_bit_at(k, action.clock + SlackClocks);
+      add_bits(k, 0, hi);
+      limit = action.clock - LatencyMax - SlackClocks - int'(sc.stall_budget);
+      count = 0;
+      foreach (current.sectors[i]) begin
+        if (current.sectors[i].data_known == current.sectors[i].len_bits &&
+            current.sectors[i].last_clock < limit)
+          count++;
+      end
+      current.ending    = EndChanReset;
+      current.count_min = count;
+      if (open != null) open.data_known = open.bits.size();
+    end
+    open             = null;
+    active           = 0;
+    discard          = 0;
+    cnt_sectors      = 0;
+    cnt_trunc        = 0;
+    cnt_sync_timeout = 0;
+    cnt_ta           = 0;
+    cnt_discard      = 0;
+    sync_errs        = 0;
+    fifo.delete();
+  endfunction
+
+  // ===========================================================================
+  // Thermal asperity
+  // ===========================================================================
+
+  // The detection rule is applied to the waveform's own word means: ta rises
+  // after N words above TA_THRESH and falls after M words at or below it.
+  // Word means near the threshold may go either way, so the rule is run at
+  // the threshold and TaMargin either side. A word flagged in every run is
+  // sure to carry ta, a word flagged in any run may carry it.
+  function int ta_detect(int k, real level, ref bit flags[]);
+    rfl_tb_frag f;
+    bit         on;
+    int         run;
+    int         count;
+    f     = sc.frags[k];
+    on    = 0;
+    run   = 0;
+    count = 0;
+    flags = new[sc.word_mean.size()];
+    for (int w = f.rise_clock + 32'h80 / int'(sc.lanes); w < f.fall_clock; w++) begin
+      if (!on) begin
+        run = sc.word_mean[w] > level ? run + 1 : 0;
+        if (run == TaAssertWords) begin
+          on  = 1;
+          run = 0;
+          count++;
+        end
+      end else begin
+        run = sc.word_mean[w] <= level ? run + 1 : 0;
+        if (run == TaReleaseWords) begin
+          on  = 0;
+          run = 0;
+        end
+      end
+      flags[w] = on;
+    end
+    return count;
+  endfunction
+
+  function int word_to_bit(int k, int word);
+    rfl_tb_frag f;
+    f = sc.frags[k];
+    return (word - f.rise_clock) * int'(sc.lanes) - int'(f.preamble_bits + f.sync_len) +
+        frag_read_offset[k];
+  endfunction
+
+  function void thermal_asperity(int k);
+    bit  low[];
+    bit  mid[];
+    bit  high[];
+    int  counts[3];
+    int  sure_lo;
+    int  sure_hi;
+    int  maybe_lo;
+    int  maybe_hi;
+    int  free_lo;
+    int  free_hi;
+    real average;
+    if (!frag_read.exists(k)) return;
+    counts[0] = ta_detect(k, real'(TaThreshold) - TaMargin, low);
+    counts[1] = ta_detect(k, real'(TaThreshold), mid);
+    counts[2] = ta_detect(k, real'(TaThreshold) + TaMargin, high);
+    if (counts[0] == 0) return;
+    if (counts[2] == 0) $fatal(1, "model: asperity near TA_THRESH, its detection cannot be predicted");
+    ta_count_min = counts.min()[0];
+    ta_count_max = counts.max()[0];
+
+    sure_lo  = -1;
+    sure_hi  = -1;
+    maybe_lo = -1;
+    maybe_hi = -1;
+    foreach (low[w]) begin
+      if (low[w] || mid[w] || high[w]) begin
+        if (maybe_lo < 0) maybe_lo = w;
+        maybe_hi = w;
+      end
+      if (low[w] && mid[w] && high[w]) begin
+        if (sure_lo < 0) sure_lo = w;
+        sure_hi = w;
+      end
+    end
+
+    // Bits are unreliable from the asperity's first word until its tail has
+    // decayed below an eighth of the threshold over 16 words, and for at
+    // least TaRecoveryWords after the last ta word
+    free_lo = maybe_lo - TaAssertWords - 2;
+    free_hi = maybe_hi;
+    do begin
+      free_hi++;
+      average = 0.0;
+      for (int w = free_hi; w < free_hi + 16 && w < sc.word_mean.size(); w++)
+        average += sc.word_mean[w] / 16.0;
+    end while (average > real'(TaThreshold) / 8.0 && free_hi < sc.frags[k].fall_clock);
+    if (free_hi < maybe_hi + TaRecoveryWords) free_hi = maybe_hi + TaRecoveryWords;
+
+    events[EvTa] = 1;
+    cnt_ta      += ta_count_max;
+    mark_ta(k, word_to_bit(k, free_lo), word_to_bit(k, free_hi) + 64 * int'(sc.lanes),
+            word_to_bit(k, maybe_lo - 1), word_to_bit(k, maybe_hi + 3) - 1,
+            word_to_bit(k, sure_lo + 2), word_to_bit(k, sure_hi - 1) - 1);
+  endfunction
+
+  function void mark_ta(int k, int free_first, int free_last, int maybe_first, int maybe_last,
+                        int sure_first, int sure_last);
+    foreach (frag_read[k].sectors[s]) begin
+      rfl_tb_exp_sector e;
+      int               base;
+      e    = frag_read[k].sectors[s];
+      base = e.read_offset;
+      if (base + e.len_bits <= free_first || base > free_last) continue;
+      if (free_first < base || free_last >= base + e.len_bits)
+        $fatal(1, "model: asperity crosses a sector boundary");
+      e.ta      = 1;
+      e.free_lo = free_first - base;
+      e.free_hi = free_last - base;
+      if (sc.ta_erase) begin
+        e.erase_lo = maybe_first - base;
+        e.erase_hi = maybe_last - base;
+        e.must_lo  = sure_first - base;
+        e.must_hi  = sure_last - base;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Overflow bounds from the stall window
+  // ===========================================================================
+
+  function void classify_overflow();
+    int ts;
+    int te;
+    int beats;
+    int cap_min;
+    int cap_max;
+    int ram_beats;
+    if (sc.stall_clocks == 0) return;
+    ts = sc.stall_start;
+    te = ts + sc.stall_clocks;
+    foreach (reads[r]) begin
+      foreach (reads[r].sectors[s]) begin
+        rfl_tb_exp_sector e;
+        e         = reads[r].sectors[s];
+        beats     = e.len_bits / sc.lanes;
+        ram_beats = 2 * 40960 / sc.lanes;
+        cap_min   = 2 * beats;
+        cap_max   = (SectorQueueSize * beats < ram_beats ? SectorQueueSize * beats : ram_beats) +
+            StagingBeats;
+        if (e.last_clock + LatencyMax + SlackClocks - ts < cap_min) e.ovf = OvfNever;
+        else if (e.first_clock - ts > cap_max + reads[r].sectors.size() + SlackClocks &&
+                 e.first_clock + LatencyMax + SlackClocks < te) begin
+          e.ovf = OvfMust;
+          ovf_must++;
+        end else e.ovf = OvfMay;
+      end
+    end
+  endfunction
+endclass

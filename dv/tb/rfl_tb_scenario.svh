@@ -1,0 +1,470 @@
+// =============================================================================
+// rfl_tb_scenario.svh : constrained-random read scenario and its file
+// =============================================================================
+
+typedef enum int {
+  AnchorStart,
+  AnchorRise,
+  AnchorFall,
+  AnchorData
+} rfl_tb_anchor_e;
+
+// =============================================================================
+// Fragment on the medium
+// =============================================================================
+
+class rfl_tb_frag;
+  int unsigned preamble_bits;
+  int unsigned sync_len;
+  bit [31:0]   sync_medium;
+  int unsigned data_bits;
+  int unsigned pad_bits;
+  int unsigned gap_clocks;
+  bit          bits[];
+  int unsigned ta_start[$];
+  int unsigned ta_len[$];
+  int unsigned ta_amp[$];
+
+  // Read gate edges found in the waveform
+  int          rise_clock = -1;
+  int          fall_clock = -1;
+
+  function bit [31:0] mark();
+    return sync_len == 32 ? sync_medium : sync_medium & ((32'h1 << sync_len) - 1);
+  endfunction
+
+  // Bit at index i from the first preamble bit, data included
+  function bit medium_bit(int i);
+    if (i < int'(preamble_bits)) return (i % 4) < 2;
+    if (i < int'(preamble_bits + sync_len)) return sync_medium[sync_len-1-(i-preamble_bits)];
+    return bits[i-preamble_bits-sync_len];
+  endfunction
+endclass
+
+// =============================================================================
+// Descriptor and timed actions
+// =============================================================================
+
+class rfl_tb_desc;
+  int unsigned frag_bits;
+  bit          first;
+  bit          last;
+  bit          restart;
+
+  function bit [31:0] word();
+    return {5'd0, restart, last, first, frag_bits[23:0]};
+  endfunction
+
+  function string image();
+    return $sformatf("bits=%0d first=%0b last=%0b restart=%0b", frag_bits, first, last, restart);
+  endfunction
+endclass
+
+class rfl_tb_action;
+  rfl_tb_act_e    kind;
+  rfl_tb_anchor_e anchor;
+  int             frag;
+  int             offset;
+  int             hold;
+  int             clock;
+  rfl_tb_desc     desc;
+  rfl_tb_desc     after[$];
+
+  function new(rfl_tb_act_e kind, rfl_tb_anchor_e anchor, int frag, int offset);
+    this.kind   = kind;
+    this.anchor = anchor;
+    this.frag   = frag;
+    this.offset = offset;
+    this.hold   = 0;
+    this.clock  = -1;
+  endfunction
+endclass
+
+// =============================================================================
+// Scenario
+// =============================================================================
+
+class rfl_tb_scenario;
+  rfl_tb_kind_e kind;
+  int unsigned  lanes;
+  int unsigned  taps;
+  int unsigned  depth;
+  int unsigned  seed;
+  int unsigned  snr_db;
+
+  // Figures fixed by the case list, zero when free
+  int unsigned  fix_sector_bits;
+  int unsigned  fix_sectors;
+  int unsigned  fix_bp_percent;
+  bit           ta_erase;
+  int           lms_mu;
+  int           acq_lms;
+
+  rand int unsigned sector_bits;
+  rand int unsigned sectors;
+  rand int unsigned preamble_bits;
+  rand int unsigned lead_clocks;
+  rand int unsigned gap_clocks;
+  rand int unsigned phase_milli;
+  rand int unsigned noise_seed;
+  rand int unsigned bp_percent;
+  rand int unsigned cut_permille;
+  rand int unsigned hold_clocks;
+
+  constraint c_sector {
+    sector_bits inside {4096, 8192, 16384, 32768};
+    fix_sector_bits != 0 -> sector_bits == fix_sector_bits;
+    sectors inside {[1:64]};
+    fix_sectors == 0 -> sectors inside {[2:8]};
+    fix_sectors != 0 -> sectors == fix_sectors;
+  }
+
+  constraint c_medium {
+    preamble_bits inside {[288:352]};
+    preamble_bits % 4 == 0;
+    lead_clocks inside {[64:256]};
+    gap_clocks inside {[1500:2500]};
+    phase_milli < 1000;
+    noise_seed inside {[1:999999]};
+  }
+
+  constraint c_traffic {
+    bp_percent inside {[10:40]};
+    fix_bp_percent != 0 -> bp_percent == fix_bp_percent;
+    cut_permille inside {[300:700]};
+    hold_clocks inside {[100:300]};
+  }
+
+  // Channel and register figures
+  real          omega;
+  real          pw50;
+  real          amp;
+  int           g0;
+  int           g1;
+  int           g2;
+  int unsigned  agc_target;
+  bit [31:0]    sync_pattern;
+  int unsigned  sync_len;
+  int unsigned  sync_tol;
+  int unsigned  win_start;
+  int unsigned  win_end;
+
+  // Traffic
+  rfl_tb_frag   frags[$];
+  rfl_tb_desc   start_descs[$];
+  rfl_tb_action actions[$];
+  int unsigned  stall_budget;
+  int           stall_frag;
+  int           stall_offset;
+  int           stall_clocks;
+  int           stall_start;
+  int           expect_sync_errs;
+
+  // Mean of the P samples of every waveform word
+  real          word_mean[$];
+
+  rfl_tb_rng    rng;
+
+  function new(rfl_tb_kind_e kind, int unsigned lanes, int unsigned taps, int unsigned depth,
+               int unsigned seed);
+    this.kind            = kind;
+    this.lanes           = lanes;
+    this.taps            = taps;
+    this.depth           = depth;
+    this.seed            = seed;
+    this.snr_db          = 30;
+    this.fix_sector_bits = 0;
+    this.fix_sectors     = 0;
+    this.fix_bp_percent  = 0;
+    this.ta_erase        = 0;
+    this.lms_mu          = -1;
+    this.acq_lms         = -1;
+    this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
+  endfunction
+
+  // ===========================================================================
+  // Build
+  // ===========================================================================
+
+  function void build();
+    omega            = 1.0;
+    pw50             = 2.0;
+    amp              = 16.0;
+    g0               = 8;
+    g1               = 16;
+    g2               = 8;
+    agc_target       = 32'h400;
+    sync_pattern     = 32'h0000A1B7;
+    sync_len         = 16;
+    sync_tol         = 1;
+    win_start        = 256;
+    win_end          = 576;
+    stall_budget     = 2 * sector_bits / lanes - 64;
+    stall_frag       = -1;
+    stall_clocks     = 0;
+    stall_start      = -1;
+    expect_sync_errs = 0;
+
+    case (kind)
+      KindMain:     build_main();
+      KindSplit:    build_split();
+      KindSyncErr:  build_sync_err();
+      KindOverflow: build_overflow();
+      KindRgDrop:   build_rg_drop();
+      KindNoDesc:   build_no_desc();
+      KindDiscard:  build_discard();
+      KindRstChan:  build_reset(ActRstChan);
+      KindRstApb:   build_reset(ActRstApb);
+      KindAbort:    build_reset(ActAbort);
+      KindTa:       build_ta();
+      default:      ;
+    endcase
+
+    foreach (frags[k]) begin
+      if (!sync_unique(frags[k]))
+        $fatal(1, "scenario: sync mark of fragment %0d is not unique in the window", k);
+    end
+  endfunction
+
+  function rfl_tb_frag new_frag(int unsigned data_bits);
+    rfl_tb_frag frag;
+    frag               = new();
+    frag.preamble_bits = preamble_bits;
+    frag.sync_len      = sync_len;
+    frag.sync_medium   = sync_pattern;
+    frag.data_bits     = data_bits;
+    frag.pad_bits      = depth + depth / 2 + 64;
+    frag.gap_clocks    = gap_clocks;
+    frag.bits          = new[data_bits];
+    foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+    frags.push_back(frag);
+    return frag;
+  endfunction
+
+  function rfl_tb_desc new_desc(int unsigned frag_bits, bit first, bit last, bit restart);
+    rfl_tb_desc desc;
+    desc           = new();
+    desc.frag_bits = frag_bits;
+    desc.first     = first;
+    desc.last      = last;
+    desc.restart   = restart;
+    return desc;
+  endfunction
+
+  function void push_at(rfl_tb_desc desc, rfl_tb_anchor_e anchor, int frag, int offset);
+    rfl_tb_action action;
+    if (anchor == AnchorStart) begin
+      start_descs.push_back(desc);
+      return;
+    end
+    action      = new(ActPush, anchor, frag, offset);
+    action.desc = desc;
+    actions.push_back(action);
+  endfunction
+
+  function int unsigned round_lanes(int unsigned bits);
+    return (bits / lanes) * lanes;
+  endfunction
+
+  // ===========================================================================
+  // Kinds
+  // ===========================================================================
+
+  function void build_main();
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+  endfunction
+
+  // Three fragments of one read, cut inside sectors
+  function void build_split();
+    int unsigned total;
+    int unsigned cut[2];
+    total = sectors * sector_bits;
+    for (int i = 0; i < 2; i++) begin
+      do begin
+        cut[i] = round_lanes(rng.range(1024, total - 1024));
+      end while (cut[i] % sector_bits < 512 || cut[i] % sector_bits > sector_bits - 512 ||
+                 (i == 1 && (cut[1] < cut[0] + 1024 && cut[0] < cut[1] + 1024)));
+    end
+    if (cut[0] > cut[1]) begin
+      int unsigned swap;
+      swap   = cut[0];
+      cut[0] = cut[1];
+      cut[1] = swap;
+    end
+    void'(new_frag(cut[0]));
+    void'(new_frag(cut[1] - cut[0]));
+    void'(new_frag(total - cut[1]));
+    push_at(new_desc(cut[0], 1, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(cut[1] - cut[0], 0, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(total - cut[1], 0, 1, 0), AnchorStart, 0, 0);
+  endfunction
+
+  // Two bit errors in the mark, tolerance 2
+  function void build_sync_err();
+    rfl_tb_frag frag;
+    int         first_flip;
+    int         second_flip;
+    sync_tol = 2;
+    frag     = new_frag(sectors * sector_bits);
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      first_flip  = rng.range(0, sync_len - 1);
+      second_flip = rng.range(0, sync_len - 2);
+      if (second_flip >= first_flip) second_flip++;
+      frag.sync_medium = sync_pattern ^ (32'h1 << first_flip) ^ (32'h1 << second_flip);
+      if (sync_unique(frag)) break;
+    end
+    expect_sync_errs = 2;
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+  endfunction
+
+  // LDPC stalled for longer than the buffer holds
+  function void build_overflow();
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    stall_budget = 0;
+    stall_frag   = 0;
+    stall_offset = 8 * (LatencyMax + 600);
+    stall_clocks = 7000;
+  endfunction
+
+  // Read gate falls inside a sector of fragment 1, firmware goes on pushing
+  function void build_rg_drop();
+    int unsigned half;
+    int unsigned short_bits;
+    half       = round_lanes(sector_bits / 2);
+    short_bits = round_lanes(half + sector_bits * cut_permille / 1000);
+    void'(new_frag(sector_bits + half));
+    void'(new_frag(short_bits));
+    void'(new_frag(sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sector_bits + half, 1, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sector_bits + half, 0, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sector_bits, 0, 1, 0), AnchorFall, 1, LatencyMax + 200);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
+  endfunction
+
+  // Gate with no descriptor, alone and inside a read
+  function void build_no_desc();
+    int unsigned half;
+    half = round_lanes(sector_bits / 2);
+    void'(new_frag(sector_bits));
+    void'(new_frag(sector_bits + half));
+    void'(new_frag(sector_bits + half));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sector_bits + half, 1, 0, 0), AnchorFall, 0, LatencyMax);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
+  endfunction
+
+  // Continuation descriptor with no read active
+  function void build_discard();
+    void'(new_frag(sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sector_bits, 0, 1, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+  endfunction
+
+  // One reset or abort inside a sector, then a restart read
+  function void build_reset(rfl_tb_act_e act);
+    rfl_tb_action action;
+    int           lead_bits;
+    int           tail_bits;
+    int           sector;
+    int           cut;
+    lead_bits = (LatencyMax + SlackClocks) * lanes + lanes;
+    tail_bits = SlackClocks * lanes + lanes;
+    if (sector_bits <= lead_bits + tail_bits)
+      $fatal(1, "scenario: sector of %0d bits too short for a timed abort", sector_bits);
+    sector = sectors / 2;
+    cut    = lead_bits + (sector_bits - lead_bits - tail_bits) * cut_permille / 1000;
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(2 * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    if (act == ActRstChan) stall_budget = 256;
+    action      = new(act, AnchorData, 0, sector * sector_bits + cut);
+    action.hold = hold_clocks;
+    action.after.push_back(new_desc(2 * sector_bits, 1, 1, 1));
+    actions.push_back(action);
+  endfunction
+
+  // Thermal asperity early in a sector, so its recovery stays inside it
+  function void build_ta();
+    rfl_tb_frag frag;
+    int unsigned start;
+    frag   = new_frag(sectors * sector_bits);
+    start  = (sectors / 2) * sector_bits + sector_bits / 8;
+    frag.ta_start.push_back(frag.preamble_bits + frag.sync_len + start);
+    frag.ta_len.push_back(TaBits);
+    frag.ta_amp.push_back(TaAmplitude);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+  endfunction
+
+  // ===========================================================================
+  // Sync mark search on the written bits
+  // ===========================================================================
+
+  function int distance(rfl_tb_frag frag, int last_index);
+    bit [31:0] window;
+    bit [31:0] mark;
+    int        count;
+    window = 32'h0;
+    for (int i = 0; i < int'(sync_len); i++)
+      window[i] = frag.medium_bit(last_index - i);
+    mark  = sync_len == 32 ? sync_pattern : sync_pattern & ((32'h1 << sync_len) - 1);
+    count = $countones(window ^ mark);
+    return count;
+  endfunction
+
+  // The framer's bit count differs from the medium index by -2 to P+2
+  function bit sync_unique(rfl_tb_frag frag);
+    int true_end;
+    int first_end;
+    true_end  = int'(frag.preamble_bits + sync_len) - 1;
+    first_end = int'(win_start) - int'(lanes) - 2;
+    if (first_end < int'(sync_len) - 1) first_end = int'(sync_len) - 1;
+    if (true_end - 2 < int'(win_start) || true_end + int'(lanes) + 2 > int'(win_end)) return 0;
+    for (int e = first_end; e < true_end; e++) begin
+      if (distance(frag, e) <= int'(sync_tol)) return 0;
+    end
+    return distance(frag, true_end) <= int'(sync_tol);
+  endfunction
+
+  // ===========================================================================
+  // Scenario file
+  // ===========================================================================
+
+  function void write(string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", path);
+    $fdisplay(fd, "# %s seed %0d", kind.name(), seed);
+    $fdisplay(fd, "lanes %0d", lanes);
+    $fdisplay(fd, "omega %0.6f", omega);
+    $fdisplay(fd, "phase %0.3f", real'(phase_milli) / 1000.0);
+    $fdisplay(fd, "pw50 %0.3f", pw50);
+    $fdisplay(fd, "snr_db %0.1f", real'(snr_db));
+    $fdisplay(fd, "jitter 0.0");
+    $fdisplay(fd, "ctf 0.0");
+    $fdisplay(fd, "ac 0.0");
+    $fdisplay(fd, "dc 0.0");
+    $fdisplay(fd, "amp %0.1f", amp);
+    $fdisplay(fd, "target %0d %0d %0d", g0, g1, g2);
+    $fdisplay(fd, "taps %0d", taps);
+    $fdisplay(fd, "agc_target %0d", agc_target);
+    $fdisplay(fd, "noise_seed %0d", noise_seed);
+    $fdisplay(fd, "lead %0d", lead_clocks);
+    foreach (frags[k]) begin
+      rfl_tb_frag frag;
+      frag = frags[k];
+      $fdisplay(fd, "frag %0d %0d %08h %0d %0d %0d", frag.preamble_bits, frag.sync_len,
+                frag.sync_medium, frag.data_bits, frag.pad_bits, frag.gap_clocks);
+      $fwrite(fd, "bits ");
+      for (int i = 0; i < int'(frag.data_bits); i += 4)
+        $fwrite(fd, "%1h", {frag.bits[i], frag.bits[i+1], frag.bits[i+2], frag.bits[i+3]});
+      $fwrite(fd, "\n");
+      foreach (frag.ta_start[t])
+        $fdisplay(fd, "ta %0d %0d %0d", frag.ta_start[t], frag.ta_len[t], frag.ta_amp[t]);
+    end
+    $fclose(fd);
+  endfunction
+endclass

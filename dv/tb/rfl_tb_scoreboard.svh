@@ -1,0 +1,221 @@
+// =============================================================================
+// rfl_tb_scoreboard.svh : checks observed sectors against the model
+// =============================================================================
+
+class rfl_tb_scoreboard;
+  rfl_tb_model    model;
+  rfl_tb_coverage cov;
+  int unsigned    lanes;
+
+  int             read_index;
+  int             sector_index;
+  int             obs_sectors;
+  int             obs_overflow;
+  int             counted_sectors;
+  int             counted_overflow;
+  int             bit_errors;
+  int             checked_bits;
+  int             dump_fd;
+  int             latency_max;
+  rfl_tb_exp_sector previous;
+
+  function new(rfl_tb_model model, rfl_tb_coverage cov, int unsigned lanes);
+    this.model            = model;
+    this.cov              = cov;
+    this.lanes            = lanes;
+    this.read_index       = 0;
+    this.sector_index     = 0;
+    this.obs_sectors      = 0;
+    this.obs_overflow     = 0;
+    this.counted_sectors  = 0;
+    this.counted_overflow = 0;
+    this.bit_errors       = 0;
+    this.checked_bits     = 0;
+    this.dump_fd          = 0;
+    this.latency_max      = 0;
+    this.previous         = null;
+  endfunction
+
+  // Observed and expected bits of every sector, for debug
+  function void open_dump(string path);
+    dump_fd = $fopen(path, "w");
+  endfunction
+
+  function void dump(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp);
+    if (dump_fd == 0) return;
+    $fwrite(dump_fd, "%s\nobs ", exp.image());
+    foreach (obs.llr[i]) $fwrite(dump_fd, "%s", obs.llr[i] == 0 ? "z" : (obs.llr[i] < 0 ? "1" : "0"));
+    $fwrite(dump_fd, "\nexp ");
+    foreach (exp.bits[i]) $fwrite(dump_fd, "%0d", exp.bits[i]);
+    $fwrite(dump_fd, "\nllr");
+    foreach (obs.llr[i]) $fwrite(dump_fd, " %0d", obs.llr[i]);
+    $fwrite(dump_fd, "\n");
+  endfunction
+
+  function bit complete();
+    return read_index >= model.reads.size();
+  endfunction
+
+  // ===========================================================================
+  // Sector stream
+  // ===========================================================================
+
+  function void sector(rfl_tb_obs_sector obs);
+    rfl_tb_exp_read   read;
+    rfl_tb_exp_sector exp;
+    obs_sectors++;
+    counted_sectors++;
+    if (obs.overflow) begin
+      obs_overflow++;
+      counted_overflow++;
+    end
+    if (complete()) begin
+      rfl_tb_log::error($sformatf("sector %0d sent with no read expected", obs_sectors));
+      return;
+    end
+    read = model.reads[read_index];
+    exp  = read.sectors[sector_index];
+    if (read.ending == EndChanReset && exp.data_known < exp.len_bits)
+      rfl_tb_log::error($sformatf("%s completed after the channel reset", exp.image()));
+    dump(obs, exp);
+    compare(obs, exp);
+    if (model.sc.stall_budget == 0 && model.sc.stall_clocks == 0) throughput(obs, exp);
+    previous = exp;
+    cov.sample_sector(obs, exp, read.ending);
+    sector_index++;
+    if (sector_index >= read.sectors.size()) begin
+      if (read.ending == EndChanReset)
+        rfl_tb_log::error($sformatf("read %0d: every sector sent, a channel reset expected",
+                                    read.id));
+      next_read();
+    end
+  endfunction
+
+  function void channel_reset(rfl_tb_obs_sector partial);
+    rfl_tb_exp_read read;
+    counted_sectors  = 0;
+    counted_overflow = 0;
+    read             = complete() ? null : model.reads[read_index];
+    if (read == null || read.ending != EndChanReset) begin
+      if (partial != null) rfl_tb_log::error("sector cut by a channel reset that was not planned");
+      return;
+    end
+    if (sector_index < read.count_min)
+      rfl_tb_log::error($sformatf("read %0d: %0d sectors before the channel reset, at least %0d",
+                                  read.id, sector_index, read.count_min));
+    if (partial != null) begin
+      if (sector_index >= read.sectors.size())
+        rfl_tb_log::error($sformatf("read %0d: partial sector beyond the data", read.id));
+      else compare_bits(partial, read.sectors[sector_index], partial.llr.size());
+    end
+    next_read();
+  endfunction
+
+  function void next_read();
+    read_index++;
+    sector_index = 0;
+  endfunction
+
+  // ===========================================================================
+  // Sector compare
+  // ===========================================================================
+
+  function void compare(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp);
+    int  tail;
+    int  zero_min;
+    int  zero_max;
+    string name;
+    name = exp.image();
+
+    rfl_tb_log::check(obs.llr.size() == exp.len_bits,
+                      $sformatf("%s: %0d bits, expected %0d", name, obs.llr.size(), exp.len_bits));
+    rfl_tb_log::check(obs.bad_sos == 0, $sformatf("%s: sos wrong on %0d beats", name, obs.bad_sos));
+    rfl_tb_log::check(obs.bad_user == 0,
+                      $sformatf("%s: flags set on %0d beats before tlast", name, obs.bad_user));
+    rfl_tb_log::check(obs.trunc == exp.trunc,
+                      $sformatf("%s: TRUNCATED %0b, expected %0b", name, obs.trunc, exp.trunc));
+    rfl_tb_log::check(obs.ta == exp.ta, $sformatf("%s: TA %0b, expected %0b", name, obs.ta, exp.ta));
+    if (exp.ovf == OvfNever)
+      rfl_tb_log::check(!obs.overflow, $sformatf("%s: OVERFLOW not expected", name));
+    if (exp.ovf == OvfMust)
+      rfl_tb_log::check(obs.overflow, $sformatf("%s: OVERFLOW expected", name));
+
+    // zero tail: padding after a close or a refusal
+    tail = obs.llr.size();
+    while (tail > 0 && obs.llr[tail-1] == 0) tail--;
+    zero_min = obs.overflow ? 0 : exp.zero_min;
+    zero_max = exp.zero_max;
+    rfl_tb_log::check(tail >= zero_min && tail <= zero_max,
+                      $sformatf("%s: zero padding from bit %0d, expected from %0d to %0d", name,
+                                tail, zero_min, zero_max));
+    compare_bits(obs, exp, tail);
+  endfunction
+
+  function void compare_bits(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp, int count);
+    int errors;
+    int erasures;
+    int missed;
+    int first_error;
+    errors      = 0;
+    erasures    = 0;
+    missed      = 0;
+    first_error = -1;
+    for (int i = 0; i < count && i < obs.llr.size(); i++) begin
+      if (i >= exp.must_lo && i <= exp.must_hi) begin
+        if (obs.llr[i] != 0) begin
+          missed++;
+          if (first_error < 0) first_error = i;
+        end
+      end else if (obs.llr[i] == 0) begin
+        if (!(i >= exp.erase_lo && i <= exp.erase_hi)) begin
+          erasures++;
+          if (first_error < 0) first_error = i;
+        end
+      end else if (i >= exp.free_lo && i <= exp.free_hi) begin
+        continue;
+      end else if (i < exp.data_known && i < exp.bits.size()) begin
+        checked_bits++;
+        if ((obs.llr[i] < 0) != exp.bits[i]) begin
+          errors++;
+          if (first_error < 0) first_error = i;
+        end
+      end
+    end
+    bit_errors += errors;
+    if (errors != 0 || erasures != 0 || missed != 0)
+      rfl_tb_log::error($sformatf(
+          "%s: %0d bit errors, %0d erasures, %0d LLRs not erased under TA in %0d bits, first at bit %0d",
+          exp.image(), errors, erasures, missed, count, first_error));
+  endfunction
+
+  // With the LDPC always ready: no idle clock inside a sector of one fragment,
+  // at most one between sectors of one fragment, latency within the budget
+  function void throughput(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp);
+    int latency;
+    if (exp.split || exp.trunc) return;
+    rfl_tb_log::check(obs.bubbles == 0,
+                      $sformatf("%s: %0d idle clocks inside the sector", exp.image(), obs.bubbles));
+    if (previous != null && previous.read_id == exp.read_id && !previous.trunc &&
+        previous.first_frag == exp.first_frag)
+      rfl_tb_log::check(obs.gap <= 1, $sformatf("%s: %0d idle clocks after the previous sector",
+                                               exp.image(), obs.gap));
+    latency = obs.end_clock - exp.last_clock;
+    if (latency > latency_max) latency_max = latency;
+    rfl_tb_log::check(latency <= LatencyBudget + LatencySlack,
+                      $sformatf("%s: last beat %0d clocks after its last ADC word, budget %0d",
+                                exp.image(), latency, LatencyBudget));
+  endfunction
+
+  function void final_check();
+    if (!complete()) begin
+      rfl_tb_exp_read read;
+      read = model.reads[read_index];
+      rfl_tb_log::error($sformatf("read %0d stopped at sector %0d of %0d; %0d reads expected",
+                                  read.id, sector_index, read.sectors.size(),
+                                  model.reads.size()));
+    end
+    rfl_tb_log::check(obs_overflow >= model.ovf_must,
+                      $sformatf("%0d sectors with OVERFLOW, at least %0d expected", obs_overflow,
+                                model.ovf_must));
+  endfunction
+endclass

@@ -1,0 +1,5 @@
++incdir+dv/tb
+dv/tb/rfl_tb_if.sv
+dv/tb/rfl_tb_port_sva.sv
+dv/tb/rfl_tb_pkg.sv
+dv/tb/rfl_tb_top.sv

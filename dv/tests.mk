@@ -1,0 +1,66 @@
+# =============================================================================
+# tests.mk : top-level testbench build and case runner
+# =============================================================================
+
+LANES ?= 8
+TAPS  ?= 12
+DEPTH ?= 32
+
+TB_VERILATOR ?= verilator
+TB_PYTHON    ?= python3
+TB_WAVEGEN   ?= $(TB_PYTHON) dv/py/wavegen.py
+TB_RTL_F     ?= rtl/rfl_rdc.f
+TB_MODELS_F  ?= dv/models/models.f
+TB_CASES     ?= dv/tests/cases/top.cases
+TB_ONLY      ?=
+
+TB_DIR := build/tb/p$(LANES)_t$(TAPS)_d$(DEPTH)
+TB_BIN := $(TB_DIR)/obj/rfl_tb
+
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f rtl/*.sv rtl/*.f dv/models/*)
+
+# Class code draws many false UNUSED and UNDRIVEN warnings. The RTL is linted
+# with -Wall by its own target.
+TB_VFLAGS := --binary --timing --assert --coverage-user \
+             --x-initial unique --x-assign unique --timescale 1ps/1ps \
+             -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+             --top-module rfl_tb_top -GLANES=$(LANES) -GTAPS=$(TAPS) -GDEPTH=$(DEPTH) \
+             --build-jobs 2 -CFLAGS -O1
+
+.PHONY: test-top tb-build
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_SOURCES)
+	@mkdir -p $(TB_DIR)
+	$(TB_VERILATOR) $(TB_VFLAGS) -f $(TB_RTL_F) -f $(TB_MODELS_F) -f dv/tb/tb.f \
+	  --Mdir $(TB_DIR)/obj -o rfl_tb > $(TB_DIR)/build.log 2>&1 || \
+	  { tail -40 $(TB_DIR)/build.log; exit 1; }
+
+# Each case runs in three steps: plan the scenario, generate the waveform and
+# the trained registers, then run and check. A case marked xfail that fails is
+# reported and does not fail the target.
+test-top: $(TB_BIN)
+	@rm -f $(TB_DIR)/results.txt; touch $(TB_DIR)/results.txt; \
+	grep -v '^[[:space:]]*#' $(TB_CASES) | grep -v '^[[:space:]]*$$' | sed 's/#.*//' | \
+	while read -r name seed expect args; do \
+	  if [ -n "$(TB_ONLY)" ] && ! echo " $(TB_ONLY) " | grep -q " $$name "; then continue; fi; \
+	  dir=$(TB_DIR)/cases/$$name; rm -rf $$dir; mkdir -p $$dir; \
+	  if $(TB_BIN) +plan=$$dir/case.scn +seed=$$seed $$args > $$dir/plan.log 2>&1 && \
+	     $(TB_WAVEGEN) $$dir/case.scn $$dir/case.wave $$dir/case.regs > $$dir/wavegen.log 2>&1 && \
+	     $(TB_BIN) +run=$$dir/case +seed=$$seed $$args +verilator+rand+reset+2 \
+	       +verilator+seed+$$seed +verilator+coverage+file+$$dir/coverage.dat \
+	       > $$dir/run.log 2>&1 && grep -q '^TEST PASSED' $$dir/run.log; then \
+	    result=PASS; \
+	  else \
+	    result=FAIL; \
+	  fi; \
+	  if [ "$$expect" = xfail ]; then \
+	    if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
+	  fi; \
+	  printf '%-6s %-16s seed %s\n' $$result $$name $$seed | tee -a $(TB_DIR)/results.txt; \
+	done; \
+	if grep -q '^FAIL' $(TB_DIR)/results.txt; then \
+	  echo "test-top: failing cases, logs in $(TB_DIR)/cases"; exit 1; \
+	fi; \
+	if ! grep -q . $(TB_DIR)/results.txt; then echo "test-top: no case ran"; exit 1; fi
