@@ -165,8 +165,9 @@ follows.
 * A ``first`` descriptor captures the whole configuration and starts a read.
 * Otherwise the descriptor continues the active read.
 
-The discard state is entered by every abort and left only by a ``restart``
-descriptor. A discarded or flushed ``first`` descriptor counts as a finished
+A read gate that is already high when ``rst_ni`` is released is not a rise.
+The gate must be seen low first. The discard state is entered by every abort
+and left only by a ``restart`` descriptor. A discarded or flushed ``first`` descriptor counts as a finished
 read for the configuration lock. An accepted fragment's descriptor is pushed
 into the in-flight queue toward the framer, and the fragment's words carry
 ``rg`` high in their sideband. An ignored fragment's words carry ``rg`` low,
@@ -349,14 +350,16 @@ Offset    Name              Access  Reset        Fields
 0x0C4     TARGET            CFG     0x081008     [5:0] G0, [13:8] G1, [21:16] G2, signed
 0x0C8     LLR_SCALE         CFG     0x4          [3:0] unsigned 2.2
 0x100+4i  FIR_TAP[i]        CFG     see text     [9:0] initial tap i, signed 2.8, i below N
-0x140+4i  FIR_ADAPT[i]      RO      0x0          [9:0] adapted tap i, i below N
+0x140+4i  FIR_ADAPT[i]      RO      FIR_TAP      [9:0] adapted tap i, i below N
 0x200+4c  PDNP_PRED[c]      CFG     0x0          [7:0] P1, [15:8] P2, signed 1.6
 0x220+4c  PDNP_WEIGHT[c]    CFG     0x2          [2:0] WSHIFT, [3] WADD, [15:8] BIAS
 0x280+4t  BRANCH_M[t]       CFG     see text     [7:0] signed branch constant of branch t
 ========  ================  ======  ===========  =============================================
 
 FIR_TAP[i] resets to 256 (1.0) at the cursor tap C = N/2 - 1 and to 0
-elsewhere. BRANCH_M[t] resets to the noiseless target level of branch t with
+elsewhere. FIR_ADAPT[i] shows the equalizer's current tap, which holds the
+FIR_TAP reset values after ``rst_ni``. The counters CNT_* are cleared by
+``rst_ni``, by ``presetn_ni`` and by CTRL.CNT_CLEAR. BRANCH_M[t] resets to the noiseless target level of branch t with
 the reset target and zero predictors. The held taps are C and C + 1.
 
 6.3 Refused accesses
@@ -375,6 +378,10 @@ An access ends with PSLVERR and changes nothing in the following cases.
   a multiple of P, with ``restart`` but not ``first``, while the FIFO is full,
   or while the descriptor FIFO's combined reset is active.
 
+* Any access whose setup phase falls while the register block is still in
+  reset, which lasts until two ``pclk_i`` edges after ``presetn_ni`` is
+  released.
+
 A write to a CFG register with a partial ``pstrb`` is checked on the merged
 value.
 
@@ -388,7 +395,7 @@ IRQ_STATUS and IRQ_ENABLE. The bits are listed below.
 =====  ==============  =============================================================
 Bit    Event           Raised when
 =====  ==============  =============================================================
-0      READ_DONE       a read that ended normally has its last sector sent
+0      READ_DONE       a read that was not aborted has its last sector sent
 1      NO_DESC         the read gate rose with no descriptor
 2      DISCARD         a descriptor was discarded
 3      SYNC_TIMEOUT    no sync mark in the window
@@ -502,3 +509,54 @@ regs             12k       10k       about 1,000 configuration bits, snapshot, c
 sequencer        3k        3k        captured configuration (about 1,000 bits)
 total            240k      211k
 ===============  ========  ========  ==================================================
+
+10. Signal processing rules
+===========================
+
+The rules below are the ones a model of the block needs at its ports and
+registers. Unit notes give the internal arithmetic in full.
+
+10.1 Equalizer
+--------------
+
+The FIR output for sample n of the timing unit's output stream is
+y[n] = sat8(floor((Σ w_i·x[n-i] + 128) / 256)) over the N taps, with the taps
+in signed 2.8. The taps are loaded from FIR_TAP at ``rst_ni``, at the capture
+of every read and on CTRL.FIR_RELOAD. LMS adapts every tap except the held
+pair C = N/2 - 1 and C + 1, from ACQ_LMS bits after the gate rise, outside
+the preamble and while ``ta`` is clear. The slicer gives ŷ, the nearest of
+the eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
+
+10.2 Thermal asperity
+---------------------
+
+The detector takes the mean of the P DC-corrected samples of a word in ADC
+LSBs. A word is over the threshold when the magnitude of that mean is strictly
+above TA_THRESH. Detection runs from ACQ_TA bits after the gate rise. TA_ASSERT
+consecutive words over the threshold set ``ta``, TA_RELEASE consecutive words
+not over it clear ``ta``, and a ``ta`` that has lasted TA_MAX words is cleared
+by force while the DC estimate is reloaded from the word mean. ``ta`` is clear
+outside a fragment.
+
+10.3 Detector
+-------------
+
+Bits b are 0 or 1 and a = 2b - 1. The trellis state is
+s = {b_{k-1}, b_{k-2}, b_{k-3}, b_{k-4}} with b_{k-1} as the most significant
+bit. Branch t = {b_k, s} has five bits with b_k as the most significant, so
+BRANCH_M[t] belongs to the pattern b_k ... b_{k-4}, the next state is t >> 1
+and the pattern class is c = t >> 2 = {b_k, b_{k-1}, b_{k-2}}. The branch
+metric of branch t is computed from the FIR outputs y as follows.
+
+* pred_c = (P1_c·y_{k-1} + P2_c·y_{k-2} + 32) >>> 6, with P1 and P2 from
+  PDNP_PRED[c] in signed 1.6.
+* z_c = y_k - pred_c and d_t = z_c - BRANCH_M[t].
+* q_t = min(|d_t|, 63) and s_t = q_t².
+* BM_t = min(255, (s_t >> WSHIFT_c) + (WADD_c ? s_t >> (WSHIFT_c + 1) : 0)
+  + BIAS_c), with the fields of PDNP_WEIGHT[c].
+
+The noiseless value of branch t is
+M_t = ŷ_k - P1_c·ŷ_{k-1} - P2_c·ŷ_{k-2} with ŷ_j = G0·a_j + G1·a_{j-1} + G2·a_{j-2},
+which is what BRANCH_M[t] is meant to hold. The output LLR of a bit has the
+magnitude clamp((LLR_SCALE·rel) >> 2, 1, 31), with rel the bit's five-bit
+reliability and LLR_SCALE in unsigned 2.2, and it is negative for a decided 1.

@@ -14,7 +14,8 @@ TB_MODELS_F  ?= dv/models/models.f
 TB_CASES     ?= dv/tests/cases/top.cases
 TB_ONLY      ?=
 
-TB_DIR := build/tb/p$(LANES)_t$(TAPS)_d$(DEPTH)
+BUILD  ?= build
+TB_DIR ?= $(BUILD)/tb/p$(LANES)_t$(TAPS)_d$(DEPTH)
 TB_BIN := $(TB_DIR)/obj/rfl_tb
 
 TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f rtl/*.sv rtl/*.f dv/models/*)
@@ -26,6 +27,8 @@ TB_VFLAGS := --binary --timing --assert --coverage-user \
              -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
              --top-module rfl_tb_top -GLANES=$(LANES) -GTAPS=$(TAPS) -GDEPTH=$(DEPTH) \
              --build-jobs 2 -CFLAGS -O1
+
+TESTS += test-top
 
 .PHONY: test-top tb-build
 

@@ -456,6 +456,7 @@ module rfl_regs_file
   logic     acc_write_q;
   word_t    acc_word_q;
   logic     acc_refused_q;
+  logic     acc_setup_q;
   word_t    rdata_q;
   logic     refused;
   logic     commit;
@@ -481,9 +482,19 @@ module rfl_regs_file
     end
   end
 
+  // A setup phase seen while the block was still in reset leaves no record, so
+  // its access phase is refused instead of completing without effect
+  always_ff @(posedge pclk_i or negedge prst_ni) begin
+    if (!prst_ni) begin
+      acc_setup_q <= 1'b0;
+    end else begin
+      acc_setup_q <= setup;
+    end
+  end
+
   // Lock and FIFO state may move between the phases, so they are checked here
   always_comb begin
-    refused = acc_refused_q;
+    refused = acc_refused_q || !acc_setup_q;
     if (acc_write_q && is_cfg(acc_sel_q) && cfg_locked) begin
       refused = 1'b1;
     end

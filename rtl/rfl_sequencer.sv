@@ -139,9 +139,10 @@ module rfl_sequencer
   // Front half state
   // ===========================================================================
 
+  // The gate resets high, so a gate already high when the reset ends is no rise
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gate_q         <= 1'b0;
+      gate_q         <= 1'b1;
       active_q       <= 1'b0;
       discard_q      <= 1'b0;
       flushing_q     <= 1'b0;
