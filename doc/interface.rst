@@ -551,7 +551,7 @@ metric of branch t is computed from the FIR outputs y as follows.
 * pred_c = (P1_c·y_{k-1} + P2_c·y_{k-2} + 32) >>> 6, with P1 and P2 from
   PDNP_PRED[c] in signed 1.6.
 * z_c = y_k - pred_c and d_t = z_c - BRANCH_M[t].
-* q_t = min(|d_t|, 63) and s_t = q_t².
+* q_t = min(abs(d_t), 63) and s_t = q_t².
 * BM_t = min(255, (s_t >> WSHIFT_c) + (WADD_c ? s_t >> (WSHIFT_c + 1) : 0)
   + BIAS_c), with the fields of PDNP_WEIGHT[c].
 
