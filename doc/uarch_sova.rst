@@ -1,0 +1,464 @@
+==============================================
+Riffle-RDC SOVA Detector Microarchitecture
+==============================================
+
+1. Design
+=========
+
+``rfl_sova`` detects P bits per clock with N_E identical engines. Each engine
+runs a 16-state pattern-dependent noise-predictive soft-output Viterbi
+algorithm over one overlapped window at a time, one trellis step per clock.
+Consecutive blocks of B bits go to consecutive engines in round robin. A
+dispatcher writes the sample stream into a shared ring, from which every
+engine reads its window through two small prefetch banks. A collector gathers
+the engines' LLRs in block order and delivers one word of P LLRs per clock. The
+sideband of each word travels beside the engines in an order-matched FIFO.
+
+Every register behind the input stage is clocked by a tick clock, which is
+the channel clock gated by the registered ``valid_i``. The whole schedule is
+therefore fixed in input words, and a bubble at the input stops the detector
+for one clock and reappears at the output.
+
+.. code-block:: text
+
+   y_i ──► input ──► dispatcher ──► sample ring ──┬──► engine 0 ───┐
+   side_i  register     │  starts, slots          ├──► engine 1 ───┤
+                        │                         │      ...       ├──► collector ──► llr_o
+                        │                         └──► engine N-1 ─┘        │
+                        └────────────► sideband FIFO ──────────────────────┴──► side_o
+
+The build quantities follow from ``rfl_cfg_t``, as listed in the following
+table.
+
+==========  =======================  ===========  ========================================
+Symbol      Definition               Default      Meaning
+==========  =======================  ===========  ========================================
+P           ``lanes``                8            samples and LLRs per word
+D           ``sova_depth``           32           survivor depth, 16 to 64 in steps of 16
+U           D/2                      16           reliability update depth
+A           ``sova_warmup``          16           warm-up bits ahead of a block
+B           ``sova_block``           128          core bits of a block
+W           A + B + D + U            192          window length in steps
+N_E         ceil(P·W/B)              12           engines
+T_W         N_E·B/P                  192          clocks between two windows of one engine
+M           ceil(W/(2P))             12           ring entries read per window
+==========  =======================  ===========  ========================================
+
+2. Ports
+========
+
+The ports of ``rfl_sova`` are listed below. All are in the ``clk_i`` domain.
+
+===========  =====  ================================  ============================================
+Port         Dir    Type                              Description
+===========  =====  ================================  ============================================
+``clk_i``    in     logic                             channel clock
+``rst_ni``   in     logic                             asynchronous reset, active low
+``valid_i``  in     logic                             word valid, continuous except bubbles
+``y_i``      in     logic [P-1:0][7:0]                equalizer output, signed, lane 0 earliest
+``side_i``   in     ``rfl_side_t``                    sideband of the word
+``cfg_i``    in     ``rfl_run_cfg_t``                 run configuration, tables of section 3
+``valid_o``  out    logic                             LLR word valid
+``llr_o``    out    logic [P-1:0][5:0]                LLRs, signed, lane 0 earliest
+``side_o``   out    ``rfl_side_t``                    sideband of the same word
+===========  =====  ================================  ============================================
+
+The detector reads PDNP_PRED, PDNP_WEIGHT, BRANCH_M and LLR_SCALE from
+``cfg_i`` and ignores the other fields. Every word in gives exactly one word
+out, in order, with its own sideband.
+
+3. Detection algorithm
+======================
+
+This section defines the output bit for bit. All widths and rounding rules
+are part of the definition.
+
+3.1 Trellis
+-----------
+
+Bits are b in {0, 1} and the written level is a = 2b - 1. The state before bit
+k is s = {b_(k-1), b_(k-2), b_(k-3), b_(k-4)} with b_(k-1) as its most
+significant bit. The branch that adds bit k is t = {b_k, s}, a 5-bit number
+with b_k as its most significant bit. It leads to the state s' = t >> 1 and
+belongs to the pattern class c = t >> 2 = {b_k, b_(k-1), b_(k-2)}. The two
+branches into a state s' are t0 = 2s' and t1 = 2s' + 1, which leave the states
+p0 = t0 mod 16 and p1 = t1 mod 16 and differ only in b_(k-4).
+
+3.2 Samples, blocks and windows
+-------------------------------
+
+The detector numbers its samples y_x from the first valid word after reset.
+Lane l of word n is sample x = nP + l. A sample with x below 0 is taken as 0.
+
+Block k (k = 0, 1, 2, ...) holds the core bits x = kB to kB + B - 1. Its
+window starts at s_k = kB - A and has W steps. Step i (0 to W - 1) processes
+bit x = s_k + i. The windows of consecutive blocks overlap by W - B bits, and
+every window is processed from scratch with the state described in
+section 3.8.
+
+3.3 Branch metrics
+------------------
+
+Step i uses y_x, y_(x-1) and y_(x-2) of the stream, so the predictor history
+at a window start is the two samples ahead of the window (0 ahead of the
+first word). For each class c, with P1_c and P2_c of PDNP_PRED[c] (signed,
+1.6) and WSHIFT_c, WADD_c and BIAS_c of PDNP_WEIGHT[c]:
+
+.. code-block:: text
+
+   pred_c = (P1_c * y_(x-1) + P2_c * y_(x-2) + 32) >>> 6      arithmetic shift, rounds down
+   z_c    = y_x - pred_c
+
+For each branch t of class c, with the signed branch constant M_t = BRANCH_M[t]:
+
+.. code-block:: text
+
+   d_t  = z_c - M_t
+   q_t  = min(|d_t|, 63)
+   s_t  = q_t * q_t
+   BM_t = min(255, (s_t >> WSHIFT_c) + (WADD_c ? s_t >> (WSHIFT_c + 1) : 0) + BIAS_c)
+
+All intermediate values are exact integers. BIAS is unsigned.
+
+3.4 Add-compare-select
+----------------------
+
+Path metrics are 12 bits wide and wrap modulo 4096. All 16 path metrics are 0
+before step 0 of every window. At step i, for each state s':
+
+.. code-block:: text
+
+   M0 = (PM[p0] + BM_t0) mod 4096
+   M1 = (PM[p1] + BM_t1) mod 4096
+   e  = (M1 - M0) mod 4096
+   dec_i[s']   = 1 if e >= 2048, else 0
+   PM'[s']     = M1 if dec_i[s'] = 1, else M0
+   delta_i[s'] = min(31, e) if dec_i[s'] = 0, else min(31, 4096 - e)
+
+Under the invariant of section 6 this equals the unwrapped computation, so a
+model may use unbounded integers. There t1 wins only when its metric is
+strictly smaller, and delta is the absolute metric difference saturated
+to 31.
+
+3.5 Survivors and the maximum-likelihood path
+---------------------------------------------
+
+Each state keeps a survivor register R[s'] of D - 2 bits by register
+exchange. With the predecessor p = 2(s' mod 8) + dec_i[s'], step i sets
+
+.. code-block:: text
+
+   R'[s'] = ((R[p] << 1) | dec_i[s']) mod 2^(D-2)
+
+Bit 0 of R'[s'] is b_(x-4) of the survivor of s' and bit n is b_(x-4-n).
+
+The best state beta_i after step i is the state with the smallest PM'
+(modulo comparison as in section 3.4, the lower index on a tie). At step i,
+the detector reads r = R'[beta_(i-1)], the register after step i of the state
+that was best after step i - 1, and takes from it the state and the bit at
+the survivor depth:
+
+.. code-block:: text
+
+   m_i = 8*r[D-7] + 4*r[D-6] + 2*r[D-5] + r[D-4]      maximum-likelihood state
+   h_i = r[D-3]                                       its decision bit
+
+m_i is the state reached after the delayed step j = i - D + 3 on the
+maximum-likelihood path, and h_i = dec_j[m_i] is that path's bit
+b_(s_k + j - 4).
+
+3.6 Reliability update
+----------------------
+
+The update runs D - 3 steps behind the ACS. A second register exchange keeps a
+competitor register C[s'] of U - 1 bits per state, driven by the delayed
+decisions:
+
+.. code-block:: text
+
+   C'[s'] = ((C[p] << 1) | dec_j[s']) mod 2^(U-1),   p = 2(s' mod 8) + dec_j[s']
+
+The reliability vector rho[0..U-1] (5 bits each) and the hard-decision vector
+eta[0..U-1] follow the maximum-likelihood path. At step i, with j = i - D + 3,
+m = m_i and the competitor registers before this step's update:
+
+.. code-block:: text
+
+   diff  = C[2(m mod 8)] XOR C[2(m mod 8) + 1]
+   delta = delta_j[m]
+   rho'[0] = delta                     eta'[0] = h_i
+   rho'[n] = min(rho[n-1], delta) if bit n-1 of diff is 1, else rho[n-1]
+   eta'[n] = eta[n-1]                  for n = 1 to U - 1
+
+Entry n of rho' and eta' belongs to window offset j - 4 - n. The two paths into
+m differ in their oldest state bit, so entry 0 always takes delta. The entry
+leaving the vector, n = U - 1, is final after this step and belongs to window
+offset w = i - D - U, that is bit s_k + i - D - U. A bit's LLR is thus final
+D + U steps after the bit.
+
+3.7 LLR
+-------
+
+With rel = rho'[U-1], eta = eta'[U-1] and LLR_SCALE as unsigned 2.2:
+
+.. code-block:: text
+
+   magnitude = min(31, max(1, (LLR_SCALE * rel) >> 2))
+   LLR       = -magnitude if eta = 1, else +magnitude
+
+The detector never emits 0, which is reserved for erasure.
+
+Block k outputs the LLRs of window offsets w = A to A + B - 1, made final at
+steps i = A + D + U to W - 1. The tail of every window ends exactly with its
+last core bit.
+
+3.8 Window start
+----------------
+
+Only the path metrics are set at a window start. The registers R and C, the
+vectors rho and eta, beta_(-1) and the delayed dec and delta of steps j below 0
+keep whatever the engine last held. They influence only entries of bits ahead
+of the window start, which never reach the output, so a model may start them
+at any value.
+
+3.9 Reference procedure
+-----------------------
+
+The procedure below restates sections 3.3 to 3.7 for one block.
+
+.. code-block:: text
+
+   s = k*B - A
+   PM = [0]*16
+   for i in 0 .. W-1:
+       x  = s + i
+       BM = branch_metrics(y[x], y[x-1], y[x-2])               # 3.3
+       for sp in 0 .. 15:                                      # 3.4, 3.5
+           p0, p1 = 2*(sp % 8), 2*(sp % 8) + 1
+           M0, M1 = PM[p0] + BM[2*sp], PM[p1] + BM[2*sp+1]
+           dec[i][sp]   = 1 if M1 < M0 else 0
+           PMn[sp]      = min(M0, M1)
+           delta[i][sp] = min(31, abs(M1 - M0))
+           Rn[sp] = ((R[p0 + dec[i][sp]] << 1) | dec[i][sp]) % 2**(D-2)
+       PM, R = PMn, Rn
+       r = R[beta_prev]                                        # 3.5
+       m = 8*bit(r, D-7) + 4*bit(r, D-6) + 2*bit(r, D-5) + bit(r, D-4)
+       h = bit(r, D-3)
+       beta_prev = argmin(PM)                                  # lowest index on a tie
+       j = i - D + 3
+       diff  = C[2*(m % 8)] ^ C[2*(m % 8) + 1]                 # 3.6
+       d     = delta[j][m]                                 # any value for j < 0
+       rho, eta = [d] + [min(rho[n-1], d) if bit(diff, n-1) else rho[n-1]
+                         for n in 1 .. U-1], [h] + eta[0 .. U-2]
+       C = [((C[2*(sp % 8) + dec[j][sp]] << 1) | dec[j][sp]) % 2**(U-1)
+            for sp in 0 .. 15]
+       w = i - D - U
+       if A <= w < A + B:
+           output LLR of bit s + w from rho[U-1], eta[U-1]     # 3.7
+
+4. Microarchitecture
+====================
+
+4.1 Tick clock
+--------------
+
+``valid_i``, ``y_i`` and ``side_i`` are registered on the channel clock. The
+registered valid enables the tick clock through ``rfl_clock_gate``. Tick n is
+the tick-clock edge at which input word n enters the detector. All times in
+this section are tick numbers. The tick clock also runs while ``rst_ni`` is
+low, so the asynchronous reset of the tick domain is seen in simulation even
+when it is held from time zero. The output register is clocked by the tick
+clock, and ``valid_o`` is a channel-clock register set in the clock after
+each tick once the first word is due.
+
+4.2 Dispatcher and sample ring
+------------------------------
+
+The sample ring is one ``rfl_rf_ram`` of 128 entries, each holding two words
+(2P samples). Entry e holds words 2e and 2e + 1 and is written at tick 2e + 1.
+The ring has one read port. Engine e owns the read slot at the ticks that
+are congruent to e + 1 modulo 2P, so N_E may not exceed 2P, which holds for
+every build.
+
+At tick S_k = kB/P, the first word of block k, the dispatcher starts engine
+k mod N_E. It passes the ring entry (kB - A)/(2P) of the window start, the
+collector word address kB/P (modulo 128), the write slot k mod P and a flag
+for block 0. It also keeps the last two samples of the word ahead of each
+window (the predictor history) for two blocks and presents them at the
+window's first step.
+
+4.3 Engine schedule
+-------------------
+
+An engine works through a window in three overlapping parts: it fetches ring
+entries, it steps the trellis, and it writes LLR words. The times for block
+k, with e = k mod N_E, are given in the following table.
+
+========================================  ========================================
+Event                                     Tick
+========================================  ========================================
+engine started                            S_k
+ring entry m read (m = 0 to M - 1)        S_k + 1 + e + 2Pm
+step i registered in the engine           S_k + 2P + 2 + i
+path metrics after step i                 S_k + 2P + 9 + i
+LLR of core bit c registered              S_k + W - B + 2P + 13 + c
+LLR word w written to the collector       S_k + W - B + 3P + 13 + wP + (k mod P)
+========================================  ========================================
+
+The next window of the same engine starts at S_k + T_W. At D = 32 and D = 64
+with P = 8, and at D = 32 with P = 4, T_W equals W and the engine steps from
+the last step of one window into the first step of the next with no idle
+clock. The fetches of the next window and the pipeline tail of the previous
+one overlap. Fetched entries alternate between the two banks, each loaded
+through its own clock gate, and the step counter selects the sample from the
+bank of its current entry.
+
+Samples of block 0 ahead of bit 0 are forced to 0 in the engine, since their
+ring entries were never written.
+
+4.4 Engine pipeline
+-------------------
+
+One step passes the pipeline stages below, one stage per tick. Stage 2 does
+the work of one 8 x 8 multiply, stage 8 one ACS, and every other stage at
+most two adds of up to 16 bits with their selects.
+
+=====  =========================================================================
+Stage  Registered result
+=====  =========================================================================
+1      y_x, y_(x-1), y_(x-2)
+2      P1_c·y_(x-1) + P2_c·y_(x-2) for the eight classes
+3      pred_c
+4      z_c
+5      q_t
+6      s_t
+7      BM_t
+8      PM, dec and delta (ACS), written to the delay RAM in the next tick
+9      survivor registers R, first two levels of the best-state tree
+10     beta, m and h, delayed dec and delta read from the delay RAM
+11     competitor registers C, rho and eta
+12     LLR, gathered into the word of P LLRs
+=====  =========================================================================
+
+Stage 2 forms each predictor sum from the bit pairs of y_(x-1) and y_(x-2).
+Each pair selects 0, P1_c, P2_c or P1_c + P2_c, and the eight selections are
+added with the weights of their bit positions, the sign bits with -128. The
+pair sums P1_c + P2_c are registered once for all engines.
+
+The delay RAM of each engine holds dec and delta of the last D - 2 steps
+(96 bits per step). It is written and read at every tick with addresses taken
+from the tick count, which all engines share.
+
+4.5 Collector
+-------------
+
+Each engine gathers P consecutive LLRs of its block into a word, holds it in a
+clock-gated register and writes it into the collector RAM (128 words of P
+LLRs) at its slot, the tick in which the engine's word count modulo P equals
+k mod P. The P engines that are writing core LLRs at any time belong to P
+consecutive blocks, so they never meet on the single write port. Word n is
+written at address n mod 128 and read at tick n + L_r with
+
+.. code-block:: text
+
+   L_r = W - B/P + 3P + 14
+
+At most B - B/P + 1 words are in flight, below the 128 entries of the RAM.
+The output register takes word n at tick n + L_r + 1.
+
+4.6 Sideband FIFO
+-----------------
+
+The FIFO pushes the sideband of every word and pops one at every collector
+read, so each sideband leaves with the LLRs of its own word. Eight sidebands
+share one 64-bit entry of an ``rfl_rf_ram``. A sideband can be popped once its
+entry is complete, which the read delay of L_r ticks always allows.
+
+4.7 Storage
+-----------
+
+The storage of the detector is listed below. Each ``rfl_rf_ram`` is a
+behavioural array in slices of at most 4,096 bits, or tiles of the ASAP7
+register-file macros when ``RFL_RF_MACROS`` is defined.
+
+======================  =========  ==============================  =========================
+Storage                 Instances  Depth x width                   Macros at the default
+======================  =========  ==============================  =========================
+sample ring             1          128 x 16P                       2 x fakeregfile_128x64
+delay RAM               N_E        2^ceil(log2(D-1)) x 96          3 x fakeregfile_32x46 each
+collector               1          128 x 6P                        1 x fakeregfile_128x64
+sideband FIFO           1          32 x 64, 64 x 64 at P=8, D=64   2 x fakeregfile_32x46
+prefetch banks          2 N_E      16P bits, clock-gated
+LLR word hold           N_E        6P bits, clock-gated
+======================  =========  ==============================  =========================
+
+5. Performance
+==============
+
+For a continuous input the detector delivers one word every clock with no
+bubble. The latency, counted from the clock edge that samples ``valid_i`` to
+the edge that samples ``valid_o``, is L_r + 3 clocks. It is listed per build
+in the following table against the limit W + B/P + 16. Each bubble at the
+input delays the words behind it by one clock.
+
+====  ====  ====  ====  ====  =======  =====
+P     D     W     N_E   T_W   Latency  Limit
+====  ====  ====  ====  ====  =======  =====
+8     16    168   11    176   193      200
+8     32    192   12    192   217      224
+8     48    216   14    224   241      248
+8     64    240   15    240   265      272
+4     16    168   6     192   165      216
+4     32    192   6     192   189      240
+4     48    216   7     224   213      264
+4     64    240   8     256   237      288
+====  ====  ====  ====  ====  =======  =====
+
+The default build synthesizes to about 269,000 ASAP7 cells with Yosys and
+ABC, plus 41 register-file macros. About 22,500 cells belong to each engine,
+of which the branch metrics take about 14,000 (predictor sums, 32 squarers and
+weights), the ACS about 3,400 and the survivor and reliability logic about
+4,300. This is about twice the area budget of 140,000 cells. No layout has
+been run.
+
+6. Assertions
+=============
+
+The assertions below are compiled unless ``SYNTHESIS`` is defined.
+
+===========================  ============  ==================================================
+Assertion                    Module        Property
+===========================  ============  ==================================================
+``a_pm_spread``              acs           max PM - min PM of the unwrapped shadow below
+                                           2^11 - 255 after every step
+``a_pm_shadow``              acs           PM equals the shadow modulo 4096
+``a_dec_shadow``             acs           modulo decision equals the unwrapped decision
+``a_start_idle``             engine        a start finds no fetch outstanding
+``a_bank_free``              engine        no ring entry loaded into the bank being read
+``a_step_in_window``         engine        a window's first step follows the previous one's
+                                           last step or an idle engine
+``a_one_fetch``              dispatch      at most one ring read per tick
+``a_fetch_in_slot``          dispatch      every ring read in its engine's slot
+``a_one_writer``             collect       at most one collector write per tick
+``a_written_once``           collect       every word written once before it is read
+``a_no_underflow``           side_fifo     no pop before the sideband's entry is complete
+``a_no_overflow``            side_fifo     no push into a full FIFO
+``a_no_read_during_write``   rf_ram        no read of the address written in the same tick
+``a_output_known``           sova          no unknown LLR on a valid word
+``a_no_zero_llr``            sova          no LLR of 0 on a valid word
+===========================  ============  ==================================================
+
+7. Verification
+===============
+
+The unit testbench (``make unit-sova``) builds the detector at P = 8 with
+D = 16, 32, 48 and 64 and at P = 4 with D = 16 and 64. Each build runs 1,200
+noiseless words, 1,200 words with Gaussian noise of 2 LSB and 800 noisy words
+with 5 % input bubbles, from random bits through the reset target and the
+reset tables. It checks that every LLR is non-zero and carries the written bit
+in its sign, that each word keeps its own sideband, that the output has no
+bubble while the input is continuous and that the latency stays within the
+limit of section 5. The assertions of section 6 are on.
+
+The testbench does not check LLR magnitudes. They are left to the bit-exact
+model of section 3.
