@@ -69,7 +69,13 @@ a shared 8 x 8 multiplier per lane:
   periods does not depend on the sampling phase. E is limited to ±P·T, so the
   power error of one word counts at most one target either way.
 * Data (``rg`` and not ``pre`` of the output word, and a usable feedback word):
-  E = -Σ e·ŷ over the lanes of the feedback word.
+  E = -Σ e·y over the lanes of the feedback word, with y = ŷ + e.
+
+The data error is the gradient of the squared slicer error with respect to the
+gain, which is the cost the LMS descends as well, so the two loops share one
+equilibrium. An error of -Σ e·ŷ would differ from it by Σ e². It would then
+raise the gain while the LMS shrinks the free taps, and the gain would drift
+for as long as the LMS runs.
 
 The step is ``(E << (12 - log2 P)) >>> (MU + 11 - k)`` in units of 2^-20, with
 MU from AGC_CTRL.MU_PRE or AGC_CTRL.MU_DD and k the position of the leading one
@@ -97,7 +103,8 @@ holds the GAIN_INIT reset value and the DC estimate holds 0.
 A step is applied only while ``ta`` of the word in stage 3 is clear, so both
 loops hold while ``ta`` is set and outside ``rg``. The equalizer feedback
 (``eq_valid_i``, ``eq_err_i``, ``eq_yhat_i`` and ``eq_side_i``) is registered
-once. A feedback word is usable when it is valid and its sideband has ``rg``
+once, and y = ŷ + e is formed in front of that register. The sum is exact in
+eight bits because e = y - ŷ. A feedback word is usable when it is valid and its sideband has ``rg``
 set and ``pre`` and ``ta`` clear. The same registered feedback word feeds the
 DC sum and the AGC products in the same clock. Words whose frontend side is
 in the preamble never use feedback, so a preamble and the tail of the previous
@@ -205,11 +212,45 @@ at the 2.8 range) and w_i = floor(acc_i / 4096). The step is subtracted
 because e is defined as y - ŷ. The held pair keeps its loaded values. A word
 adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``ta``
 clear. Its update is written 7 clocks after the word was sampled at the
-input, so the first input word to see it is sampled 8 clocks after. For
-stability LMS_MU must keep 2^-(LMS_MU + 8)·N·E[x²] well below 2. The reset
-value of 8 gives about 0.08 at N = 12 and E[x²] = 425.
+input, so the first input word to see it is sampled 8 clocks after.
 
-2.4 Tap loads
+2.4 Step size
+-------------
+
+The step is μ = 2^-(LMS_MU + 8) per update, with taps counted in units of 1.0.
+Seven words are filtered before an update reaches the taps, so a mode of the
+input correlation matrix R with eigenvalue λ is stable only while
+μλ < 2·sin(π/30) = 0.209. The excess squared error is about μ·tr(R)/2, and the
+slowest mode settles in about 1/(μ·λmin) updates.
+
+The figures below hold for the default build at PW50/T = 2 with an AGC_TARGET
+of 1024. R is taken over the ten adapted taps of the trained equalizer, on
+random data at the trained gain. Note that the data carries about four times
+the preamble power there (E[x²] = 4,213), because the perpendicular channel
+passes low frequencies. The eigenvalues are λmax = 16,032 and λmin = 173, and
+tr(R) is 42,154. The following table gives the bounds for several values of
+LMS_MU, with the bit errors of a closed-loop read of six 4,096-bit sectors at
+30 dB.
+
+======  ========  ============  =============  ====================
+LMS_MU  μ·λmax    μ·tr(R)/2     slowest mode   bit errors in 24,576
+                                (words)
+======  ========  ============  =============  ====================
+8       0.245     0.32          380            12,373
+9       0.122     0.16          760            36
+10      0.061     0.080         1,500          1
+11      0.031     0.040         3,000          0
+12      0.015     0.020         6,000          0
+15      0.0019    0.0025        48,000         0
+======  ========  ============  =============  ====================
+
+LMS_MU must be 9 or more for stability, and 12 or more in closed loop. The
+taps outside the held pair can still shift the sampling phase, and a fast LMS
+absorbs a phase error before the MM loop corrects it, so the loop never removes
+the frequency error left by the ZPS. At 12 a read of 64 sectors and one of two
+32,768-bit sectors showed no bit error.
+
+2.5 Tap loads
 -------------
 
 All taps load ``cfg_i.fir_tap`` with zero fraction bits on ``reload_i`` and

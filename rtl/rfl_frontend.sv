@@ -256,16 +256,19 @@ module rfl_frontend
   // ===========================================================================
 
   logic [Lanes-1:0][YWidth-1:0] eq_err_q;
-  logic [Lanes-1:0][YWidth-1:0] eq_yhat_q;
+  logic [Lanes-1:0][YWidth-1:0] eq_y_q;
   logic eq_valid_q;
   logic eq_rg_q;
   logic eq_pre_q;
   logic eq_ta_q;
   logic eq_usable;
 
+  // y is rebuilt as yhat + e, which is exact in eight bits because e = y - yhat.
   always_ff @(posedge clk_i) begin
-    eq_err_q  <= eq_err_i;
-    eq_yhat_q <= eq_yhat_i;
+    eq_err_q <= eq_err_i;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      eq_y_q[l] <= eq_yhat_i[l] + eq_err_i[l];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,13 +500,16 @@ module rfl_frontend
   logic agc_pre_s1_q;
   logic agc_dd_s1_q;
 
-  // x * x on the preamble, e * yhat on data
+  // x * x on the preamble, e * y on data
+  //
+  // The data error uses y, not yhat, so that the gain descends the same squared error as the LMS.
+  // With yhat the two loops disagree by E[e^2], and the gain ratchets up while the free taps shrink.
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (side_o.pre) begin
         agc_prod_q[l] <= AgcProdWidth'($signed(data_o[l])) * AgcProdWidth'($signed(data_o[l]));
       end else begin
-        agc_prod_q[l] <= AgcProdWidth'($signed(eq_err_q[l])) * AgcProdWidth'($signed(eq_yhat_q[l]));
+        agc_prod_q[l] <= AgcProdWidth'($signed(eq_err_q[l])) * AgcProdWidth'($signed(eq_y_q[l]));
       end
     end
   end

@@ -10,7 +10,11 @@ module rfl_reset_sync #(
     output logic rst_no
 );
 
+  // Assertions throughout the block use the released reset in disable iff,
+  // which Verilator reports against this register as a synchronous use
+  // verilator lint_off SYNCASYNCNET
   logic [Stages-1:0] stage_q;
+  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
