@@ -175,6 +175,9 @@ so every later unit sees it as a gap.
 
 The acquisition schedule is a set of bit counts from the rise of the read
 gate, all multiples of P. It drives the sideband bits listed in section 5.2.
+The timing loop closes at its zero-phase correction with the acquisition
+gains and shifts to the tracking gains ACQ_GEAR bits after the rise, counted
+at the timing unit's input.
 
 4.4 Back half
 -------------
@@ -261,7 +264,7 @@ Bit          Meaning
 ``rg``       the word belongs to an accepted fragment
 ``rise``     first word of an accepted fragment
 ``first``    the fragment starts a read (constant over the fragment)
-``pre``      bit count below ACQ_TRACK: preamble estimators, acquisition gains
+``pre``      bit count below ACQ_TRACK: the frontend's preamble estimators
 ``dft``      bit count from ACQ_DFT_START to below ACQ_DFT_END: ZPS window
 ``lms``      bit count at or above ACQ_LMS: LMS adaptation allowed
 ``ta_en``    bit count at or above ACQ_TA: TA detection allowed
@@ -333,6 +336,7 @@ Offset    Name              Access  Reset        Fields
 0x064     ACQ_TRACK         CFG     0x100        [15:0] ACQ_TRACK
 0x068     ACQ_LMS           CFG     0x200        [15:0] ACQ_LMS
 0x06C     ACQ_TA            CFG     0x80         [15:0] ACQ_TA
+0x070     ACQ_GEAR          CFG     0x400        [15:0] ACQ_GEAR
 0x080     OMEGA_NOM         CFG     0x1000000    [25:0] ω_nom, unsigned 2.24
 0x084     LOOP_GAINS        CFG     0x9786       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
                                                  [15:12] KI_TRK (right shifts)
@@ -346,7 +350,7 @@ Offset    Name              Access  Reset        Fields
 0x0AC     TA_CTRL           CFG     0x00040410   [7:0] TA_THRESH (ADC LSB), [15:8] TA_ASSERT (N words),
                                                  [23:16] TA_RELEASE (M words), [31] TA_ERASE
 0x0B0     TA_MAX            CFG     0x400        [15:0] longest ``ta`` in words
-0x0C0     LMS_MU            CFG     0x8          [3:0] right shift of the LMS step
+0x0C0     LMS_MU            CFG     0xC          [3:0] right shift of the LMS step
 0x0C4     TARGET            CFG     0x081008     [5:0] G0, [13:8] G1, [21:16] G2, signed
 0x0C8     LLR_SCALE         CFG     0x4          [3:0] unsigned 2.2
 0x100+4i  FIR_TAP[i]        CFG     see text     [9:0] initial tap i, signed 2.8, i below N

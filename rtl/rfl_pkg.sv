@@ -221,6 +221,7 @@ package rfl_pkg;
     logic [BitCountWidth-1:0]                       acq_track;
     logic [BitCountWidth-1:0]                       acq_lms;
     logic [BitCountWidth-1:0]                       acq_ta;
+    logic [BitCountWidth-1:0]                       acq_gear;
     // timing loop
     logic [OmegaWidth-1:0]                          omega_nom;
     logic [3:0]                                     kp_acq;

@@ -83,6 +83,7 @@ module rfl_regs_file
   localparam reg_sel_t SelPdnpPred    = 6'd32;
   localparam reg_sel_t SelPdnpWeight  = 6'd33;
   localparam reg_sel_t SelBranchM     = 6'd34;
+  localparam reg_sel_t SelAcqGear     = 6'd35;
   // verilog_format: on
 
   // ===========================================================================
@@ -104,7 +105,8 @@ module rfl_regs_file
   endfunction
 
   function automatic logic is_cfg(reg_sel_t sel);
-    return sel inside {[SelSectorBits : SelFirTap], SelPdnpPred, SelPdnpWeight, SelBranchM};
+    return sel inside {[SelSectorBits : SelFirTap], SelPdnpPred, SelPdnpWeight, SelBranchM,
+                       SelAcqGear};
   endfunction
 
   function automatic logic is_read_only(reg_sel_t sel);
@@ -133,6 +135,7 @@ module rfl_regs_file
       SelAcqTrack:    word[AcqValueWidth-1:0] = cfg.acq_track;
       SelAcqLms:      word[AcqValueWidth-1:0] = cfg.acq_lms;
       SelAcqTa:       word[AcqValueWidth-1:0] = cfg.acq_ta;
+      SelAcqGear:     word[AcqValueWidth-1:0] = cfg.acq_gear;
       SelOmegaNom:    word[OmegaNomValueWidth-1:0] = cfg.omega_nom;
       SelLoopGains: begin
         word[LoopGainsKpAcqLsb+:LoopGainsWidth] = cfg.kp_acq;
@@ -208,6 +211,7 @@ module rfl_regs_file
       SelAcqTrack:    next.acq_track = word[AcqValueWidth-1:0];
       SelAcqLms:      next.acq_lms = word[AcqValueWidth-1:0];
       SelAcqTa:       next.acq_ta = word[AcqValueWidth-1:0];
+      SelAcqGear:     next.acq_gear = word[AcqValueWidth-1:0];
       SelOmegaNom:    next.omega_nom = word[OmegaNomValueWidth-1:0];
       SelLoopGains: begin
         next.kp_acq = word[LoopGainsKpAcqLsb+:LoopGainsWidth];
@@ -283,7 +287,7 @@ module rfl_regs_file
       end
       SelSyncWindow: valid = low < high;
       SelAcqDft: valid = low < high && lanes_aligned(low) && lanes_aligned(high);
-      SelAcqTrack, SelAcqLms, SelAcqTa: valid = lanes_aligned(low);
+      SelAcqTrack, SelAcqLms, SelAcqTa, SelAcqGear: valid = lanes_aligned(low);
       default: valid = 1'b1;
     endcase
     return valid;
@@ -331,6 +335,7 @@ module rfl_regs_file
         RegAcqTrack:    setup_sel = SelAcqTrack;
         RegAcqLms:      setup_sel = SelAcqLms;
         RegAcqTa:       setup_sel = SelAcqTa;
+        RegAcqGear:     setup_sel = SelAcqGear;
         RegOmegaNom:    setup_sel = SelOmegaNom;
         RegLoopGains:   setup_sel = SelLoopGains;
         RegLockCtrl:    setup_sel = SelLockCtrl;
@@ -643,6 +648,8 @@ module rfl_regs_file
       ) != AcqLmsReset || cfg_word(
           SelAcqTa, '0, CfgReset
       ) != AcqTaReset || cfg_word(
+          SelAcqGear, '0, CfgReset
+      ) != AcqGearReset || cfg_word(
           SelOmegaNom, '0, CfgReset
       ) != OmegaNomReset || cfg_word(
           SelLoopGains, '0, CfgReset

@@ -31,6 +31,7 @@
 #define RFL_REG_ACQ_TRACK            0x064u
 #define RFL_REG_ACQ_LMS              0x068u
 #define RFL_REG_ACQ_TA               0x06Cu
+#define RFL_REG_ACQ_GEAR             0x070u
 #define RFL_REG_OMEGA_NOM            0x080u
 #define RFL_REG_LOOP_GAINS           0x084u
 #define RFL_REG_LOCK_CTRL            0x088u
@@ -134,7 +135,7 @@
 #define RFL_WINDOW_END_SHIFT         16u
 #define RFL_WINDOW_END_MASK          0xFFFF0000u
 
-/* ACQ_TRACK, ACQ_LMS and ACQ_TA */
+/* ACQ_TRACK, ACQ_LMS, ACQ_TA and ACQ_GEAR */
 #define RFL_ACQ_VALUE_SHIFT          0u
 #define RFL_ACQ_VALUE_MASK           0x0000FFFFu
 
@@ -236,6 +237,7 @@
 #define RFL_ACQ_TRACK_RESET          0x00000100u
 #define RFL_ACQ_LMS_RESET            0x00000200u
 #define RFL_ACQ_TA_RESET             0x00000080u
+#define RFL_ACQ_GEAR_RESET           0x00000400u
 #define RFL_OMEGA_NOM_RESET          0x01000000u
 #define RFL_LOOP_GAINS_RESET         0x00009786u
 #define RFL_LOCK_CTRL_RESET          0x00002010u
@@ -245,7 +247,7 @@
 #define RFL_DC_CTRL_RESET            0x00000064u
 #define RFL_TA_CTRL_RESET            0x00040410u
 #define RFL_TA_MAX_RESET             0x00000400u
-#define RFL_LMS_MU_RESET             0x00000008u
+#define RFL_LMS_MU_RESET             0x0000000Cu
 #define RFL_TARGET_RESET             0x00081008u
 #define RFL_LLR_SCALE_RESET          0x00000004u
 #define RFL_FIR_TAP_CURSOR_RESET     0x00000100u
