@@ -42,7 +42,9 @@ by the case seed, so both runs hold the same bits.
 
 In the run step the testbench resets both domains, programs its own register
 setup and then every line of the register file, sets CTRL.ENABLE, pushes the
-descriptors and plays the waveform. The run step is started with
+descriptors and plays the waveform. After the start-up reset no access is
+started until three ``pclk`` edges after ``presetn_ni`` rises, because the
+register block refuses accesses for two edges. The run step is started with
 ``--x-initial unique`` in the build and ``+verilator+rand+reset+2``, so every
 flop starts at a random value.
 
@@ -50,7 +52,9 @@ flop starts at a random value.
 --------------------
 
 The scenario fixes the medium and register figures below. The case list
-fixes the sector size, the sector count and the kind. The main-path
+fixes the sector size, the sector count and the kind. OMEGA_NOM is written
+from ω_nom and the medium runs at ω_nom(1 + ppm·10^-6), so ω is 1.0 in every
+case except the offset and rate cases. The main-path
 cases main_4k and main_32k keep LMS_MU at its reset value. Most other cases
 set LMS_MU to 15, so that their sequencing checks do not depend on the
 adaptation of the equalizer.
@@ -68,7 +72,29 @@ sync mark         0xA1B7, 16 bits  SYNC_TOL 1, or 2 in ``sync_err2``
 sync window       256 to 576 bits  SYNC_WINDOW reset value
 pad               D + U + 64 bits
 gap               1,500 to 2,500   clocks after each fragment
+TA_CTRL           0x00040410       TA_THRESH 16, or 8 in ``dc_offset``
+TA_MAX            0x400            4 words in ``dc_offset``
+ACQ_TA            0x80             0 in ``dc_offset``
 ================  ===============  ==========================================
+
+The kinds that change the medium or the register setup are listed below.
+
+==============  ==============================================================
+Kind            Settings
+==============  ==============================================================
+offset cases    ω_nom 1.0012, medium at +1,000 or -1,000 ppm around it,
+                512-bit preamble
+rate            ω_nom 1.0, medium at ω 0.995, one 40,960-bit sector
+dc              DC offset of 14 LSB, TA_THRESH 8, ACQ_TA 0, TA_MAX 4 words,
+                DC_CTRL.MU_PRE 8, ACQ_DFT 96 to 224 bits
+ta_sync         asperity of 60 LSB peak and 64 bits from the fourth mark bit
+sync_timeout    mark of fragment 1 written with 3 bit errors, SYNC_TOL 1
+==============  ==============================================================
+
+The ``dc`` settings make ``ta`` assert in the preamble for certain, because
+the slowed DC loop cannot remove the offset before detection starts. Only the
+TA_MAX release with its DC reload can then clear ``ta``, and the DFT window
+starts after that release.
 
 2. Reference model
 ==================
@@ -86,7 +112,30 @@ discard state.
 The sync search is run on the written bits. A scenario is rejected unless
 the mark is the only match in the search window for every framer bit count
 from 2 bits before to P + 2 bits after the medium index. The distance of
-that match is the expected STATUS.SYNC_ERRS.
+that match is the expected STATUS.SYNC_ERRS. A fragment written to time out
+must have no match anywhere in the window, and the model then raises
+SYNC_TIMEOUT and aborts the read with the open sector closed where it stands.
+STATUS.SYNC_ERRS keeps the distance of the last match.
+
+When an asperity covers the mark, the design may find the mark or time out.
+The data after the mark are drawn so that no later position of the window
+comes within SYNC_TOL + 2 errors of the mark, so these are the only two
+outcomes. The model predicts a timeout. If the first sector seen ends before
+the next gate rise, the mark was found, and the model is replayed with it
+found before that sector is checked.
+
+A repacker overflow has no predicted time. The model closes the open sector
+TRUNCATED with its zero tail anywhere, raises RATE_ERR and aborts the read.
+Bits up to 2 x 32 x P + 64 bits before the observed tail are checked, because
+bits after the first dropped interpolant can reach the framer before the
+abort does.
+
+The ABORT of ``presetn_ni`` alone clears the event set and the counters in
+the model. The sector counters are then checked against the port: CNT_SECTORS,
+CNT_TRUNC and CNT_OVERFLOW must lie between the sectors sent from 32 clocks
+after the reset ended and those sent from the moment it began. A gate that
+rises one clock after ``rst_ni`` ends may be seen while the synchronized
+channel reset still holds, so its NO_DESC is accepted either way.
 
 2.1 Timing bounds
 -----------------
@@ -116,21 +165,25 @@ largest buffer holds, while the stall still lasts. Other sectors may carry
 either flag.
 
 The ``ta`` sideband of a thermal asperity is predicted from the waveform
-itself. The word mean of the ADC samples is run through the detection rule
-of TA_CTRL: ``ta`` rises after N = 4 words above TA_THRESH and falls after
-M = 4 words at or below it. Because a word mean close to the threshold may
+itself. The word mean of the ADC samples, less a DC estimate, is run through
+the detection rule of the datasheet from ACQ_TA bits after the rise: ``ta``
+rises after N = 4 words whose corrected mean has a magnitude above
+TA_THRESH, falls after M = 4 words not above it, and is cleared by force
+after TA_MAX words. The DC estimate is zero at the rise and takes the word
+mean at a forced release. Because a word mean close to the threshold may
 fall either way, the rule is run at TA_THRESH and at 2 LSB either side. A
 word flagged in all three runs must carry ``ta`` and a word flagged in any
 run may carry it, with one word of slack at each end. A case whose
-asperity is flagged in none of the runs at TA_THRESH + 2 is rejected. Every
-sector holding a possible ``ta`` bit must carry TA, and with TA_ERASE set
-the sure bits must be erased. CNT_TA must lie between the smallest and the
+asperity is flagged in none of the runs at TA_THRESH + 2 is rejected. A sector
+holding a sure ``ta`` bit must carry TA, a sector holding only possible
+``ta`` bits may carry it, and with TA_ERASE set the sure bits must be erased. CNT_TA must lie between the smallest and the
 largest count of the three runs.
 
 Bit signs are not checked from the asperity's first word until its tail has
 decayed below 2 LSB over 16 words, and for at least 256 words after the last
 possible ``ta`` word, because the DC loop only starts to follow the tail
-when ``ta`` falls.
+when ``ta`` falls. A DC offset released by TA_MAX leaves no tail, so only the
+possible ``ta`` words and 4 words after them are left unchecked.
 
 3. Checks
 =========
@@ -163,11 +216,12 @@ latency is printed in the run log.
 After the last expected sector the testbench waits 64 pclk cycles for the
 status snapshot and checks the following.
 
-* IRQ_STATUS equals the predicted event set exactly, and ``irq_o`` equals its
-  OR with IRQ_ENABLE.
+* IRQ_STATUS equals the predicted event set exactly, apart from the bits the
+  model leaves open, and ``irq_o`` equals its OR with IRQ_ENABLE.
 * CNT_SECTORS, CNT_TRUNC, CNT_SYNC_TIMEOUT, CNT_TA and CNT_DISCARD equal the
   model. CNT_SECTORS also equals the sectors seen since the last channel
-  reset, and CNT_OVERFLOW the sectors seen with OVERFLOW.
+  reset, and CNT_OVERFLOW the sectors seen with OVERFLOW. After an APB reset
+  alone the sector counters are checked against the port as in section 2.
 * DESC_LEVEL equals the model, STATUS.CHAN_RESET and STATUS.CFG_LOCKED are
   clear, and STATUS.SYNC_ERRS equals the distance of the last match.
 * A W1C write clears IRQ_STATUS and ``irq_o``, and CTRL.CNT_CLEAR clears the
@@ -234,11 +288,13 @@ discard             a continuation descriptor with no read active is discarded
                     and its fragment ignored, the next read is intact
 rst_chan            ``rst_ni`` alone inside a sector, AXIS idle in reset,
                     CHAN_RESET seen, DESC_PUSH refused and the FIFO empty in
-                    reset, a push from the first pclk cycle after the reset,
-                    restart read intact, counters cleared by the reset
+                    reset, released with the gate still high (not a rise), a
+                    push from the first pclk cycle after the reset, restart
+                    read intact, counters cleared by the reset
 rst_apb             ``presetn_ni`` alone inside a sector, ABORT, open sector
-                    TRUNCATED, a write from the first pclk cycle after the reset,
-                    registers back to reset values, restart read intact
+                    TRUNCATED, a DESC_PUSH in the first pclk cycle after the
+                    reset refused with nothing pushed, registers back to reset
+                    values, counters cleared, restart read intact
 abort               CTRL.ABORT inside a sector, ABORT, open sector TRUNCATED,
                     restart read intact
 ta                  a thermal asperity of 60 LSB peak with a 1,024-bit decay,
@@ -246,15 +302,38 @@ ta                  a thermal asperity of 60 LSB peak with a 1,024-bit decay,
                     data outside the asperity and its recovery intact
 ta_erase            the same with TA_ERASE set, LLRs erased where ``ta`` is sure
                     and nowhere outside the possible range
-regs                reset values, field masks, byte strobes, every PSLVERR case
-                    of the datasheet, configuration lock, full FIFO, each reset
-                    alone with the FIFO full and an access in its first cycle
+regs                reset values (FIR_ADAPT as FIR_TAP), field masks, byte
+                    strobes, every PSLVERR case of the datasheet, configuration
+                    lock, full FIFO, each reset alone with the FIFO full and an
+                    access in its first cycle, FIR_ADAPT back to the FIR_TAP
+                    reset values after ``rst_ni``
+sync_timeout        fragment 1 of a split read carries a mark with 3 errors,
+                    SYNC_TIMEOUT, open sector TRUNCATED, a later read without
+                    restart discarded, a restart read intact
+read_tail           a read whose data end 1,536 bits into its third sector,
+                    that sector TRUNCATED, READ_DONE
+offset_plus,        ω_nom 1.0012 with the medium at +1,000 and -1,000 ppm,
+offset_minus        512-bit preamble, every bit intact
+rate_err            medium at ω 0.995 with ω_nom 1.0, RATE_ERR, the sector
+                    TRUNCATED, no READ_DONE
+sector_40k          two 40,960-bit sectors, every beat and flag
+main_slip_2         a further seed of a two-sector read
+rst_rise            ``rst_ni`` alone between reads, released one clock before a
+                    gate rise with the gate low, the fragment ignored, the next
+                    read intact, counters cleared
+dc_offset           DC offset above TA_THRESH from the rise, ``ta`` in the
+                    preamble released by TA_MAX, TA event, CNT_TA of 1, no TA
+                    flag and every bit intact
+ta_sync             asperity over the sync mark, either the mark found and the
+                    data intact or SYNC_TIMEOUT, then a restart read intact
 ==================  ==============================================================
 
 A push or write in the first cycle after a reset is started so that the
-first pclk edge after the reset input rises samples its setup phase. If it
-ends with PSLVERR it is repeated, and it must be taken within 64 accesses.
-An access that ends without PSLVERR must have taken effect.
+first pclk edge after the reset input rises samples its setup phase. After
+``presetn_ni`` it must end with PSLVERR and change nothing, and the same
+access made afterwards must be taken. After ``rst_ni`` the descriptor FIFO's
+combined reset ends at a time the port cannot see, so a refused push is
+repeated and must be taken within 64 accesses.
 
 5. Cover points
 ===============
@@ -293,7 +372,8 @@ The plusargs of the case list are given in the following table.
 Plusarg                 Meaning
 ======================  ==============================================================
 ``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
-                        rst_chan, rst_apb, abort, ta or regs
+                        rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
+                        rst_rise, dc or ta_sync
 ``+sector_bits=<n>``    SECTOR_BITS of every read
 ``+sectors=<n>``        sectors of the main read
 ``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
@@ -302,6 +382,11 @@ Plusarg                 Meaning
 ``+lms_mu=<n>``         LMS_MU written after the register file
 ``+acq_lms=<n>``        ACQ_LMS written after the register file
 ``+ready``              LDPC always ready, with the throughput checks
+``+preamble=<n>``       preamble bits of every fragment
+``+tail_bits=<n>``      data bits of the main read after its whole sectors
+``+mark_errors=<n>``    errors in the timed-out mark, 3 by default
+``+omega_nom_ppm=<n>``  ω_nom = 1 + n·10^-6
+``+ppm=<n>``            medium offset from ω_nom in ppm
 ``+dump=<file>``        observed and expected bits of every sector, for debug
 ======================  ==============================================================
 

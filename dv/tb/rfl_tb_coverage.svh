@@ -35,6 +35,11 @@ class rfl_tb_coverage;
       bins abort    = {KindAbort};
       bins ta       = {KindTa};
       bins regs     = {KindRegs};
+      bins timeout  = {KindSyncTimeout};
+      bins rate     = {KindRate};
+      bins rst_rise = {KindRstRise};
+      bins dc       = {KindDc};
+      bins ta_sync  = {KindTaSync};
     }
     cp_sector_bits: coverpoint sector_bits {
       bins smallest = {4096};

@@ -25,6 +25,10 @@ class rfl_tb_env;
   bit [11:0]             reg_addr[$];
   bit [31:0]             reg_data[$];
 
+  // Clocks of the APB reset alone, for counters it clears
+  int                    apb_reset_start;
+  int                    apb_reset_end;
+
   function new(virtual rfl_tb_apb_if apb_vif, virtual rfl_tb_rst_if rst_vif,
                virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif,
                int unsigned lanes, int unsigned taps, int unsigned depth);
@@ -59,6 +63,11 @@ class rfl_tb_env;
       "abort":    return KindAbort;
       "ta":       return KindTa;
       "regs":     return KindRegs;
+      "sync_timeout": return KindSyncTimeout;
+      "rate":     return KindRate;
+      "rst_rise": return KindRstRise;
+      "dc":       return KindDc;
+      "ta_sync":  return KindTaSync;
       default:    $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -78,6 +87,11 @@ class rfl_tb_env;
     if ($value$plusargs("ta_erase=%d", value)) sc.ta_erase = value != 0;
     if ($value$plusargs("lms_mu=%d", value)) sc.lms_mu = value;
     if ($value$plusargs("acq_lms=%d", value)) sc.acq_lms = value;
+    if ($value$plusargs("preamble=%d", value)) sc.fix_preamble = value;
+    if ($value$plusargs("tail_bits=%d", value)) sc.tail_bits = value;
+    if ($value$plusargs("mark_errors=%d", value)) sc.mark_errors = value;
+    if ($value$plusargs("ppm=%d", value)) sc.ppm = value;
+    if ($value$plusargs("omega_nom_ppm=%d", value)) sc.omega_nom_ppm = value;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -188,13 +202,15 @@ class rfl_tb_env;
   // Resets
   // ===========================================================================
 
-  // Both resets are already low from the test top
+  // Both resets are already low from the test top. No access is started
+  // until the register block is out of reset.
   task reset_both();
     repeat (16) @(posedge apb_vif.pclk);
     #(rng.below(5000) * 1ps);
     rst_vif.presetn = 1'b1;
     #(rng.below(20000) * 1ps);
     rst_vif.rst_n = 1'b1;
+    repeat (ApbResetEdges + 1) @(posedge apb_vif.pclk);
     wait_chan_ready();
   endtask
 
@@ -235,9 +251,14 @@ class rfl_tb_env;
     apb.write_check(RegSyncPattern, sc.sync_pattern, taps);
     apb.write_check(RegSyncCtrl, (sc.sync_tol << 8) | sc.sync_len, taps);
     apb.write_check(RegSyncWindow, (sc.win_end << 16) | sc.win_start, taps);
-    apb.write_check(RegOmegaNom, 32'(int'(sc.omega * real'(1 << 24))), taps);
+    apb.write_check(RegOmegaNom, 32'(longint'(sc.omega_nom * real'(1 << 24))), taps);
+    apb.write_check(RegAcqDft, (sc.acq_dft_end << 16) | sc.acq_dft_start, taps);
+    apb.write_check(RegAcqTa, sc.acq_ta, taps);
+    apb.write_check(RegTaMax, sc.ta_max, taps);
+    apb.write_check(RegTaCtrl, {sc.ta_erase, 7'd0, 8'(TaReleaseWords), 8'(TaAssertWords),
+                                8'(sc.ta_thresh)}, taps);
+    if (sc.dc_mu_pre >= 0) apb.write_check(RegDcCtrl, 32'h60 | sc.dc_mu_pre, taps);
     apb.write_check(RegTarget, {10'd0, 6'(sc.g2), 2'd0, 6'(sc.g1), 2'd0, 6'(sc.g0)}, taps);
-    if (sc.ta_erase) apb.write_check(RegTaCtrl, 32'h80040410, taps);
     foreach (reg_addr[i]) apb.write_check(reg_addr[i], reg_data[i], taps);
     if (sc.lms_mu >= 0) apb.write_check(RegLmsMu, sc.lms_mu, taps);
     if (sc.acq_lms >= 0) apb.write_check(RegAcqLms, sc.acq_lms, taps);
@@ -311,25 +332,38 @@ class rfl_tb_env;
         probe = sc.new_desc(lanes, 0, 0, 0);
         apb.write(RegDescPush, probe.word(), 1);
         apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL in channel reset");
-        // Released after the read gate falls: whether a gate already high at
-        // the end of a channel reset counts as a rise is not specified.
+        // Released with the read gate still high, which is not a rise
         afe.wait_clock(action.clock + action.hold);
-        afe.wait_clock(sc.frags[action.frag].fall_clock + SlackClocks);
+        rfl_tb_log::check(afe_vif.rd_gate === 1'b1, "read gate low at the channel reset release");
         @(posedge apb_vif.pclk);
         #(1ns);
         rst_vif.rst_n = 1'b1;
         foreach (action.after[i]) push_first_cycle(action.after[i]);
       end
 
+      // Released one clock before the gate rises, with the gate low
+      ActRstRise: begin
+        #(rng.below(2000) * 1ps);
+        rst_vif.rst_n = 1'b0;
+        wait_chan_reset_seen();
+        afe.wait_clock(sc.frags[action.frag + 1].rise_clock - 1);
+        #(1ns);
+        rfl_tb_log::check(afe_vif.rd_gate === 1'b0, "read gate high at the channel reset release");
+        rst_vif.rst_n = 1'b1;
+        wait_chan_ready();
+      end
+
       ActRstApb: begin
         @(posedge apb_vif.pclk);
         #(rng.below(2000) * 1ps);
         rst_vif.presetn = 1'b0;
+        apb_reset_start = afe.clock;
         afe.wait_clock(action.clock + action.hold);
         @(posedge apb_vif.pclk);
         #(1ns);
         rst_vif.presetn = 1'b1;
-        first_cycle_write();
+        apb_reset_end = afe.clock;
+        first_cycle_push(action.after[0]);
         apb.expect_read(RegSectorBits, 32'h8000, 32'hFFFF, "reset value after the APB reset");
         apb.expect_read(RegCtrl, 32'h0, 32'h1, "CTRL after the APB reset");
         apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after the APB reset");
@@ -348,14 +382,24 @@ class rfl_tb_env;
     endcase
   endtask
 
-  // RW write in the first pclk cycle after the APB reset ends
+  // RW write in the first pclk cycle after the APB reset ends. Its setup
+  // phase falls inside the register block's reset, so it must be refused.
   task first_cycle_write();
     bit [31:0] rdata;
     bit        err;
     apb.access(1, RegIrqEnable, EvAll, 4'hF, rdata, err, 1);
-    for (int i = 0; err && i < 64; i++) apb.access(1, RegIrqEnable, EvAll, 4'hF, rdata, err);
-    rfl_tb_log::check(!err, "IRQ_ENABLE write still refused 64 accesses after the APB reset");
-    apb.expect_read(RegIrqEnable, EvAll, 32'hFFFFFFFF, "written in the first cycle");
+    rfl_tb_log::check(err, "IRQ_ENABLE write in the first cycle after the APB reset taken");
+    apb.expect_read(RegIrqEnable, 32'h0, 32'hFFFFFFFF, "after a write refused in reset");
+    apb.write_check(RegIrqEnable, EvAll, taps);
+  endtask
+
+  // The same for a descriptor push
+  task first_cycle_push(rfl_tb_desc desc);
+    bit [31:0] rdata;
+    bit        err;
+    apb.access(1, RegDescPush, desc.word(), 4'hF, rdata, err, 1);
+    rfl_tb_log::check(err, "DESC_PUSH in the first cycle after the APB reset taken");
+    apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after a push refused in reset");
   endtask
 
   // ===========================================================================
@@ -370,12 +414,22 @@ class rfl_tb_env;
     events = model.events;
     if (sb.obs_overflow > 0) events[EvOverflow] = 1'b1;
 
-    apb.expect_read(RegIrqStatus, events, 32'hFFFFFFFF, "events");
+    apb.read(RegIrqStatus, data);
+    rfl_tb_log::check((data & ~model.events_may) == (events & ~model.events_may),
+                      $sformatf("IRQ_STATUS 0x%03h, expected 0x%03h (bits 0x%03h either way)",
+                                data, events, model.events_may));
+    events = data & EvAll;
     rfl_tb_log::check(apb_vif.irq === |(events & EvAll), "irq_o differs from IRQ_STATUS");
-    apb.expect_read(RegCntSectors, model.cnt_sectors, 32'hFFFFFFFF, "CNT_SECTORS");
-    apb.expect_read(RegCntSectors, sb.counted_sectors, 32'hFFFFFFFF, "CNT_SECTORS against port");
-    apb.expect_read(RegCntOverflow, sb.counted_overflow, 32'hFFFFFFFF, "CNT_OVERFLOW");
-    apb.expect_read(RegCntTrunc, model.cnt_trunc, 32'hFFFFFFFF, "CNT_TRUNC");
+    if (model.apb_reset_clock >= 0) begin
+      count_window(RegCntSectors, 0, 0, "CNT_SECTORS");
+      count_window(RegCntTrunc, 1, 0, "CNT_TRUNC");
+      count_window(RegCntOverflow, 0, 1, "CNT_OVERFLOW");
+    end else begin
+      apb.expect_read(RegCntSectors, model.cnt_sectors, 32'hFFFFFFFF, "CNT_SECTORS");
+      apb.expect_read(RegCntSectors, sb.counted_sectors, 32'hFFFFFFFF, "CNT_SECTORS against port");
+      apb.expect_read(RegCntOverflow, sb.counted_overflow, 32'hFFFFFFFF, "CNT_OVERFLOW");
+      apb.expect_read(RegCntTrunc, model.cnt_trunc, 32'hFFFFFFFF, "CNT_TRUNC");
+    end
     apb.expect_read(RegCntSyncTimeout, model.cnt_sync_timeout, 32'hFFFFFFFF, "CNT_SYNC_TIMEOUT");
     apb.read(RegCntTa, data);
     rfl_tb_log::check(int'(data) >= model.cnt_ta - (model.ta_count_max - model.ta_count_min) &&
@@ -404,6 +458,20 @@ class rfl_tb_env;
     apb.expect_read(RegCntSectors, 32'h0, 32'hFFFFFFFF, "CNT_SECTORS after CNT_CLEAR");
     apb.expect_read(RegCntTrunc, 32'h0, 32'hFFFFFFFF, "CNT_TRUNC after CNT_CLEAR");
     apb.expect_read(RegCntDiscard, 32'h0, 32'hFFFFFFFF, "CNT_DISCARD after CNT_CLEAR");
+  endtask
+
+  // The APB reset clears the sector counters. A sector that left while it
+  // was asserted may or may not be counted.
+  task count_window(bit [11:0] addr, bit trunc_only, bit overflow_only, string name);
+    bit [31:0] data;
+    int        least;
+    int        most;
+    least = sb.sent_since(apb_reset_end + SlackClocks, trunc_only, overflow_only);
+    most  = sb.sent_since(apb_reset_start, trunc_only, overflow_only);
+    apb.read(addr, data);
+    rfl_tb_log::check(int'(data) >= least && int'(data) <= most,
+                      $sformatf("%s %0d after the APB reset, expected %0d to %0d", name, data,
+                                least, most));
   endtask
 
   // ===========================================================================
@@ -519,6 +587,7 @@ class rfl_tb_env;
     // commands read 0
     apb.write(RegCtrl, CtrlAbort | CtrlFirReload | CtrlCntClear);
     apb.expect_read(RegCtrl, 32'h0, 32'hFFFFFFFF, "CTRL pulses");
+
     apb.write(RegCtrl, CtrlEnable);
     apb.expect_read(RegCtrl, CtrlEnable, 32'hFFFFFFFF, "CTRL.ENABLE");
     apb.write(RegIrqStatus, EvAll);
@@ -565,6 +634,10 @@ class rfl_tb_env;
     wait_chan_ready();
     apb.read(RegStatus, data);
     rfl_tb_log::check(!data[StatusCfgLocked], "CFG_LOCKED set after the channel reset");
+    repeat (64) @(posedge apb_vif.pclk);
+    for (int i = 0; i < int'(taps); i++)
+      apb.expect_read(RegFirAdapt + 12'(4 * i), rfl_tb_regmap::reset_value(RegFirAdapt + 12'(4 * i),
+                      lanes, taps, depth), 32'h3FF, "FIR_ADAPT after the channel reset");
     apb.write_check(RegSectorBits, 32'h2000, taps);
 
     // APB reset alone: registers to reset values, FIFO flushed

@@ -16,6 +16,8 @@ class rfl_tb_exp_sector;
   int          zero_max;
   bit          trunc;
   bit          ta;
+  bit          ta_may;
+  int          guard;
   rfl_tb_ovf_e ovf;
   bit          split;
   int          first_frag;
@@ -75,6 +77,10 @@ class rfl_tb_model;
   int               read_offset;
   int               frag_read_offset[int];
   rfl_tb_exp_read   frag_read[int];
+  bit               frag_accepted[int];
+  bit               either_found[int];
+  int               apb_reset_clock;
+  bit [31:0]        events_may;
 
   function new(rfl_tb_scenario sc);
     this.sc = sc;
@@ -127,8 +133,13 @@ class rfl_tb_model;
     discard          = 0;
     open             = null;
     current          = null;
+    apb_reset_clock  = -1;
+    events_may       = 32'h0;
     reads.delete();
     fifo.delete();
+    frag_read.delete();
+    frag_read_offset.delete();
+    frag_accepted.delete();
 
     foreach (sc.actions[i]) sc.actions[i].clock = resolve(sc.actions[i].anchor,
                                                          sc.actions[i].frag,
@@ -157,7 +168,8 @@ class rfl_tb_model;
       action = pending.pop_front();
       case (action.kind)
         ActPush:    fifo.push_back(action.desc);
-        ActRstChan: chan_reset(action, -1);
+        ActRstChan,
+        ActRstRise: chan_reset(action, -1);
         default:    begin
           abort_at(action, -1);
           foreach (action.after[i]) fifo.push_back(action.after[i]);
@@ -191,7 +203,8 @@ class rfl_tb_model;
     f = sc.frags[k];
 
     if (fifo.size() == 0) begin
-      events[EvNoDesc] = 1;
+      if (after_reset_rise(k)) events_may[EvNoDesc] = 1;
+      else events[EvNoDesc] = 1;
       if (active) abort_exact();
       return;
     end
@@ -209,9 +222,21 @@ class rfl_tb_model;
       return;
     end
     if (desc.first) start_read();
+    frag_accepted[k] = 1;
 
-    sync_errs = sc.distance(f, f.preamble_bits + f.sync_len - 1);
+    if (f.sync_state == SyncAbsent || (f.sync_state == SyncEither && !either_found.exists(k))) begin
+      events[EvSyncTimeout] = 1;
+      cnt_sync_timeout++;
+      abort_exact();
+      return;
+    end
+    if (f.sync_state == SyncFound) sync_errs = sc.distance(f, f.preamble_bits + f.sync_len - 1);
     frag_bits = desc.frag_bits;
+
+    if (f.rate_err) begin
+      rate_error(k, frag_bits);
+      return;
+    end
 
     action = take_action(k);
     if (action != null) begin
@@ -248,6 +273,32 @@ class rfl_tb_model;
     end
   endfunction
 
+  // Repacker overflow at a time the specification leaves open: the open
+  // sector is cut anywhere, and the bits just before its zero tail are free
+  function void rate_error(int k, int frag_bits);
+    add_bits(k, 0, 1);
+    for (int i = 1; i < open.len_bits && i < frag_bits; i++) begin
+      open.bits.push_back(sc.frags[k].bits[i]);
+      open.last_clock = data_clock(k, i);
+    end
+    frag_read[k]    = current;
+    open.data_known = open.bits.size();
+    open.zero_min   = 0;
+    open.zero_max   = open.len_bits;
+    open.guard      = 2 * SlackClocks * int'(sc.lanes) + RateGuardBits;
+    events[EvRateErr] = 1;
+    abort_close();
+  endfunction
+
+  // Whether a rise one clock after rst_ni ends is seen by the synchronized
+  // channel reset is not specified, so its NO_DESC may be missing
+  function bit after_reset_rise(int k);
+    foreach (sc.actions[i]) begin
+      if (sc.actions[i].kind == ActRstRise && sc.actions[i].frag + 1 == k) return 1;
+    end
+    return 0;
+  endfunction
+
   function void start_read();
     current             = new();
     current.id          = reads.size();
@@ -276,6 +327,8 @@ class rfl_tb_model;
         open.len_bits    = read_sector_bits;
         open.trunc       = 0;
         open.ta          = 0;
+        open.ta_may      = 0;
+        open.guard       = 0;
         open.ovf         = OvfNever;
         open.split       = 0;
         open.first_frag  = k;
@@ -329,7 +382,13 @@ class rfl_tb_model;
     int lo;
     int hi;
     int base;
-    if (action.kind == ActRstApb) events = 32'h0;
+    if (action.kind == ActRstApb) begin
+      events           = 32'h0;
+      apb_reset_clock  = action.clock;
+      cnt_sync_timeout = 0;
+      cnt_ta           = 0;
+      cnt_discard      = 0;
+    end
     events[EvAbort] = 1;
     if (k < 0 || !active) begin
       if (active) abort_exact();
@@ -388,34 +447,52 @@ class rfl_tb_model;
   // Thermal asperity
   // ===========================================================================
 
-  // The detection rule is applied to the waveform's own word means: ta rises
-  // after N words above TA_THRESH and falls after M words at or below it.
-  // Word means near the threshold may go either way, so the rule is run at
-  // the threshold and TaMargin either side. A word flagged in every run is
-  // sure to carry ta, a word flagged in any run may carry it.
-  function int ta_detect(int k, real level, ref bit flags[]);
+  // The detection rule is applied to the waveform's own word means, less a DC
+  // estimate that is zero at the rise and reloaded from the word mean when
+  // TA_MAX forces ta off. A word is over when the magnitude of its corrected
+  // mean is above the threshold. Word means near the threshold may go either
+  // way, so the rule is run at the threshold and TaMargin either side. A word
+  // flagged in every run is sure to carry ta, a word flagged in any run may.
+  function int ta_detect(int k, real level, ref bit flags[], ref real corrected[]);
     rfl_tb_frag f;
     bit         on;
+    bit         over;
     int         run;
+    int         held;
     int         count;
-    f     = sc.frags[k];
-    on    = 0;
-    run   = 0;
-    count = 0;
-    flags = new[sc.word_mean.size()];
-    for (int w = f.rise_clock + 32'h80 / int'(sc.lanes); w < f.fall_clock; w++) begin
+    real        estimate;
+    real        value;
+    f        = sc.frags[k];
+    on       = 0;
+    run      = 0;
+    held     = 0;
+    count    = 0;
+    estimate = 0.0;
+    flags     = new[sc.word_mean.size()];
+    corrected = new[sc.word_mean.size()];
+    foreach (corrected[w]) corrected[w] = sc.word_mean[w];
+    for (int w = f.rise_clock + int'(sc.acq_ta / sc.lanes); w < f.fall_clock; w++) begin
+      value        = sc.word_mean[w] - estimate;
+      corrected[w] = value;
+      over         = (value > level) || (-value > level);
       if (!on) begin
-        run = sc.word_mean[w] > level ? run + 1 : 0;
+        run = over ? run + 1 : 0;
         if (run == TaAssertWords) begin
-          on  = 1;
-          run = 0;
+          on   = 1;
+          run  = 0;
+          held = 0;
           count++;
         end
       end else begin
-        run = sc.word_mean[w] <= level ? run + 1 : 0;
+        held++;
+        run = over ? 0 : run + 1;
         if (run == TaReleaseWords) begin
           on  = 0;
           run = 0;
+        end else if (held == int'(sc.ta_max)) begin
+          on       = 0;
+          run      = 0;
+          estimate = sc.word_mean[w];
         end
       end
       flags[w] = on;
@@ -434,6 +511,9 @@ class rfl_tb_model;
     bit  low[];
     bit  mid[];
     bit  high[];
+    real low_mean[];
+    real mid_mean[];
+    real high_mean[];
     int  counts[3];
     int  sure_lo;
     int  sure_hi;
@@ -442,14 +522,17 @@ class rfl_tb_model;
     int  free_lo;
     int  free_hi;
     real average;
-    if (!frag_read.exists(k)) return;
-    counts[0] = ta_detect(k, real'(TaThreshold) - TaMargin, low);
-    counts[1] = ta_detect(k, real'(TaThreshold), mid);
-    counts[2] = ta_detect(k, real'(TaThreshold) + TaMargin, high);
+    if (!frag_accepted.exists(k)) return;
+    counts[0] = ta_detect(k, real'(sc.ta_thresh) - TaMargin, low, low_mean);
+    counts[1] = ta_detect(k, real'(sc.ta_thresh), mid, mid_mean);
+    counts[2] = ta_detect(k, real'(sc.ta_thresh) + TaMargin, high, high_mean);
     if (counts[0] == 0) return;
     if (counts[2] == 0) $fatal(1, "model: asperity near TA_THRESH, its detection cannot be predicted");
-    ta_count_min = counts.min()[0];
-    ta_count_max = counts.max()[0];
+    ta_count_min += counts.min()[0];
+    ta_count_max += counts.max()[0];
+    cnt_ta       += counts.max()[0];
+    events[EvTa]  = 1;
+    if (!frag_read.exists(k)) return;
 
     sure_lo  = -1;
     sure_hi  = -1;
@@ -466,44 +549,56 @@ class rfl_tb_model;
       end
     end
 
-    // Bits are unreliable from the asperity's first word until its tail has
-    // decayed below an eighth of the threshold over 16 words, and for at
-    // least TaRecoveryWords after the last ta word
+    // Bits of an asperity pulse are unreliable from its first word until its
+    // tail has decayed below an eighth of the threshold over 16 words, and
+    // for at least TaRecoveryWords after the last ta word. A plain DC offset
+    // leaves nothing to follow once TA_MAX has reloaded the estimate.
     free_lo = maybe_lo - TaAssertWords - 2;
     free_hi = maybe_hi;
-    do begin
-      free_hi++;
-      average = 0.0;
-      for (int w = free_hi; w < free_hi + 16 && w < sc.word_mean.size(); w++)
-        average += sc.word_mean[w] / 16.0;
-    end while (average > real'(TaThreshold) / 8.0 && free_hi < sc.frags[k].fall_clock);
-    if (free_hi < maybe_hi + TaRecoveryWords) free_hi = maybe_hi + TaRecoveryWords;
+    if (sc.frags[k].ta_start.size() == 0) begin
+      free_hi = maybe_hi + TaAssertWords;
+    end else begin
+      do begin
+        free_hi++;
+        average = 0.0;
+        for (int w = free_hi; w < free_hi + 16 && w < sc.word_mean.size(); w++)
+          average += mid_mean[w] / 16.0;
+      end while (average > real'(sc.ta_thresh) / 8.0 && free_hi < sc.frags[k].fall_clock);
+      if (free_hi < maybe_hi + TaRecoveryWords) free_hi = maybe_hi + TaRecoveryWords;
+      free_hi += 64;
+    end
 
-    events[EvTa] = 1;
-    cnt_ta      += ta_count_max;
-    mark_ta(k, word_to_bit(k, free_lo), word_to_bit(k, free_hi) + 64 * int'(sc.lanes),
+    mark_ta(k, word_to_bit(k, free_lo), word_to_bit(k, free_hi),
             word_to_bit(k, maybe_lo - 1), word_to_bit(k, maybe_hi + 3) - 1,
-            word_to_bit(k, sure_lo + 2), word_to_bit(k, sure_hi - 1) - 1);
+            sure_lo < 0 ? 1 : word_to_bit(k, sure_lo + 2),
+            sure_lo < 0 ? 0 : word_to_bit(k, sure_hi - 1) - 1);
   endfunction
 
+  // Ranges are read bit indices, clipped to every sector they touch
   function void mark_ta(int k, int free_first, int free_last, int maybe_first, int maybe_last,
                         int sure_first, int sure_last);
     foreach (frag_read[k].sectors[s]) begin
       rfl_tb_exp_sector e;
       int               base;
+      int               top;
       e    = frag_read[k].sectors[s];
       base = e.read_offset;
-      if (base + e.len_bits <= free_first || base > free_last) continue;
-      if (free_first < base || free_last >= base + e.len_bits)
-        $fatal(1, "model: asperity crosses a sector boundary");
-      e.ta      = 1;
-      e.free_lo = free_first - base;
-      e.free_hi = free_last - base;
-      if (sc.ta_erase) begin
-        e.erase_lo = maybe_first - base;
-        e.erase_hi = maybe_last - base;
-        e.must_lo  = sure_first - base;
-        e.must_hi  = sure_last - base;
+      top  = base + e.len_bits - 1;
+      if (maybe_first <= top && maybe_last >= base) begin
+        if (sure_first <= sure_last && sure_first <= top && sure_last >= base) e.ta = 1;
+        else e.ta_may = 1;
+      end
+      if (free_first <= top && free_last >= base) begin
+        e.free_lo = (free_first > base ? free_first : base) - base;
+        e.free_hi = (free_last < top ? free_last : top) - base;
+      end
+      if (sc.ta_erase && maybe_first <= top && maybe_last >= base) begin
+        e.erase_lo = (maybe_first > base ? maybe_first : base) - base;
+        e.erase_hi = (maybe_last < top ? maybe_last : top) - base;
+        if (sure_first <= sure_last && sure_first <= top && sure_last >= base) begin
+          e.must_lo = (sure_first > base ? sure_first : base) - base;
+          e.must_hi = (sure_last < top ? sure_last : top) - base;
+        end
       end
     end
   endfunction

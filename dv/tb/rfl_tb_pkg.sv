@@ -103,11 +103,19 @@ package rfl_tb_pkg;
   localparam int TaThreshold     = 16;
   localparam int TaAssertWords   = 4;
   localparam int TaReleaseWords  = 4;
+  localparam int TaMaxWords      = 1024;
   // Margin in ADC LSB around the threshold where a word mean is ambiguous
   localparam real TaMargin       = 2.0;
   // Words after the asperity in which bit signs are not checked, because the
   // DC loop only starts to follow the decaying tail when ta falls
   localparam int TaRecoveryWords = 256;
+  // Bits before the zero tail of a sector closed by a rate error that are not
+  // checked, on top of two slack periods: bits after the first dropped
+  // interpolant reach the framer before the abort does, and the SOVA looks
+  // ahead into them
+  localparam int RateGuardBits   = 64;
+  // pclk edges after presetn_ni rises during which the register block refuses
+  localparam int ApbResetEdges   = 2;
 
   typedef enum int {
     KindMain,
@@ -121,14 +129,20 @@ package rfl_tb_pkg;
     KindRstApb,
     KindAbort,
     KindTa,
-    KindRegs
+    KindRegs,
+    KindSyncTimeout,
+    KindRate,
+    KindRstRise,
+    KindDc,
+    KindTaSync
   } rfl_tb_kind_e;
 
   typedef enum int {
     ActPush,
     ActRstChan,
     ActRstApb,
-    ActAbort
+    ActAbort,
+    ActRstRise
   } rfl_tb_act_e;
 
   typedef enum int {

@@ -3,6 +3,12 @@
 // =============================================================================
 
 typedef enum int {
+  SyncFound,
+  SyncAbsent,
+  SyncEither
+} rfl_tb_sync_e;
+
+typedef enum int {
   AnchorStart,
   AnchorRise,
   AnchorFall,
@@ -24,6 +30,10 @@ class rfl_tb_frag;
   int unsigned ta_start[$];
   int unsigned ta_len[$];
   int unsigned ta_amp[$];
+
+  // Sync outcome: found, absent (SYNC_TIMEOUT) or decided by the design
+  rfl_tb_sync_e sync_state = SyncFound;
+  bit           rate_err   = 0;
 
   // Read gate edges found in the waveform
   int          rise_clock = -1;
@@ -99,6 +109,11 @@ class rfl_tb_scenario;
   bit           ta_erase;
   int           lms_mu;
   int           acq_lms;
+  int unsigned  fix_preamble;
+  int unsigned  tail_bits;
+  int unsigned  mark_errors;
+  int           ppm;
+  int           omega_nom_ppm;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -112,7 +127,7 @@ class rfl_tb_scenario;
   rand int unsigned hold_clocks;
 
   constraint c_sector {
-    sector_bits inside {4096, 8192, 16384, 32768};
+    fix_sector_bits == 0 -> sector_bits inside {4096, 8192, 16384, 32768};
     fix_sector_bits != 0 -> sector_bits == fix_sector_bits;
     sectors inside {[1:64]};
     fix_sectors == 0 -> sectors inside {[2:8]};
@@ -120,7 +135,8 @@ class rfl_tb_scenario;
   }
 
   constraint c_medium {
-    preamble_bits inside {[288:352]};
+    fix_preamble == 0 -> preamble_bits inside {[288:352]};
+    fix_preamble != 0 -> preamble_bits == fix_preamble;
     preamble_bits % 4 == 0;
     lead_clocks inside {[64:256]};
     gap_clocks inside {[1500:2500]};
@@ -137,8 +153,10 @@ class rfl_tb_scenario;
 
   // Channel and register figures
   real          omega;
+  real          omega_nom;
   real          pw50;
   real          amp;
+  real          dc;
   int           g0;
   int           g1;
   int           g2;
@@ -148,6 +166,12 @@ class rfl_tb_scenario;
   int unsigned  sync_tol;
   int unsigned  win_start;
   int unsigned  win_end;
+  int unsigned  acq_ta;
+  int unsigned  acq_dft_start;
+  int unsigned  acq_dft_end;
+  int unsigned  ta_thresh;
+  int unsigned  ta_max;
+  int           dc_mu_pre;
 
   // Traffic
   rfl_tb_frag   frags[$];
@@ -179,6 +203,11 @@ class rfl_tb_scenario;
     this.ta_erase        = 0;
     this.lms_mu          = -1;
     this.acq_lms         = -1;
+    this.fix_preamble    = 0;
+    this.tail_bits       = 0;
+    this.mark_errors     = 3;
+    this.ppm             = 0;
+    this.omega_nom_ppm   = 0;
     this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -187,9 +216,11 @@ class rfl_tb_scenario;
   // ===========================================================================
 
   function void build();
-    omega            = 1.0;
+    omega_nom        = 1.0 + real'(omega_nom_ppm) * 1.0e-6;
+    omega            = omega_nom * (1.0 + real'(ppm) * 1.0e-6);
     pw50             = 2.0;
     amp              = 16.0;
+    dc               = 0.0;
     g0               = 8;
     g1               = 16;
     g2               = 8;
@@ -199,6 +230,12 @@ class rfl_tb_scenario;
     sync_tol         = 1;
     win_start        = 256;
     win_end          = 576;
+    acq_ta           = 32'h80;
+    acq_dft_start    = 32'h40;
+    acq_dft_end      = 32'hC0;
+    ta_thresh        = TaThreshold;
+    ta_max           = TaMaxWords;
+    dc_mu_pre        = -1;
     stall_budget     = 2 * sector_bits / lanes - 64;
     stall_frag       = -1;
     stall_clocks     = 0;
@@ -216,13 +253,22 @@ class rfl_tb_scenario;
       KindRstChan:  build_reset(ActRstChan);
       KindRstApb:   build_reset(ActRstApb);
       KindAbort:    build_reset(ActAbort);
-      KindTa:       build_ta();
-      default:      ;
+      KindTa:          build_ta();
+      KindSyncTimeout: build_sync_timeout();
+      KindRate:        build_rate();
+      KindRstRise:     build_rst_rise();
+      KindDc:          build_dc();
+      KindTaSync:      build_ta_sync();
+      default:         ;
     endcase
 
     foreach (frags[k]) begin
-      if (!sync_unique(frags[k]))
+      if (frags[k].sync_state == SyncAbsent) begin
+        if (!sync_absent(frags[k]))
+          $fatal(1, "scenario: fragment %0d matches the mark inside the window", k);
+      end else if (!sync_unique(frags[k])) begin
         $fatal(1, "scenario: sync mark of fragment %0d is not unique in the window", k);
+      end
     end
   endfunction
 
@@ -271,8 +317,10 @@ class rfl_tb_scenario;
   // ===========================================================================
 
   function void build_main();
-    void'(new_frag(sectors * sector_bits));
-    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    int unsigned total;
+    total = sectors * sector_bits + round_lanes(tail_bits);
+    void'(new_frag(total));
+    push_at(new_desc(total, 1, 1, 0), AnchorStart, 0, 0);
   endfunction
 
   // Three fragments of one read, cut inside sectors
@@ -399,6 +447,94 @@ class rfl_tb_scenario;
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
   endfunction
 
+  // Fragment 1 of a split read carries a mark with more errors than SYNC_TOL.
+  // A read without restart pushed after the abort is discarded, a restart
+  // read follows.
+  function void build_sync_timeout();
+    rfl_tb_frag frag;
+    int unsigned cut;
+    int          flips[$];
+    cut = round_lanes(sector_bits + sector_bits * cut_permille / 1000);
+    void'(new_frag(cut));
+    frag = new_frag(2 * sector_bits - cut);
+    for (int attempt = 0; attempt < 256; attempt++) begin
+      frag.sync_medium = sync_pattern;
+      flips.delete();
+      while (flips.size() < int'(mark_errors)) begin
+        int position;
+        position = rng.range(0, sync_len - 1);
+        if (!(position inside {flips})) begin
+          flips.push_back(position);
+          frag.sync_medium ^= 32'h1 << position;
+        end
+      end
+      if (sync_absent(frag)) break;
+      foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+    end
+    frag.sync_state = SyncAbsent;
+    void'(new_frag(sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(cut, 1, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(2 * sector_bits - cut, 0, 1, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sector_bits, 1, 1, 0), AnchorFall, 1, LatencyMax + 200);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
+  endfunction
+
+  // Medium sampled below the bit rate, so the repacker must overflow
+  function void build_rate();
+    rfl_tb_frag frag;
+    omega_nom = 1.0;
+    omega     = 0.995;
+    frag      = new_frag(sectors * sector_bits);
+    frag.rate_err = 1;
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+  endfunction
+
+  // Channel reset between reads, released one clock before a gate rise
+  function void build_rst_rise();
+    rfl_tb_action action;
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    action      = new(ActRstRise, AnchorFall, 0, LatencyMax + 600);
+    action.hold = 0;
+    actions.push_back(action);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorFall, 1, LatencyMax + 200);
+  endfunction
+
+  // DC offset above TA_THRESH from the gate rise. The DC loop is slowed and
+  // TA detection starts at the rise, so ta must assert in the preamble and
+  // only TA_MAX can release it. The DFT window starts after that release.
+  function void build_dc();
+    dc            = 14.0;
+    ta_thresh     = 8;
+    acq_ta        = 0;
+    ta_max        = 4;
+    dc_mu_pre     = 8;
+    acq_dft_start = 96;
+    acq_dft_end   = 224;
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+  endfunction
+
+  // Thermal asperity over the sync mark of a one-fragment read. The design
+  // may find the mark or time out; a restart read follows either way.
+  function void build_ta_sync();
+    rfl_tb_frag frag;
+    frag = new_frag(sectors * sector_bits);
+    frag.ta_start.push_back(frag.preamble_bits + 4);
+    frag.ta_len.push_back(64);
+    frag.ta_amp.push_back(TaAmplitude);
+    frag.sync_state = SyncEither;
+    for (int attempt = 0; attempt < 256 && !sync_alone(frag); attempt++)
+      foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+    if (!sync_alone(frag)) $fatal(1, "scenario: no data without a second match in the window");
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 0, LatencyMax + 200);
+  endfunction
+
   // ===========================================================================
   // Sync mark search on the written bits
   // ===========================================================================
@@ -429,6 +565,30 @@ class rfl_tb_scenario;
     return distance(frag, true_end) <= int'(sync_tol);
   endfunction
 
+  // No later position comes within two errors of a match, so a design that
+  // misses the mark under an asperity and its tail can only time out
+  function bit sync_alone(rfl_tb_frag frag);
+    int true_end;
+    true_end = int'(frag.preamble_bits + sync_len) - 1;
+    for (int e = true_end + 1; e <= int'(win_end) + int'(lanes) + 2; e++) begin
+      if (distance(frag, e) <= int'(sync_tol) + 2) return 0;
+    end
+    return sync_unique(frag);
+  endfunction
+
+  // No position of the search window matches, whatever the framer's offset
+  function bit sync_absent(rfl_tb_frag frag);
+    int first_end;
+    int last_end;
+    first_end = int'(win_start) - int'(lanes) - 2;
+    if (first_end < int'(sync_len) - 1) first_end = int'(sync_len) - 1;
+    last_end = int'(win_end) + int'(lanes) + 2;
+    for (int e = first_end; e <= last_end; e++) begin
+      if (distance(frag, e) <= int'(sync_tol)) return 0;
+    end
+    return 1;
+  endfunction
+
   // ===========================================================================
   // Scenario file
   // ===========================================================================
@@ -439,14 +599,14 @@ class rfl_tb_scenario;
     if (fd == 0) $fatal(1, "cannot write %s", path);
     $fdisplay(fd, "# %s seed %0d", kind.name(), seed);
     $fdisplay(fd, "lanes %0d", lanes);
-    $fdisplay(fd, "omega %0.6f", omega);
+    $fdisplay(fd, "omega %0.9f", omega);
     $fdisplay(fd, "phase %0.3f", real'(phase_milli) / 1000.0);
     $fdisplay(fd, "pw50 %0.3f", pw50);
     $fdisplay(fd, "snr_db %0.1f", real'(snr_db));
     $fdisplay(fd, "jitter 0.0");
     $fdisplay(fd, "ctf 0.0");
     $fdisplay(fd, "ac 0.0");
-    $fdisplay(fd, "dc 0.0");
+    $fdisplay(fd, "dc %0.3f", dc);
     $fdisplay(fd, "amp %0.1f", amp);
     $fdisplay(fd, "target %0d %0d %0d", g0, g1, g2);
     $fdisplay(fd, "taps %0d", taps);

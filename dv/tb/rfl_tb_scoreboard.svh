@@ -19,6 +19,12 @@ class rfl_tb_scoreboard;
   int             latency_max;
   rfl_tb_exp_sector previous;
 
+  // Sectors seen since the last channel reset, for counters cleared by the
+  // APB reset at a clock the port cannot see
+  int             sent_clock[$];
+  bit             sent_trunc[$];
+  bit             sent_overflow[$];
+
   function new(rfl_tb_model model, rfl_tb_coverage cov, int unsigned lanes);
     this.model            = model;
     this.cov              = cov;
@@ -52,7 +58,11 @@ class rfl_tb_scoreboard;
     $fwrite(dump_fd, "\n");
   endfunction
 
+  // Reads aborted before their first sector send nothing
   function bit complete();
+    while (read_index < model.reads.size() && sector_index == 0 &&
+           model.reads[read_index].sectors.size() == 0)
+      read_index++;
     return read_index >= model.reads.size();
   endfunction
 
@@ -69,6 +79,10 @@ class rfl_tb_scoreboard;
       obs_overflow++;
       counted_overflow++;
     end
+    sent_clock.push_back(obs.end_clock);
+    sent_trunc.push_back(obs.trunc);
+    sent_overflow.push_back(obs.overflow);
+    decide_sync(obs);
     if (complete()) begin
       rfl_tb_log::error($sformatf("sector %0d sent with no read expected", obs_sectors));
       return;
@@ -91,10 +105,40 @@ class rfl_tb_scoreboard;
     end
   endfunction
 
+  // A fragment whose mark the design may or may not find is settled by the
+  // first sector seen: one that ends before the next gate rise belongs to it.
+  // The model is then replayed with the mark found.
+  function void decide_sync(rfl_tb_obs_sector obs);
+    foreach (model.sc.frags[k]) begin
+      if (model.sc.frags[k].sync_state != SyncEither || model.either_found.exists(k)) continue;
+      if (k + 1 >= model.sc.frags.size()) continue;
+      if (obs_sectors == 1 && obs.end_clock < model.sc.frags[k+1].rise_clock) begin
+        rfl_tb_log::info($sformatf("fragment %0d: mark found under the asperity", k));
+        model.either_found[k] = 1;
+        model.predict();
+      end
+    end
+  endfunction
+
+  function int sent_since(int clock, bit trunc_only, bit overflow_only);
+    int count;
+    count = 0;
+    foreach (sent_clock[i]) begin
+      if (sent_clock[i] < clock) continue;
+      if (trunc_only && !sent_trunc[i]) continue;
+      if (overflow_only && !sent_overflow[i]) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
   function void channel_reset(rfl_tb_obs_sector partial);
     rfl_tb_exp_read read;
     counted_sectors  = 0;
     counted_overflow = 0;
+    sent_clock.delete();
+    sent_trunc.delete();
+    sent_overflow.delete();
     read             = complete() ? null : model.reads[read_index];
     if (read == null || read.ending != EndChanReset) begin
       if (partial != null) rfl_tb_log::error("sector cut by a channel reset that was not planned");
@@ -134,7 +178,8 @@ class rfl_tb_scoreboard;
                       $sformatf("%s: flags set on %0d beats before tlast", name, obs.bad_user));
     rfl_tb_log::check(obs.trunc == exp.trunc,
                       $sformatf("%s: TRUNCATED %0b, expected %0b", name, obs.trunc, exp.trunc));
-    rfl_tb_log::check(obs.ta == exp.ta, $sformatf("%s: TA %0b, expected %0b", name, obs.ta, exp.ta));
+    if (!exp.ta_may)
+      rfl_tb_log::check(obs.ta == exp.ta, $sformatf("%s: TA %0b, expected %0b", name, obs.ta, exp.ta));
     if (exp.ovf == OvfNever)
       rfl_tb_log::check(!obs.overflow, $sformatf("%s: OVERFLOW not expected", name));
     if (exp.ovf == OvfMust)
@@ -148,7 +193,7 @@ class rfl_tb_scoreboard;
     rfl_tb_log::check(tail >= zero_min && tail <= zero_max,
                       $sformatf("%s: zero padding from bit %0d, expected from %0d to %0d", name,
                                 tail, zero_min, zero_max));
-    compare_bits(obs, exp, tail);
+    compare_bits(obs, exp, tail > exp.guard ? tail - exp.guard : 0);
   endfunction
 
   function void compare_bits(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp, int count);

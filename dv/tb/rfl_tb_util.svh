@@ -148,6 +148,8 @@ class rfl_tb_regmap;
     value = 32'h0;
     if (addr >= RegFirTap && addr < RegFirTap + 4 * taps)
       return ((addr - RegFirTap) / 4 == taps / 2 - 1) ? 32'd256 : 32'd0;
+    if (addr >= RegFirAdapt && addr < RegFirAdapt + 4 * taps)
+      return ((addr - RegFirAdapt) / 4 == taps / 2 - 1) ? 32'd256 : 32'd0;
     if (addr >= RegPdnpWeight && addr < RegPdnpWeight + 4 * PdnpClasses) return 32'h2;
     case (addr)
       RegId:          value = IdValue;
@@ -168,7 +170,7 @@ class rfl_tb_regmap;
       RegDcCtrl:      value = 32'h64;
       RegTaCtrl:      value = 32'h00040410;
       RegTaMax:       value = 32'h400;
-      RegLmsMu:       value = 32'h8;
+      RegLmsMu:       value = 32'hC;
       RegTarget:      value = 32'h081008;
       RegLlrScale:    value = 32'h4;
       default:        value = 32'h0;
