@@ -165,8 +165,9 @@ follows.
 * A ``first`` descriptor captures the whole configuration and starts a read.
 * Otherwise the descriptor continues the active read.
 
-A read gate that is already high when ``rst_ni`` is released is not a rise.
-The gate must be seen low first. The discard state is entered by every abort
+A read gate that is already high when the channel leaves reset, two clk
+edges after ``rst_ni`` is released, is not a rise. The gate must be seen low
+first. The discard state is entered by every abort
 and left only by a ``restart`` descriptor. A discarded or flushed ``first`` descriptor counts as a finished
 read for the configuration lock. An accepted fragment's descriptor is pushed
 into the in-flight queue toward the framer, and the fragment's words carry
@@ -525,8 +526,9 @@ registers. Unit notes give the internal arithmetic in full.
 
 The FIR output for sample n of the timing unit's output stream is
 y[n] = sat8(floor((Σ w_i·x[n-i] + 128) / 256)) over the N taps, with the taps
-in signed 2.8. The taps are loaded from FIR_TAP at ``rst_ni``, at the capture
-of every read and on CTRL.FIR_RELOAD. LMS adapts every tap except the held
+in signed 2.8. The taps are loaded from FIR_TAP at ``rst_ni`` (reset values), at
+the capture of every read, and on CTRL.FIR_RELOAD from the values captured at
+the last read start. LMS adapts every tap except the held
 pair C = N/2 - 1 and C + 1, from ACQ_LMS bits after the gate rise, outside
 the preamble and while ``ta`` is clear. The slicer gives ŷ, the nearest of
 the eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
