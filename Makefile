@@ -23,11 +23,11 @@ export VERILATOR VFLAGS RTL_F MODELS_F BUILD
 build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _, ,$(1))) \
                   -GDEPTH=$(word 3,$(subst _, ,$(1)))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test clean
+.PHONY: all ci lint lint-verilator lint-slang elab test formal clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal
 
 # =============================================================================
 # Lint
@@ -62,6 +62,7 @@ TESTS :=
 -include dv/py/py.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
+-include dv/formal/outbuf/formal.mk
 
 test:
 	@mkdir -p $(BUILD)
@@ -72,6 +73,12 @@ test:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# =============================================================================
+# Formal
+# =============================================================================
+
+formal: formal-outbuf
 
 clean:
 	rm -rf $(BUILD)

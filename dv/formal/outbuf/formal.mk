@@ -1,0 +1,57 @@
+# =============================================================================
+# formal.mk : output-buffer proofs and their SVA run in Verilator
+# =============================================================================
+#
+# The proofs run on a reduced build (P = 4, 16-bit sectors, two queue entries).
+# The local and fifo tasks are unbounded, the trackers task is a bounded proof
+# of depth 15, and the reach task requires every cover within depth 14. A task
+# that fails, times out or ends undecided fails the target.
+
+FORMAL_OUTBUF_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+FORMAL_OUTBUF_ROOT  := $(abspath $(FORMAL_OUTBUF_DIR)/../../..)
+FORMAL_OUTBUF_BUILD ?= $(FORMAL_OUTBUF_ROOT)/build/formal-outbuf
+FORMAL_OUTBUF_SEEDS ?= 1 2 3
+
+FORMAL_OUTBUF_SOURCES := \
+	$(FORMAL_OUTBUF_ROOT)/rtl/rfl_pkg.sv \
+	$(FORMAL_OUTBUF_ROOT)/dv/formal/outbuf/rfl_sp_ram_formal.sv \
+	$(FORMAL_OUTBUF_ROOT)/rtl/rfl_ob_data.sv \
+	$(FORMAL_OUTBUF_ROOT)/rtl/rfl_outbuf.sv \
+	$(FORMAL_OUTBUF_ROOT)/dv/formal/outbuf/rfl_ob_formal.sv \
+	$(FORMAL_OUTBUF_ROOT)/dv/formal/outbuf/rfl_ob_data_formal.sv \
+	$(FORMAL_OUTBUF_ROOT)/dv/formal/outbuf/rfl_ob_formal_sva.sv \
+	$(FORMAL_OUTBUF_ROOT)/dv/formal/outbuf/rfl_ob_formal_tb.sv
+
+FORMAL_OUTBUF_VFLAGS := --binary --timing --assert -j 2 --top-module rfl_ob_formal_tb \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+
+.PHONY: formal-outbuf formal-outbuf-proof formal-outbuf-sva
+
+formal-outbuf: formal-outbuf-proof formal-outbuf-sva
+
+# sby resolves its file list from the working directory. Each task runs on
+# its own so that its timeout is not spent waiting for another.
+formal-outbuf-proof:
+	rm -rf $(FORMAL_OUTBUF_BUILD)/proof
+	mkdir -p $(FORMAL_OUTBUF_BUILD)/proof
+	for task in local fifo reach trackers; do \
+		(cd $(FORMAL_OUTBUF_DIR) && sby --prefix $(FORMAL_OUTBUF_BUILD)/proof/outbuf \
+			-f outbuf.sby $$task) || exit 1; \
+		grep -q '^PASS' $(FORMAL_OUTBUF_BUILD)/proof/outbuf_$$task/status || exit 1; \
+	done
+
+formal-outbuf-sva: $(FORMAL_OUTBUF_BUILD)/p4/Vtb $(FORMAL_OUTBUF_BUILD)/p8/Vtb
+	for seed in $(FORMAL_OUTBUF_SEEDS); do \
+		$(FORMAL_OUTBUF_BUILD)/p4/Vtb +verilator+rand+reset+2 +seed=$$seed || exit 1; \
+		$(FORMAL_OUTBUF_BUILD)/p8/Vtb +verilator+rand+reset+2 +seed=$$seed || exit 1; \
+	done
+
+$(FORMAL_OUTBUF_BUILD)/p4/Vtb: $(FORMAL_OUTBUF_SOURCES)
+	mkdir -p $(FORMAL_OUTBUF_BUILD)/p4
+	verilator $(FORMAL_OUTBUF_VFLAGS) -GLanes=4 -GSectorBits=16 \
+		--Mdir $(FORMAL_OUTBUF_BUILD)/p4 -o Vtb $(FORMAL_OUTBUF_SOURCES)
+
+$(FORMAL_OUTBUF_BUILD)/p8/Vtb: $(FORMAL_OUTBUF_SOURCES)
+	mkdir -p $(FORMAL_OUTBUF_BUILD)/p8
+	verilator $(FORMAL_OUTBUF_VFLAGS) -GLanes=8 -GSectorBits=32 \
+		--Mdir $(FORMAL_OUTBUF_BUILD)/p8 -o Vtb $(FORMAL_OUTBUF_SOURCES)

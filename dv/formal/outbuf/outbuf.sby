@@ -1,0 +1,49 @@
+# =============================================================================
+# outbuf.sby : output-buffer proofs at P = 4, 16-bit sectors, two entries
+# =============================================================================
+#
+# local     unbounded (abc pdr): AXI4-Stream rules, refusal and overflow pulse,
+#           sector statistics and the design's own assertions
+# fifo      unbounded (k-induction, 6 steps): the beat FIFO keeps every
+#           stored beat, in order and with its data, and offers it in time
+# trackers  bounded, depth 15: every property, the trackers included
+# reach     cover, depth 14: every tracked case is reachable
+
+[tasks]
+local
+fifo
+trackers
+reach
+
+[options]
+local: mode prove
+fifo: mode prove
+fifo: depth 6
+trackers: mode bmc
+trackers: depth 15
+reach: mode cover
+reach: depth 14
+timeout 300
+
+[engines]
+local: abc pdr
+fifo: smtbmc bitwuzla
+trackers: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+
+[script]
+local: read_slang -D FORMAL -G Trackers=0 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
+fifo: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_ob_data_formal.sv --top rfl_ob_data_formal
+trackers: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
+reach: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
+fifo: prep -top rfl_ob_data_formal
+~fifo: prep -top rfl_ob_formal
+
+[files]
+../../../rtl/rfl_pkg.sv
+../../../rtl/rfl_ob_data.sv
+../../../rtl/rfl_outbuf.sv
+rfl_sp_ram_formal.sv
+rfl_ob_formal.sv
+rfl_ob_data_formal.sv
+
