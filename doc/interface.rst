@@ -562,7 +562,13 @@ metric of branch t is computed from the FIR outputs y as follows.
   + BIAS_c), with the fields of PDNP_WEIGHT[c].
 
 The noiseless value of branch t is
-M_t = ŷ_k - P1_c·ŷ_{k-1} - P2_c·ŷ_{k-2} with ŷ_j = G0·a_j + G1·a_{j-1} + G2·a_{j-2},
-which is what BRANCH_M[t] is meant to hold. The output LLR of a bit has the
+M_t = ŷ_k - (P1_c·ŷ_{k-1} + P2_c·ŷ_{k-2}) / 64 with
+ŷ_j = G0·a_j + G1·a_{j-1} + G2·a_{j-2}, rounded half up and saturated to
+eight bits, which is what BRANCH_M[t] is meant to hold. The output LLR of a bit has the
 magnitude clamp((LLR_SCALE·rel) >> 2, 1, 31), with rel the bit's five-bit
 reliability and LLR_SCALE in unsigned 2.2, and it is negative for a decided 1.
+
+The detector decides each core block of B bits in its own window. At the
+operating point where the hard-decision BER is 1e-3, at most 0.1 % of the LLRs
+in the first and in the last U bits of a block may differ from those of a
+continuous SOVA with the same D and U, and none in the rest of the block.
