@@ -68,14 +68,21 @@ a shared 8 x 8 multiplier per lane:
   AGC_TARGET register (mean y² per sample at the output). Σ y² over whole 2T
   periods does not depend on the sampling phase. E is limited to ±P·T, so the
   power error of one word counts at most one target either way.
-* Data (``rg`` and not ``pre`` of the output word, and a usable feedback word):
-  E = -Σ e·y over the lanes of the feedback word, with y = ŷ + e.
+* Data (``rg`` and not ``pre`` of the output word, and a usable feedback word
+  with ``lms`` clear): E = -Σ e·y over the lanes of the feedback word, with
+  y = ŷ + e.
 
 The data error is the gradient of the squared slicer error with respect to the
 gain, which is the cost the LMS descends as well, so the two loops share one
 equilibrium. An error of -Σ e·ŷ would differ from it by Σ e². It would then
 raise the gain while the LMS shrinks the free taps, and the gain would drift
 for as long as the LMS runs.
+
+The data loop holds from the first feedback word with ``lms`` set. The held tap
+pair pins the equalizer scale and delay only while the gain is fixed. With the
+gain free, the timing loop, the LMS and the gain walk together: on a read of
+64 sectors of 32,768 bits at 30 dB the gain rose by 18 %, the phase by 0.08 T
+and the saturated share of the output from about 2.5 % to 10 %.
 
 The step is ``(E << (12 - log2 P)) >>> (MU + 11 - k)`` in units of 2^-20, with
 MU from AGC_CTRL.MU_PRE or AGC_CTRL.MU_DD and k the position of the leading one
