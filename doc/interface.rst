@@ -343,7 +343,7 @@ Offset    Name              Access  Reset        Fields
                                                  [15:12] KI_TRK (right shifts)
 0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
 0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T
-0x0A0     AGC_TARGET        CFG     0x400        [15:0] mean x² of the preamble at the
+0x0A0     AGC_TARGET        CFG     0x200        [15:0] mean x² of the preamble at the
                                                  frontend output
 0x0A4     AGC_CTRL          CFG     0x440200     [11:0] GAIN_INIT (unsigned 4.8),
                                                  [19:16] MU_PRE, [23:20] MU_DD (right shifts)

@@ -200,7 +200,7 @@ package rfl_reg_pkg;
   localparam logic [ApbDataWidth-1:0] LoopGainsReset   = 32'h0000_9786;
   localparam logic [ApbDataWidth-1:0] LockCtrlReset    = 32'h0000_2010;
   localparam logic [ApbDataWidth-1:0] ZpsTrimReset     = 32'h0000_0000;
-  localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0400;
+  localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0200;
   // The package holds MU_DD 4, so the word is 0x440200 and not 0x44200
   localparam logic [ApbDataWidth-1:0] AgcCtrlReset = 32'h0044_0200;
   localparam logic [ApbDataWidth-1:0] DcCtrlReset  = 32'h0000_0064;
@@ -284,7 +284,7 @@ package rfl_reg_pkg;
     cfg.lock_thresh           = 8'h10;
     cfg.lock_count            = 8'h20;
     cfg.zps_trim              = 8'sh00;
-    cfg.agc_target            = 16'h0400;
+    cfg.agc_target            = 16'h0200;
     cfg.agc_gain_init         = 12'h200;
     cfg.agc_mu_pre            = 4'h4;
     cfg.agc_mu_dd             = 4'h4;

@@ -224,7 +224,7 @@ class rfl_tb_scenario;
     g0               = 8;
     g1               = 16;
     g2               = 8;
-    agc_target       = 32'h400;
+    agc_target       = 32'h200;
     sync_pattern     = 32'h0000A1B7;
     sync_len         = 16;
     sync_tol         = 1;
