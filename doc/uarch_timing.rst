@@ -18,7 +18,7 @@ The unit is built from the modules below.
 ====================  ==========================================================
 Module                Function
 ====================  ==========================================================
-``rfl_timing``        input register, 11-word input delay, glue, loop state
+``rfl_timing``        input register, 11-word input delay, gear, loop state
 ``rfl_tim_zps``       DFT, CORDIC use, phase and slope estimate, jump
 ``rfl_tim_cordic``    pipelined vectoring CORDIC, 11 iterations, 6 stages
 ``rfl_tim_subfilt``   Farrow sub-filters for every base sample (shift-add)
@@ -139,18 +139,44 @@ counted from their own ``rise``, so the blanking needs no tag on the word.
 3.6 Loop filter
 ---------------
 
-The acquisition gains apply while the word has ``pre`` set and the tracking
-gains otherwise. With err the word error, the loop filter computes
+A counter at the input register counts the bits of every word from the word
+with ``rise``. The acquisition gains (KP_ACQ, KI_ACQ) apply until the word at
+ACQ_GEAR bits has been registered and the tracking gains (KP_TRK, KI_TRK)
+from the next cycle on. The gear returns to the acquisition gains at the next
+``rise``, and ACQ_GEAR = 0 selects the tracking gains for the whole fragment.
+The loop is open until the jump (section 3.8), so in practice the acquisition
+gains run from the jump to ACQ_GEAR. With err the word error, the loop filter
+computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
-* ``prop  = err · 2^(10 - Kp)`` in units of 2^-24, limited to ±2^-7
+* ``prop  = err · 2^(11 - Kp)`` in units of 2^-24, limited to ±2^-7
 * ``ω = ω_nom + freq + prop``, limited to 1/4 .. 4
 
 ω is updated every cycle and ``prop`` is zero when no word error is used.
 The integrator is cleared when a word with ``rise`` and ``first`` reaches the
-NCO and is preset by the ZPS. At the reset gains (Kp 6, Ki 8) and the reset
-target the proportional phase correction is about 0.025 of the phase error
-per cycle.
+NCO and is preset by the ZPS.
+
+At P = 8 a word error S moves the phase by S·2^-(10 + Kp) samples and the
+frequency by S·2^-(18 + Ki) samples per bit, which is the alignment of the
+floating-point acquisition model. The detector slope is about 3,450 per T
+per word on random data, both in that model and at the top level. The loop
+gains that follow are listed below.
+
+=======  ===========================  ==========================
+Shift    Phase gain per word          Frequency gain per word²
+=======  ===========================  ==========================
+6        0.053 (Kp)                   1.6e-3 (Ki)
+7        0.026 (Kp)                   8.2e-4 (Ki)
+8        0.013 (Kp)                   4.1e-4 (Ki)
+9        0.0066 (Kp)                  2.1e-4 (Ki)
+=======  ===========================  ==========================
+
+The decision-directed S-curve of the detector peaks at about ±0.17 T and has
+false zeros near ±0.35 T. A residual frequency error after the preset makes
+the phase drift for about 18 words (blanking and loop latency) before the
+first correction arrives. At the reset acquisition gains (Kp 6, Ki 8) the
+loop pulls in about ±850 ppm of preset error before the drift passes the
+S-curve peak and the loop slips.
 
 3.7 Lock detector
 -----------------
@@ -228,6 +254,8 @@ Cycle  Event
 45     first output word of post-jump instants only (approximate)
 55     first ω update from a settled word (approximate)
 56     first NCO cycle using it (word of bit 328)
+128    word of bit 1,024 (ACQ_GEAR) on ``data_i``
+130    tracking gains in the loop filter
 =====  ==========================================================================
 
 5. Probe signals
@@ -263,12 +291,36 @@ Farrow, open loop, ω 1, 1.0012, 1.37, random    bit-exact, instants from i·ω 
 Farrow, closed loop, all ZPS runs               bit-exact, including the jump cycle
 Rate error at ω 0.998                           one pulse in the fragment
 ZPS at ω = 1, 8 initial phases                  error after the jump below 0.015 T
-Hold over 1,600 to 4,000 data bits              error below 0.025 T, ``lock_o`` set
+ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.002 T
+Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
+Gear shift, every closed-loop run               exact cycle, both gains used
 Loop latency                                    16 cycles, budget 18
 ==============================================  ============================================
 
 The input of the closed-loop runs is a 2T preamble of 320 bits followed by
 random data, through a raised-cosine pulse (roll-off 0.5) shaped to the
 target (8, 16, 8), with no noise. The equalizer model is an identity FIR and
-an ideal slicer with a latency of 5 cycles. Frequency offsets and noise are
-not run yet.
+an ideal slicer with a latency of 5 cycles. Noise is not run in the unit
+testbench.
+
+6.1 Top-level acquisition
+-------------------------
+
+The top-level testbench was run with the main scenario (four 4,096-bit
+sectors, 288 to 352 preamble bits, PW50/T = 2, 30 dB) on seeds 5001 to 5040
+with the reset loop gains. The DFT window of these runs is bits 64 to 192
+(K = 8), which gives a frequency preset error of about 350 ppm RMS. A read
+fails when any bit is wrong. The results are listed below.
+
+=================================  ==========  ================================
+Condition                          Passed      Failures
+=================================  ==========  ================================
+ω = 1, LMS off                     40/40
+ω = 1, LMS_MU 15                   39/40       one isolated bit error, no slip
+ω_nom 1.0012, +1,000 ppm, LMS off  39/40       slip, preset error -967 ppm
+ω_nom 1.0012, -1,000 ppm, LMS off  39/40       slip, preset error +846 ppm
+=================================  ==========  ================================
+
+Before the gear shift and the proportional alignment, the same runs at ω = 1
+passed 32/40 with LMS off and 31/40 with LMS_MU 15, and every failure with
+more than two wrong bits was a cycle slip.

@@ -14,7 +14,7 @@ module rfl_tim_loop
     // verilator lint_on SYNCASYNCNET
     input  logic                         err_valid_i,
     input  logic signed [  ErrWidth-1:0] err_i,
-    input  logic                         err_pre_i,
+    input  logic                         track_i,
     input  logic        [           3:0] kp_acq_i,
     input  logic        [           3:0] ki_acq_i,
     input  logic        [           3:0] kp_trk_i,
@@ -30,9 +30,10 @@ module rfl_tim_loop
   // Parameters
   // ===========================================================================
 
-  // Proportional step in omega LSB (2^-24) is err * 2^(10 - Kp). The
+  // Proportional step in omega LSB (2^-24) is err * 2^(11 - Kp), which moves
+  // the phase by err * 2^-(10 + Kp) samples over a word at P = 8. The
   // integrator keeps 8 bits below the omega LSB and steps by err * 2^(14 - Ki).
-  localparam int unsigned PropShift = 10;
+  localparam int unsigned PropShift = 11;
   localparam int unsigned IntShift = 14;
   localparam int unsigned IntFrac = 8;
   localparam int unsigned WideWidth = 48;
@@ -60,8 +61,8 @@ module rfl_tim_loop
   wide_t       prop;
   wide_t       step;
 
-  assign kp   = err_pre_i ? kp_acq_i : kp_trk_i;
-  assign ki   = err_pre_i ? ki_acq_i : ki_trk_i;
+  assign kp   = track_i ? kp_trk_i : kp_acq_i;
+  assign ki   = track_i ? ki_trk_i : ki_acq_i;
   assign prop = err_valid_i ? (wide_t'(err_i) <<< PropShift) >>> kp : wide_t'(0);
   assign step = err_valid_i ? (wide_t'(err_i) <<< IntShift) >>> ki : wide_t'(0);
 

@@ -19,12 +19,11 @@ module rfl_tim_pd
     input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_y_i,
     input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_yhat_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only rg, rise, pre and ta matter here
+    // Only rg, rise and ta matter here
     input  rfl_side_t                                                eq_side_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                                     err_valid_o,
     output logic signed [2*YWidth+$clog2(Cfg.lanes)+1:0]             err_o,
-    output logic                                                     err_pre_o,
     output logic                                                     frag_rise_o
 );
 
@@ -103,7 +102,6 @@ module rfl_tim_pd
   prod_t [Lanes-1:0] prod_a_q;
   prod_t [Lanes-1:0] prod_b_q;
   logic              s1_use_q;
-  logic              s1_pre_q;
 
   always_ff @(posedge clk_i) begin
     if (eq_valid_i) begin
@@ -127,7 +125,6 @@ module rfl_tim_pd
 
   pair_t [Pairs-1:0] pair_q;
   logic              s2_use_q;
-  logic              s2_pre_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Pairs; p++) begin
@@ -160,19 +157,13 @@ module rfl_tim_pd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_use_q    <= 1'b0;
-      s1_pre_q    <= 1'b0;
       s2_use_q    <= 1'b0;
-      s2_pre_q    <= 1'b0;
       err_valid_o <= 1'b0;
-      err_pre_o   <= 1'b0;
       frag_rise_o <= 1'b0;
     end else begin
       s1_use_q    <= eq_valid_i && eq_side_i.rg && !eq_side_i.ta && eq_settled;
-      s1_pre_q    <= eq_side_i.pre;
       s2_use_q    <= s1_use_q;
-      s2_pre_q    <= s1_pre_q;
       err_valid_o <= s2_use_q;
-      err_pre_o   <= s2_pre_q;
       frag_rise_o <= eq_valid_i && eq_side_i.rise;
     end
   end

@@ -70,6 +70,28 @@ module rfl_timing
   end
 
   // ===========================================================================
+  // Gear shift
+  // ===========================================================================
+
+  // Bits since the gate rise, counted at the input register. Counting stops
+  // once the tracking gains are selected, so the counter never wraps.
+  logic [BitCountWidth-1:0] gear_bits_q;
+  logic                     gear_track_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_bits_q  <= '0;
+      gear_track_q <= 1'b0;
+    end else if (in_valid_q && in_side_q.rise) begin
+      gear_bits_q  <= BitCountWidth'(Lanes);
+      gear_track_q <= cfg_i.acq_gear == '0;
+    end else if (in_valid_q && !gear_track_q) begin
+      gear_bits_q  <= gear_bits_q + BitCountWidth'(Lanes);
+      gear_track_q <= gear_bits_q >= cfg_i.acq_gear;
+    end
+  end
+
+  // ===========================================================================
   // Interpolator input delay
   // ===========================================================================
 
@@ -258,7 +280,6 @@ module rfl_timing
 
   logic                       err_valid;
   logic signed [ErrWidth-1:0] err;
-  logic                       err_pre;
   logic                       eq_rise;
 
   rfl_tim_pd #(
@@ -275,7 +296,6 @@ module rfl_timing
       .eq_side_i    (eq_side_i),
       .err_valid_o  (err_valid),
       .err_o        (err),
-      .err_pre_o    (err_pre),
       .frag_rise_o  (eq_rise)
   );
 
@@ -290,7 +310,7 @@ module rfl_timing
       .rst_ni       (rst_ni),
       .err_valid_i  (err_valid),
       .err_i        (err),
-      .err_pre_i    (err_pre),
+      .track_i      (gear_track_q),
       .kp_acq_i     (cfg_i.kp_acq),
       .ki_acq_i     (cfg_i.ki_acq),
       .kp_trk_i     (cfg_i.kp_trk),
@@ -336,6 +356,14 @@ module rfl_timing
   endproperty
   a_side_rg :
   assert property (p_side_rg);
+
+  // The gear returns to the acquisition gains only at a fragment start
+  property p_gear_hold;
+    @(posedge clk_i) disable iff (!rst_ni)
+    gear_track_q && !(in_valid_q && in_side_q.rise) |=> gear_track_q;
+  endproperty
+  a_gear_hold :
+  assert property (p_gear_hold);
 
   // The jump and the integrator preset never meet a fragment start
   property p_jump_not_rise;

@@ -23,6 +23,9 @@ module tb_timing;
   localparam real HoldTolerance = 0.06;
   localparam int SettleCycles = 150;
 
+  // The longest passing run is about 10,000 clocks (P = 4)
+  localparam int WatchdogCycles = 100_000;
+
   // Target (8, 16, 8): noiseless levels of the ideal equalizer output
   localparam int G0 = 8;
   localparam int G1 = 16;
@@ -251,6 +254,11 @@ module tb_timing;
   int     mismatches = 0;
   int     rate_errs = 0;
   bit     overflowed = 0;
+  int     gear_word = -1;
+  int     gear_fed = -1;
+  int     gear_errors = 0;
+  int     gear_acq_words = 0;
+  int     gear_trk_words = 0;
 
   function automatic real phase_error(longint pos);
     real t = (real'(pos) / real'(One) - offset_now) / omega_now;
@@ -293,6 +301,21 @@ module tb_timing;
       end
       if (u_dut.u_repack.overflow) overflowed = 1;
       if (rate_err) rate_errs++;
+
+      // Gear: the tracking gains apply from the second clock after the word
+      // at ACQ_GEAR bits is applied to the input
+      if (gear_word >= 0) begin
+        automatic bit want_track = gear_fed >= 0 && cycle >= gear_fed + 2;
+        if (u_dut.u_loop.track_i !== want_track) begin
+          gear_errors++;
+          if (gear_errors < 4)
+            fail($sformatf("gear %0b, expected %0b", u_dut.u_loop.track_i, want_track));
+        end
+        if (u_dut.u_loop.err_valid_i) begin
+          if (want_track) gear_trk_words++;
+          else gear_acq_words++;
+        end
+      end
 
       // Output words against the model
       if (valid_out) begin
@@ -365,6 +388,7 @@ module tb_timing;
 
       // Next input word
       if (feed_index < word_side.size()) begin
+        if (feed_index == gear_word) gear_fed = cycle;
         valid_in = 1'b1;
         side_in  = word_side[feed_index];
         for (int j = 0; j < Lanes; j++) data_in[j] = SampleWidth'(samples[feed_index*Lanes+j]);
@@ -398,23 +422,28 @@ module tb_timing;
     bits.delete();
     jump_cycles.delete();
     omega_changes.delete();
-    cycle         = 0;
-    nco_words     = 0;
-    feed_index    = 0;
-    eq_index      = 0;
-    out_count     = 0;
-    marked_word   = -1;
-    latency_from  = -1;
-    ideal_eq      = 0;
-    last_omega    = -1;
-    max_err_after = 0.0;
-    jump_err      = 1.0;
-    hold_from     = -1;
-    checked       = 0;
-    mismatches    = 0;
-    rate_errs     = 0;
-    overflowed    = 0;
-    open_next     = 0;
+    cycle          = 0;
+    nco_words      = 0;
+    feed_index     = 0;
+    eq_index       = 0;
+    out_count      = 0;
+    marked_word    = -1;
+    latency_from   = -1;
+    ideal_eq       = 0;
+    last_omega     = -1;
+    max_err_after  = 0.0;
+    jump_err       = 1.0;
+    hold_from      = -1;
+    checked        = 0;
+    mismatches     = 0;
+    rate_errs      = 0;
+    overflowed     = 0;
+    open_next      = 0;
+    gear_word      = -1;
+    gear_fed       = -1;
+    gear_errors    = 0;
+    gear_acq_words = 0;
+    gear_trk_words = 0;
     repeat (4) @(posedge clk);
     #0.5ns rst_n = 1'b1;
   endtask
@@ -497,6 +526,7 @@ module tb_timing;
     end
     for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
     for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
+    gear_word = rise_word + int'(cfg.acq_gear) / Lanes;
 
     if (measure_latency) begin
       // Zero PD output after lock, then one word with an error
@@ -509,8 +539,8 @@ module tb_timing;
     run_until_drained(40);
 
     $display(
-        "zps offset %f: jump at cycle %p, error after jump %f T, worst hold error %f T, lock %0d",
-        offset, jump_cycles, jump_err, max_err_after, lock);
+        "zps offset %f omega %f: jump at cycle %p, error after jump %f T, worst hold error %f T, lock %0d",
+        offset, omega, jump_cycles, jump_err, max_err_after, lock);
     if (jump_cycles.size() != 1) fail($sformatf("%0d jumps, expected 1", jump_cycles.size()));
     if (jump_err > JumpTolerance) fail($sformatf("phase error %f T after the jump", jump_err));
     if (max_err_after > HoldTolerance) fail($sformatf("phase error %f T in hold", max_err_after));
@@ -518,6 +548,14 @@ module tb_timing;
     if (rate_errs != 0) fail("rate error at omega = 1");
     if (mismatches != 0) fail($sformatf("%0d Farrow mismatches", mismatches));
     if (checked < (preamble_bits + data_bits) / 2) fail("too few interpolants checked");
+    if (gear_fed < 0) fail("the word at ACQ_GEAR was never applied");
+    if (gear_acq_words == 0 || gear_trk_words == 0) begin
+      fail($sformatf(
+           "%0d words with acquisition gains, %0d with tracking gains",
+           gear_acq_words,
+           gear_trk_words
+           ));
+    end
 
     if (measure_latency) begin
       int latency = -1;
@@ -555,9 +593,24 @@ module tb_timing;
       test_zps(real'($urandom_range(999)) / 1000.0 + 3.0, 1.0, 320, 1600, 0);
     end
 
+    // Frequency offsets of +-1,000 ppm against omega_nom = 1
+    test_zps(0.3, 1.001, 320, 1600, 0);
+    test_zps(0.8, 0.999, 320, 1600, 0);
+    test_zps(0.55, 1.001, 320, 1600, 0);
+    test_zps(0.05, 0.999, 320, 1600, 0);
+
     if (errors != 0) $fatal(1, "tb_timing: %0d errors", errors);
     $display("tb_timing: PASS");
     $finish;
+  end
+
+  // ===========================================================================
+  // Cycle watchdog
+  // ===========================================================================
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "tb_timing: watchdog after %0d clocks", WatchdogCycles);
   end
 
 endmodule
