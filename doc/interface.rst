@@ -478,19 +478,22 @@ Every crossing between ``clk`` and ``pclk`` goes through one of the following.
 The block carries P bits per clock at ω = 1 with no internal stall. Inside a
 fragment, back-to-back sectors leave the port with at most one idle clock
 between them while ``tready`` is high. The latencies are given below in clocks
-of ``clk_i`` at the default build.
+of ``clk_i`` at the default build. The frontend-to-timing figure is over its
+budget because the zero-phase start measures at the interpolator input and
+delays the samples into the interpolator by 11 words, which lies outside the
+timing loop.
 
 ==========================================  ========  ========================================
 Path                                        Budget    Figure
 ==========================================  ========  ========================================
-ADC word to frontend output                 4         registered input plus 3
-frontend to timing output                   8
-timing to equalizer output                  5
-timing loop, NCO decision to correction     18
-SOVA input to output                        256       W + B/P + 16 at most
-SOVA output to output buffer                3
-output buffer, cut-through                  2
-ADC word to AXI4-Stream, LDPC ready         320
+ADC word to frontend output                 4         4, registered input plus 3
+frontend to timing output                   8         21, of which 11 are the ZPS delay line
+timing to equalizer output                  5         5
+timing loop, NCO decision to correction     18        16 (make unit-timing)
+SOVA input to output                        256       217 (make unit-sova-ref)
+SOVA output to output buffer                3         3
+output buffer, cut-through                  2         2
+ADC word to AXI4-Stream, LDPC ready         320       253 at most (make test-top)
 ==========================================  ========  ========================================
 
 9. Area estimate
