@@ -486,13 +486,13 @@ timing loop.
 ==========================================  ========  ========================================
 Path                                        Budget    Figure
 ==========================================  ========  ========================================
-ADC word to frontend output                 4         4, registered input plus 3
-frontend to timing output                   8         21, of which 11 are the ZPS delay line
-timing to equalizer output                  5         5
+ADC word to frontend output                 4         4 by design, registered input plus 3
+frontend to timing output                   8         21 by design, 11 of them the delay line
+timing to equalizer output                  5         5 by design
 timing loop, NCO decision to correction     18        16 (make unit-timing)
 SOVA input to output                        256       217 (make unit-sova-ref)
-SOVA output to output buffer                3         3
-output buffer, cut-through                  2         2
+SOVA output to output buffer                3         3 by design
+output buffer, cut-through                  2         2 (make unit-outbuf)
 ADC word to AXI4-Stream, LDPC ready         320       253 at most (make test-top)
 ==========================================  ========  ========================================
 
