@@ -63,6 +63,7 @@ TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
 -include dv/formal/outbuf/formal.mk
+-include dv/coverage/coverage.mk
 
 test:
 	@mkdir -p $(BUILD)
