@@ -64,6 +64,7 @@ TESTS :=
 -include dv/tests.mk
 -include dv/formal/outbuf/formal.mk
 -include dv/coverage/coverage.mk
+-include dv/mutants/mutants.mk
 
 test:
 	@mkdir -p $(BUILD)

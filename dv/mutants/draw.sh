@@ -3,10 +3,11 @@
 # draw.sh : draw mutant lines and faults into the mutant table
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [seed] [control count] [data count]
+# Usage: dv/mutants/draw.sh [seed] [control count] [data count] [unit...]
 #
 # The first draw writes the table. A later draw only appends rows, on lines
-# that no row holds yet, with a new seed.
+# that no row holds yet, with a new seed. Naming units limits a later draw
+# to them, to replace a row that left the table.
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -16,6 +17,7 @@ seed=${1:-riffle-1}
 control_count=${2:-15}
 data_count=${3:-15}
 units="frontend timing equalizer sova framer outbuf regs sequencer"
+only=${*:4}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -148,6 +150,10 @@ if [ -f "$table" ]; then
   awk -F '\t' 'NR == FNR { taken[$0] = 1; next } !(($3 "\t" $4) in taken)' \
     "$work/taken.tsv" "$work/lines.tsv" > "$work/free.tsv"
   mv "$work/free.tsv" "$work/lines.tsv"
+fi
+if [ -n "$only" ]; then
+  awk -F '\t' -v only=" $only " 'index(only, " " $1 " ")' "$work/lines.tsv" > "$work/only.tsv"
+  mv "$work/only.tsv" "$work/lines.tsv"
 fi
 
 # =============================================================================

@@ -1,0 +1,162 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : run the mutant table against the active tests
+# =============================================================================
+#
+# Usage: dv/mutants/run.sh test...
+#
+# Rows whose test is not named are pending. MUTANTS_RECORD=1 writes the
+# status of every row back into the table.
+
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+work=${MUTANTS_WORK:-$root/build/mutants}
+mkdir -p "$work"
+
+field() { awk -F '\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$table"; }
+
+# Lines that now hold a row's old text, for a row whose line has moved
+moved_to() {
+  grep -nxF -- "$(field "$1" 6)" "$root/$(field "$1" 4)" | cut -d : -f 1 | tr '\n' ' '
+}
+
+copy_tree() {
+  rm -rf "$1" && mkdir -p "$1" && cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/Makefile" "$1/"
+}
+
+# Prints passed, killed, crashed, no-build or timeout. Make names the target
+# whose recipe failed, so a failure outside the test target is a build error.
+# A kill needs the testbench to report it: an assertion, a check or its
+# cycle watchdog, all of which end in %Error, %Fatal or a FAIL line.
+run_test() {
+  local dir=$1 test=$2 log=$3 limit=$4 rc target
+  timeout "$limit" make -C "$dir" --no-print-directory "$test" > "$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ]; then echo passed; return; fi
+  if [ $rc -eq 124 ]; then echo timeout; return; fi
+  target=$(grep -o '\*\*\* \[[^]]*\] Error' "$log" | tail -n 1 | sed 's/.*: \(.*\)\] Error/\1/')
+  if [ "$target" != "$test" ]; then echo no-build; return; fi
+  if grep -q -E '^%(Error|Fatal)|FAIL' "$log"; then echo killed; else echo crashed; fi
+}
+
+# =============================================================================
+# One baseline or one mutant, called back through xargs
+# =============================================================================
+
+# The unmutated tree must pass first. A mutant gets four times the baseline
+# wall-clock time plus two minutes, and a time-out is reported, not counted
+# as a kill.
+if [ "${1:-}" = --baseline ]; then
+  test=$2
+  start=$SECONDS
+  copy_tree "$work/base-$test"
+  status=$(run_test "$work/base-$test" "$test" "$work/base-$test.log" 3600)
+  rm -rf "$work/base-$test"
+  echo "$status" > "$work/base-$test.status"
+  echo $((4 * (SECONDS - start) + 120)) > "$work/base-$test.limit"
+  echo "baseline $test $status $((SECONDS - start)) s"
+  exit 0
+fi
+
+if [ "${1:-}" = --mutant ]; then
+  id=$2
+  file=$(field "$id" 4)
+  line=$(field "$id" 5)
+  test=$(field "$id" 8)
+  dir=$work/$id
+  start=$SECONDS
+  copy_tree "$dir"
+  if [ "$(sed -n "${line}p" "$dir/$file")" != "$(field "$id" 6)" ]; then
+    status=line-gone
+    echo "$id: line $line of $file no longer holds the old text, found at: $(moved_to "$id")"
+  else
+    NEW=$(field "$id" 7) awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+      "$dir/$file" > "$dir/$file.new" && mv "$dir/$file.new" "$dir/$file"
+    status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$test.limit")")
+    [ "$status" = passed ] && status=survived
+  fi
+  rm -rf "$dir"
+  printf '%s\t%s\t%s\n' "$id" "$status" $((SECONDS - start)) > "$work/$id.result"
+  echo "$id $status $((SECONDS - start)) s"
+  exit 0
+fi
+
+# =============================================================================
+# Baselines
+# =============================================================================
+
+active=" $* "
+rows=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
+run_ids=""
+tests=""
+for id in $rows; do
+  test=$(field "$id" 8)
+  case $active in
+    *" $test "*)
+      run_ids="$run_ids $id"
+      case " $tests " in *" $test "*) ;; *) tests="$tests $test" ;; esac
+      ;;
+  esac
+done
+[ -n "$run_ids" ] || { echo "mutants: no active row"; exit 1; }
+
+rm -f "$work"/base-*.status "$work"/m*.result
+printf '%s\n' $tests | xargs -P 2 -n 1 "$0" --baseline
+
+failed=0
+for test in $tests; do
+  if [ "$(cat "$work/base-$test.status" 2> /dev/null)" != passed ]; then
+    echo "mutants: $test fails on the unmutated tree, log in $work/base-$test.log"
+    failed=1
+  fi
+done
+[ $failed -eq 0 ] || exit 1
+
+# =============================================================================
+# Mutants and verdict
+# =============================================================================
+
+printf '%s\n' $run_ids | xargs -P 2 -n 1 "$0" --mutant
+
+waivers=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ && $10 != ""' "$table" | wc -l)
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers waivers, at most two are allowed"
+  failed=1
+fi
+
+: > "$work/results.tsv"
+for id in $rows; do
+  if [ -f "$work/$id.result" ]; then
+    read -r _ status seconds < "$work/$id.result"
+  else
+    status=pending
+    seconds=0
+    if [ "$(sed -n "$(field "$id" 5)p" "$root/$(field "$id" 4)")" != "$(field "$id" 6)" ]; then
+      status=pending-line-gone
+      echo "$id: line $(field "$id" 5) of $(field "$id" 4) no longer holds the old text, found at: $(moved_to "$id")"
+    fi
+  fi
+  reason=$(field "$id" 10)
+  verdict=ok
+  case $status in
+    killed | pending | pending-line-gone) ;;
+    survived) [ -n "$reason" ] && verdict=waived || verdict=FAIL ;;
+    *) verdict=FAIL ;;
+  esac
+  [ $verdict = FAIL ] && failed=1
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 8)" "$status" "$seconds" "$verdict" >> "$work/results.tsv"
+done
+column -t -s $'\t' "$work/results.tsv"
+
+if [ "${MUTANTS_RECORD:-0}" = 1 ]; then
+  awk -F '\t' 'BEGIN { OFS = "\t" }
+    NR == FNR { status[$1] = $3; next }
+    $1 in status { $9 = status[$1] }
+    { print }' "$work/results.tsv" "$table" > "$work/table.tsv" && cp "$work/table.tsv" "$table"
+fi
+
+killed=$(awk -F '\t' '$3 == "killed"' "$work/results.tsv" | wc -l)
+ran=$(printf '%s\n' $run_ids | wc -l)
+echo "mutants: $killed of $ran active rows killed"
+exit $failed
