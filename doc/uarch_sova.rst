@@ -319,19 +319,20 @@ ring entries were never written.
 4.4 Engine pipeline
 -------------------
 
-One step passes the pipeline stages below, one stage per tick. Stage 2 does
-the work of one 8 x 8 multiply, stage 8 one ACS, and every other stage at
-most two adds of up to 16 bits with their selects.
+One step passes the pipeline stages below, one stage per tick. Stage 4 does
+the work of one multiply of nine partial products, stage 6 one 6 x 6 square with
+a select, stage 8 one ACS, and every other stage at most two adds of up to 16
+bits with their selects.
 
 =====  =========================================================================
 Stage  Registered result
 =====  =========================================================================
 1      y_x, y_(x-1), y_(x-2)
-2      P1_c·y_(x-1) + P2_c·y_(x-2) for the eight classes
-3      pred_c
-4      z_c
+2      the three samples, delayed
+3      the three samples, delayed
+4      z_c for the eight classes, saturated to 9 bits
 5      q_t
-6      s_t
+6      s_t >> WSHIFT_c in 8 bits, and a flag for any higher bit
 7      BM_t
 8      PM, dec and delta (ACS), written to the delay RAM in the next tick
 9      survivor registers R, first two levels of the best-state tree
@@ -340,10 +341,29 @@ Stage  Registered result
 12     LLR, gathered into the word of P LLRs
 =====  =========================================================================
 
-Stage 2 forms each predictor sum from the bit pairs of y_(x-1) and y_(x-2).
-Each pair selects 0, P1_c, P2_c or P1_c + P2_c, and the eight selections are
-added with the weights of their bit positions, the sign bits with -128. The
-pair sums P1_c + P2_c are registered once for all engines.
+Stage 4 computes the class error in one sum as
+
+.. code-block:: text
+
+   z_c = (64 y_x + 31 - P1_c·y_(x-1) - P2_c·y_(x-2)) >>> 6
+
+which equals y_x - pred_c. The product terms are formed from the bit pairs of
+y_(x-1) and y_(x-2). Each pair selects 0, P1_c, P2_c or P1_c + P2_c. The sign
+pair carries the weight -128 and enters as selected, and the seven other pairs
+are negated as their inverse plus one. Every term is added in offset binary
+(sign bit inverted), so no sign extension reaches the adder tree, and the ones,
+the offsets and the rounding constant are gathered into one constant. The pair
+sums and the offset-binary tables are formed once for all engines, and each
+negated pair is inverted after its selection.
+
+The saturation of the branch metric at 255 makes most upper bits irrelevant,
+and the datapath is narrowed as follows. With |BRANCH_M| at most 128, a class
+error beyond the range -256 to 255 clips every q_t of the class to 63, so z_c
+is saturated to 9 bits and d_t needs 10. The magnitude is taken as the ones'
+complement of d_t plus its sign, and the clip to 63 is decided on the ones'
+complement. Any bit of s_t >> WSHIFT_c at or above 256 saturates BM_t, so only
+its low 8 bits and an overflow flag are kept. The WADD term is the kept value
+shifted right by one, since s_t >> (WSHIFT_c + 1) equals (s_t >> WSHIFT_c) >> 1.
 
 The delay RAM of each engine holds dec and delta of the last D - 2 steps
 (96 bits per step). It is written and read at every tick with addresses taken
@@ -414,12 +434,23 @@ P     D     W     N_E   T_W   Latency  Limit
 4     64    240   8     256   237      288
 ====  ====  ====  ====  ====  =======  =====
 
-The default build synthesizes to about 269,000 ASAP7 cells with Yosys and
-ABC, plus 41 register-file macros. About 22,500 cells belong to each engine,
-of which the branch metrics take about 14,000 (predictor sums, 32 squarers and
-weights), the ACS about 3,400 and the survivor and reliability logic about
-4,300. This is about twice the area budget of 140,000 cells. No layout has
-been run.
+The default build synthesizes to about 255,000 ASAP7 cells with Yosys and
+ABC (hierarchical synthesis, slow-corner RVT libraries), plus 41 register-file
+macros. This is about 1.8 times the area budget of 140,000 cells. No layout has
+been run. The cells of each module are listed below.
+
+===========================  =========  =======  ============================================
+Module                       Instances  Cells    Main items
+===========================  =========  =======  ============================================
+``rfl_sova_bm``              N_E        12,500   class errors 4,400, 32 branch paths 8,000
+``rfl_sova_surv``            N_E        4,300    R and C registers, best-state tree, rho
+``rfl_sova_acs``             N_E        3,400    16 ACS with 12-bit metrics
+``rfl_sova_engine``          N_E        1,000    prefetch banks, step counter, LLR words
+``rfl_sova_collect``         1          500      write arbitration, read schedule
+``rfl_sova_dispatch``        1          400      tick counter, starts, history
+``rfl_sova_side_fifo``       1          400      gather register, read select
+``rfl_sova``                 1          500      input and output registers, tables
+===========================  =========  =======  ============================================
 
 6. Assertions
 =============
@@ -429,6 +460,8 @@ The assertions below are compiled unless ``SYNTHESIS`` is defined.
 ===========================  ============  ==================================================
 Assertion                    Module        Property
 ===========================  ============  ==================================================
+``a_error_exact``            bm            z_c equals y_x - pred_c in plain integers,
+                                           saturated to 9 bits
 ``a_pm_spread``              acs           max PM - min PM of the unwrapped shadow below
                                            2^11 - 255 after every step
 ``a_pm_shadow``              acs           PM equals the shadow modulo 4096

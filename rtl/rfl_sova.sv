@@ -68,15 +68,26 @@ module rfl_sova
   );
 
   // ===========================================================================
-  // Predictor pair sums
+  // Predictor multiples
   // ===========================================================================
 
-  // Registered so that the branch-metric products start from a register
-  pair_sum_t [PdnpClasses-1:0] pair_sum_q;
+  // P1, P2 and P1 + P2 of each class in offset binary, for every engine
+  logic signed [PdnpClasses-1:0][MultipleWidth-1:0] pair_sum_q;
+  multiples_t  [PdnpClasses-1:0]                    multiples;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < PdnpClasses; c++) begin
-      pair_sum_q[c] <= pair_sum_t'(cfg_i.pdnp[c].p1) + pair_sum_t'(cfg_i.pdnp[c].p2);
+      pair_sum_q[c] <= MultipleWidth'(cfg_i.pdnp[c].p1) + MultipleWidth'(cfg_i.pdnp[c].p2);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < PdnpClasses; c++) begin
+      logic signed [2:0][MultipleWidth-1:0] values;
+      values = {pair_sum_q[c], MultipleWidth'(cfg_i.pdnp[c].p2), MultipleWidth'(cfg_i.pdnp[c].p1)};
+      for (int unsigned v = 0; v < 3; v++) begin
+        multiples[c][v] = {~values[v][MultipleWidth-1], values[v][MultipleWidth-2:0]};
+      end
     end
   end
 
@@ -134,7 +145,7 @@ module rfl_sova
         .clk_i        (tick_clk),
         .rst_ni       (rst_ni),
         .pdnp_i       (cfg_i.pdnp),
-        .pair_sum_i   (pair_sum_q),
+        .multiples_i  (multiples),
         .branch_m_i   (cfg_i.branch_m),
         .llr_scale_i  (cfg_i.llr_scale),
         .start_i      (start[e]),

@@ -15,7 +15,7 @@ module rfl_sova_engine
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  rfl_pdnp_class_t [   PdnpClasses-1:0]      pdnp_i,
-    input  pair_sum_t       [   PdnpClasses-1:0]      pair_sum_i,
+    input  multiples_t      [   PdnpClasses-1:0]      multiples_i,
     input  logic            [      Branches-1:0][7:0] branch_m_i,
     input  logic            [    ScaleWidth-1:0]      llr_scale_i,
     // Dispatcher
@@ -210,14 +210,15 @@ module rfl_sova_engine
   llr_t                llr;
 
   rfl_sova_bm u_bm (
-      .clk_i     (clk_i),
-      .y_i       (y_q),
-      .y1_i      (y1_q),
-      .y2_i      (y2_q),
-      .pdnp_i    (pdnp_i),
-      .pair_sum_i(pair_sum_i),
-      .branch_m_i(branch_m_i),
-      .bm_o      (bm)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .y_i        (y_q),
+      .y1_i       (y1_q),
+      .y2_i       (y2_q),
+      .pdnp_i     (pdnp_i),
+      .multiples_i(multiples_i),
+      .branch_m_i (branch_m_i),
+      .bm_o       (bm)
   );
 
   rfl_sova_acs u_acs (
