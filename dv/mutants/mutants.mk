@@ -6,7 +6,7 @@ MUTANTS_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 MUTANTS_WORK  ?= $(abspath $(or $(BUILD),build))/mutants
 
 # Rows of any other test are pending. The top-level test joins once it passes.
-MUTANTS_TESTS ?= unit-timing unit-outbuf unit-sova
+MUTANTS_TESTS ?= unit-timing unit-outbuf unit-sova unit-sova-ref test-top
 
 .PHONY: mutants
 mutants:
