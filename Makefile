@@ -66,6 +66,18 @@ TESTS :=
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
 
+# Main-path cases on every parameter build other than the default
+PARAM_BUILDS := $(filter-out 8_12_32,$(BUILDS))
+PARAM_CASES  := main_4k main_32k split
+
+TESTS += test-builds
+
+.PHONY: test-builds
+test-builds:
+	$(foreach b,$(PARAM_BUILDS),$(MAKE) --no-print-directory test-top \
+	  LANES=$(word 1,$(subst _, ,$(b))) TAPS=$(word 2,$(subst _, ,$(b))) \
+	  DEPTH=$(word 3,$(subst _, ,$(b))) TB_ONLY="$(PARAM_CASES)" &&) true
+
 test:
 	@mkdir -p $(BUILD)
 	@pass=0; fail=0; \
