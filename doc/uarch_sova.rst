@@ -397,9 +397,9 @@ entry is complete, which the read delay of L_r ticks always allows.
 4.7 Storage
 -----------
 
-The storage of the detector is listed below. Each ``rfl_rf_ram`` is a
-behavioural array in slices of at most 4,096 bits, or tiles of the ASAP7
-register-file macros when ``RFL_RF_MACROS`` is defined.
+The storage of the detector is listed below. Each ``rfl_rf_ram`` is a row
+of ASAP7 register-file macros tiled in width, with the project's own
+simulation models of the macros.
 
 ======================  =========  ==============================  =========================
 Storage                 Instances  Depth x width                   Macros at the default

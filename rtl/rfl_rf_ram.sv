@@ -16,8 +16,6 @@ module rfl_rf_ram #(
     output logic [    Width-1:0] rdata_o
 );
 
-`ifdef RFL_RF_MACROS
-
   // ===========================================================================
   // ASAP7 fakeregfile macros, tiled in width
   // ===========================================================================
@@ -93,37 +91,6 @@ module rfl_rf_ram #(
       );
     end
   end
-
-`else
-
-  // ===========================================================================
-  // Behavioural arrays of at most 4,096 bits, sliced in width
-  // ===========================================================================
-
-  localparam int unsigned MaxBits = 4096;
-  localparam int unsigned SliceWidth = (Depth * Width <= MaxBits) ? Width : MaxBits / Depth;
-  localparam int unsigned Slices = (Width + SliceWidth - 1) / SliceWidth;
-
-  for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
-    localparam int unsigned Low = slice * SliceWidth;
-    localparam int unsigned Bits = (Width - Low < SliceWidth) ? Width - Low : SliceWidth;
-
-    logic [Bits-1:0] mem[Depth];
-
-    always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem[waddr_i] <= wdata_i[Low+:Bits];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        rdata_o[Low+:Bits] <= mem[raddr_i];
-      end
-    end
-  end
-
-`endif
 
   // ===========================================================================
   // Assertions

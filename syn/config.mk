@@ -14,9 +14,10 @@ export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export VERILOG_DEFINES      = -D SYNTHESIS
 
-# Output-buffer data RAM
-export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+# Output-buffer data RAM and SOVA register files
+RFL_MACROS                 := fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS      = $(foreach m,$(RFL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS      = $(foreach m,$(RFL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY      = fake.*
 export MACRO_PLACE_HALO     = 2 2
 

@@ -2,9 +2,9 @@
 # elab.ys : whole-design elaboration checks in Yosys
 # =============================================================================
 
-read_slang -D SYNTHESIS --keep-hierarchy -f rtl/rfl_rdc.f dv/models/fakeram7_2048x39.sv --top rfl_rdc
+read_slang -D SYNTHESIS --keep-hierarchy -f rtl/rfl_rdc.f -f dv/models/models.f --top rfl_rdc
 hierarchy -top rfl_rdc
-blackbox fakeram7_2048x39*
+blackbox fakeram7_2048x39* fakeregfile_*
 proc
 
 # The clock-gate wrapper holds the only intended latch

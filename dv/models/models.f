@@ -1,1 +1,4 @@
 dv/models/fakeram7_2048x39.sv
+dv/models/fakeregfile_32x46.sv
+dv/models/fakeregfile_64x64.sv
+dv/models/fakeregfile_128x64.sv

@@ -13,6 +13,7 @@ UNIT_SOVA_SOURCES := \
 	$(UNIT_SOVA_ROOT)/rtl/rfl_sova_pkg.sv \
 	$(UNIT_SOVA_ROOT)/rtl/rfl_clock_gate.sv \
 	$(UNIT_SOVA_ROOT)/rtl/rfl_rf_ram.sv \
+	$(wildcard $(UNIT_SOVA_ROOT)/dv/models/fakeregfile_*.sv) \
 	$(UNIT_SOVA_ROOT)/rtl/rfl_sova_bm.sv \
 	$(UNIT_SOVA_ROOT)/rtl/rfl_sova_acs.sv \
 	$(UNIT_SOVA_ROOT)/rtl/rfl_sova_surv.sv \

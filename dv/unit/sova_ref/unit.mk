@@ -39,6 +39,7 @@ SOVA_REF_RTL := \
 	$(SOVA_REF_ROOT)/rtl/rfl_sova_pkg.sv \
 	$(SOVA_REF_ROOT)/rtl/rfl_clock_gate.sv \
 	$(SOVA_REF_ROOT)/rtl/rfl_rf_ram.sv \
+	$(wildcard $(SOVA_REF_ROOT)/dv/models/fakeregfile_*.sv) \
 	$(filter-out %/rfl_sova_pkg.sv,$(wildcard $(SOVA_REF_ROOT)/rtl/rfl_sova*.sv))
 
 SOVA_REF_SOURCES := $(SOVA_REF_RTL) $(SOVA_REF_ROOT)/dv/unit/sova_ref/tb_sova_ref.sv
