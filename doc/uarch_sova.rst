@@ -357,7 +357,7 @@ sums and the offset-binary tables are formed once for all engines, and each
 negated pair is inverted after its selection.
 
 The saturation of the branch metric at 255 makes most upper bits irrelevant,
-and the datapath is narrowed as follows. With |BRANCH_M| at most 128, a class
+and the datapath is narrowed as follows. With abs(BRANCH_M) at most 128, a class
 error beyond the range -256 to 255 clips every q_t of the class to 63, so z_c
 is saturated to 9 bits and d_t needs 10. The magnitude is taken as the ones'
 complement of d_t plus its sign, and the clip to 63 is decided on the ones'
