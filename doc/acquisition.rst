@@ -157,7 +157,7 @@ at the interpolator input without the delay line ends it at bit 152. The
 table compares the three cases at 23.6 dB over 100 trials each.
 
 =====================  ===========  ==========  ===========  ===========  ============
-Site                   Span (bits)  Jump error  Preset      Locked at    Locked at
+Site                   Span (bits)  Jump error  Preset       Locked at    Locked at
                                     RMS (T)     error RMS    +1,000 ppm   -1,000 ppm
 =====================  ===========  ==========  ===========  ===========  ============
 Farrow output          16 to 88     0.26        1,620 ppm    18           17
