@@ -31,7 +31,7 @@ copy_tree() {
 # cycle watchdog, all of which end in %Error, %Fatal or a FAIL line.
 run_test() {
   local dir=$1 test=$2 log=$3 limit=$4 rc target
-  timeout "$limit" make -C "$dir" --no-print-directory "$test" > "$log" 2>&1
+  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" "$test" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then echo passed; return; fi
   if [ $rc -eq 124 ]; then echo timeout; return; fi
