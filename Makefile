@@ -89,6 +89,33 @@ test:
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 # =============================================================================
+# Synthesis and slow-corner timing (outside CI)
+# =============================================================================
+
+SYNTH_DIR     := $(abspath $(BUILD))/synth
+SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/rfl_rdc/base
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/rfl_rdc/base
+
+# Registers closing a one-clock recursion, as label and pin pattern
+RECURSIONS    := nco u_timing/u_nco/*/D \
+                 loop-filter u_timing/u_loop/*/D \
+                 acs {u_sova/g_engine\[0\].u_engine/u_acs/*/D} \
+                 lms u_equalizer/tap_acc_q*/D \
+                 buffer-pointers u_outbuf/u_data/ram_*_ptr_q*/D
+
+.PHONY: synth
+synth:
+	mkdir -p $(SYNTH_DIR)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(JOBS) SYNTH_HIERARCHICAL=1 synth
+	sed -n '/=== design hierarchy ===/,$$p' $(SYNTH_REPORTS)/synth_stat.txt | \
+	  grep -v -e '^ *$$' -e 'rfl_rf_ram\|fakeram\|fakeregfile' | head -40 | tee $(SYNTH_DIR)/cells.txt
+	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RFL_SYNTH_RESULTS=$(SYNTH_RESULTS) \
+	  RFL_RECURSIONS='$(RECURSIONS)' sta -no_init -exit syn/sta.tcl | \
+	  grep -v 'Warning 1212' | tee $(SYNTH_DIR)/sta.log
+	! grep -q 'setup slack is negative\|no register matches' $(SYNTH_DIR)/sta.log
+
+# =============================================================================
 # Formal
 # =============================================================================
 
