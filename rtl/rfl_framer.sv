@@ -510,6 +510,12 @@ module rfl_framer
   endproperty
   assert property (p_one_operation);
 
+  // A fragment reports its end once, and fragments are at least two words apart
+  property p_done_pulse;
+    @(posedge clk_i) disable iff (!rst_ni) frag_done_o |=> !frag_done_o;
+  endproperty
+  assert property (p_done_pulse);
+
   property p_rise_has_entry;
     @(posedge clk_i) disable iff (!rst_ni) word_rise |-> frag_valid_i;
   endproperty

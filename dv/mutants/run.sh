@@ -40,6 +40,43 @@ run_test() {
   if grep -q -E '^%(Error|Fatal)|FAIL' "$log"; then echo killed; else echo crashed; fi
 }
 
+# Equivalence of the mutated module with the original one, for a row whose
+# test is equiv. eqy's partitioned run did not finish on the larger units in
+# ten minutes, so the same Yosys equivalence passes run on the whole module.
+run_equiv() {
+  local dir=$1 file=$2 log=$3 limit=$4 top
+  top=$(basename "$file" .sv)
+  cat "$root/rtl/rfl_rdc.f" "$root/dv/models/models.f" | sed "s|^|$root/|" > "$dir/gold.f"
+  cat "$root/rtl/rfl_rdc.f" "$root/dv/models/models.f" | sed "s|^|$dir/|" > "$dir/gate.f"
+  cat > "$dir/equiv.ys" <<EOF
+read_slang -D SYNTHESIS -f $dir/gold.f --top $top
+hierarchy -top $top
+proc; memory; flatten; opt_clean
+rename $top gold
+design -stash gold
+read_slang -D SYNTHESIS -f $dir/gate.f --top $top
+hierarchy -top $top
+proc; memory; flatten; opt_clean
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_simple -seq 2
+equiv_induct
+equiv_status -assert
+EOF
+  timeout "$limit" yosys -q -s "$dir/equiv.ys" > "$log" 2>&1
+  case $? in
+    0) echo equivalent ;;
+    124) echo timeout ;;
+    *) if grep -q 'unproven' "$log"; then echo not-equivalent; else echo crashed; fi ;;
+  esac
+}
+
 # =============================================================================
 # One baseline or one mutant, called back through xargs
 # =============================================================================
@@ -73,8 +110,12 @@ if [ "${1:-}" = --mutant ]; then
   else
     NEW=$(field "$id" 7) awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
       "$dir/$file" > "$dir/$file.new" && mv "$dir/$file.new" "$dir/$file"
-    status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$test.limit")")
-    [ "$status" = passed ] && status=survived
+    if [ "$test" = equiv ]; then
+      status=$(run_equiv "$dir" "$file" "$work/$id.log" 900)
+    else
+      status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$test.limit")")
+      [ "$status" = passed ] && status=survived
+    fi
   fi
   rm -rf "$dir"
   printf '%s\t%s\t%s\n' "$id" "$status" $((SECONDS - start)) > "$work/$id.result"
@@ -95,14 +136,14 @@ for id in $rows; do
   case $active in
     *" $test "*)
       run_ids="$run_ids $id"
-      case " $tests " in *" $test "*) ;; *) tests="$tests $test" ;; esac
+      case " $tests equiv " in *" $test "*) ;; *) tests="$tests $test" ;; esac
       ;;
   esac
 done
 [ -n "$run_ids" ] || { echo "mutants: no active row"; exit 1; }
 
 rm -f "$work"/base-*.status "$work"/m*.result
-printf '%s\n' $tests | xargs -P 2 -n 1 "$0" --baseline
+printf '%s\n' $tests | xargs -r -P 2 -n 1 "$0" --baseline
 
 failed=0
 for test in $tests; do
@@ -140,7 +181,7 @@ for id in $rows; do
   reason=$(field "$id" 10)
   verdict=ok
   case $status in
-    killed | pending | pending-line-gone) ;;
+    killed | equivalent | pending | pending-line-gone) ;;
     survived) [ -n "$reason" ] && verdict=waived || verdict=FAIL ;;
     *) verdict=FAIL ;;
   esac
