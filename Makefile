@@ -66,6 +66,13 @@ TESTS :=
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
 
+# C register header against the register package
+TESTS += test-header
+
+.PHONY: test-header
+test-header:
+	python3 dv/sw/check_header.py
+
 # Main-path cases on every parameter build other than the default
 PARAM_BUILDS := $(filter-out 8_12_32,$(BUILDS))
 PARAM_CASES  := main_4k main_32k split
