@@ -46,7 +46,7 @@ DR-8   A descriptor pushed while an aborted read's   data         Without an act
        read that no longer existed                                                                              yet
 DR-9   The last U core bits of each SOVA block were  lesser       Window tail of D + U with U = D/2             make unit-sova-ref, no LLR differs at 23.5
        decided on unsettled states                                                                              dB; tolerance in the datasheet
-DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    not yet measured (make synth)
+DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    not met: make synth, SOVA 343.9k
        buffers in enable flops put the SOVA over                  wrappers or clock-gated storage, budgets
        its cell budget                                            re-split bottom-up
 DR-11  At the default the engine count has no        missed       Engines move between windows with no idle     make test-top (throughput_4kib, 64 sectors

@@ -500,23 +500,28 @@ ADC word to AXI4-Stream, LDPC ready         320       253 at most (make test-top
 ================
 
 The estimate below counts ASAP7 standard cells bottom-up from each unit's
-structure at the default build. Synthesis checks it (make synth).
+structure at the default build. The last column is the synthesized count from
+the OpenROAD flow at the slow corner (make synth), macros not counted.
 
-===============  ========  ========  ==================================================
-Unit             Budget    Estimate  Main items
-===============  ========  ========  ==================================================
-frontend         5k        5k        8 multiplies 9x12, loops, TA detector
-timing           20k       18k       9 Farrow outputs with 3 multiplies each, repacker,
-                                     NCO candidates, DFT, CORDIC
-equalizer        35k       33k       96 multiplies 10x8, 8 adder trees, LMS
-SOVA             140k      135k      12 engines of branch metrics, 16 ACS, register
-                                     exchange and reliability update, sample ring
-framer           5k        3k        8 Hamming distances of 32 bits, aligner
-outbuf           5k        4k        staging, sector queue, plus 9 fakeram7_2048x39
-regs             12k       10k       about 1,000 configuration bits, snapshot, counters
-sequencer        3k        3k        captured configuration (about 1,000 bits)
-total            240k      211k
-===============  ========  ========  ==================================================
+===============  ========  ========  ========  ==============================================
+Unit             Budget    Estimate  make      Main items
+                                     synth
+===============  ========  ========  ========  ==============================================
+frontend         5k        5k        16.2k     multiplies for gain and power, loops, TA
+timing           20k       18k       64.4k     9 Farrow outputs with 3 multiplies each,
+                                               repacker, NCO candidates, DFT, CORDIC,
+                                               11-word delay line
+equalizer        35k       33k       75.3k     96 multiplies 10x8, 8 adder trees, LMS
+SOVA             140k      135k      343.9k    12 engines of branch metrics (16.6k each),
+                                               ACS (5.7k), register exchange and
+                                               reliability (5.0k), plus 41 fakeregfile
+framer           5k        3k        4.3k      8 Hamming distances of 32 bits, aligner
+outbuf           5k        4k        8.0k      staging, sector queue, plus 9 fakeram7_2048x39
+regs             12k       10k       11.5k     about 1,000 configuration bits, snapshot,
+                                               counters
+sequencer        3k        3k        5.7k      captured configuration (about 1,000 bits)
+total            240k      211k      530.6k
+===============  ========  ========  ========  ==============================================
 
 10. Signal processing rules
 ===========================
