@@ -5,8 +5,8 @@
 MUTANTS_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 MUTANTS_WORK  ?= $(abspath $(or $(BUILD),build))/mutants
 
-# Rows of any other test are pending. The top-level test joins once it passes.
-MUTANTS_TESTS ?= unit-timing unit-outbuf unit-sova unit-sova-ref test-top
+# Rows of any other test are pending. Rows marked equiv are proved equivalent.
+MUTANTS_TESTS ?= unit-timing unit-outbuf unit-sova unit-sova-ref test-top equiv
 
 .PHONY: mutants
 mutants:
