@@ -89,6 +89,10 @@ dc              DC offset of 14 LSB, TA_THRESH 8, ACQ_TA 0, TA_MAX 4 words,
                 DC_CTRL.MU_PRE 8, ACQ_DFT 96 to 224 bits
 ta_sync         asperity of 60 LSB peak and 64 bits from the fourth mark bit
 sync_timeout    mark of fragment 1 written with 3 bit errors, SYNC_TOL 1
+lock_flush,     mark of the first fragment written with 3 bit errors,
+abort_push      SYNC_TOL 1
+format          gap of 6,000 clocks after each fragment, SECTOR_BITS 8,192
+                for the second read
 ==============  ==============================================================
 
 The ``dc`` settings make ``ta`` assert in the preamble for certain, because
@@ -137,6 +141,18 @@ after the reset ended and those sent from the moment it began. A gate that
 rises one clock after ``rst_ni`` ends may be seen while the synchronized
 channel reset still holds, so its NO_DESC is accepted either way.
 
+The model keeps the configuration lock as the interface datasheet defines it
+in section 6.5. The testbench counts the reads pushed, one for every
+accepted DESC_PUSH with ``first``. The model records every finished read with
+a clock window and, where the output buffer reports it, the number of
+sectors of the stream that must have left the port first. A read ended by
+its ``last`` fragment finishes when its last sector has left. An aborted
+read finishes within its abort window once its open sector, or with none
+open every sector written before it, has left. A ``first`` descriptor that is
+discarded finishes at its gate rise, and one flushed by an abort within that
+abort's window. A push that falls inside an abort window is rejected by the
+model, because it may be flushed or kept.
+
 2.1 Timing bounds
 -----------------
 
@@ -159,7 +175,9 @@ Every sector whose last bit reached the ADC 432 clocks plus the stall budget
 before the reset must have left the port.
 
 Under a long stall a sector is expected to leave without OVERFLOW when its
-last beat enters the buffer with a backlog below two sectors. It is expected
+last beat enters the buffer with a backlog below two sectors, or when at
+most two sectors, itself included, can be in the buffer since the stall
+began. It is expected
 to leave with OVERFLOW when its first beat enters after more beats than the
 largest buffer holds, while the stall still lasts. Other sectors may carry
 either flag.
@@ -229,7 +247,25 @@ status snapshot and checks the following.
 
 Every test with a ``first`` descriptor also checks that STATUS.CFG_LOCKED is
 set after the push and that a CFG write then ends with PSLVERR and changes
-nothing. A watchdog fails the run 40,000 clocks after the end of the
+nothing.
+
+In the lock cases lock_flush, format, abort_push and drop_push the
+testbench reads STATUS without pause while it waits for the next action,
+and once more at the end. CFG_LOCKED must be set when fewer reads can have
+finished at the end of the access than were pushed, and clear when all of
+them had finished for certain 32 clocks before its start. Other reads are
+not judged. Each of these cases fails unless the flag was judged both set
+and clear at least once. The abort windows are the following.
+
+==========================  ==============================================================
+Abort                       Window in clocks
+==========================  ==============================================================
+no descriptor, read active  from the gate rise to 432 clocks after it
+no sync mark                from the gate rise to SYNC_WIN_END/P + 433 clocks after it
+read gate drop              from the gate fall to 432 clocks after it
+repacker overflow           from the gate rise to 432 clocks after the fall
+CTRL.ABORT, APB reset       from the action to 432 clocks after it
+==========================  ============================================================== A watchdog fails the run 40,000 clocks after the end of the
 waveform.
 
 3.3 Port assertions
@@ -326,6 +362,26 @@ dc_offset           DC offset above TA_THRESH from the rise, ``ta`` in the
                     flag and every bit intact
 ta_sync             asperity over the sync mark, either the mark found and the
                     data intact or SYNC_TIMEOUT, then a restart read intact
+lock_flush          read A of two fragments and read B pushed before A starts,
+                    A's first mark with 3 errors, SYNC_TIMEOUT, the abort
+                    flushes A's second descriptor and B's, CFG_LOCKED clear
+                    after the abort and a CFG write taken, the next fragment
+                    ignored with NO_DESC, a restart read intact
+format              read A of two 4,096-bit sectors with ``tready`` low until
+                    1,000 clocks after its last data bit, CFG writes refused
+                    while its sectors sit in the buffer, then SECTOR_BITS set
+                    to 8,192 once they have left and read B pushed, A's
+                    sectors 4,096 bits long and intact, B's 8,192 bits long
+abort_push          read A of three fragments, its first mark with 3 errors,
+                    read B's ``first`` descriptor without restart pushed after
+                    the timeout, A's second and third descriptors flushed, B's
+                    discarded at A's second fragment (DISCARD), A's third
+                    fragment ignored (NO_DESC), nothing of A sent, a restart
+                    read intact
+drop_push           the read gate falls inside fragment 1 of a read, a
+                    continuation pushed during that fragment is flushed by the
+                    abort, one pushed after it is discarded, the split sector
+                    TRUNCATED, a retry read with restart intact
 ==================  ==============================================================
 
 A push or write in the first cycle after a reset is started so that the
@@ -373,7 +429,8 @@ Plusarg                 Meaning
 ======================  ==============================================================
 ``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
                         rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
-                        rst_rise, dc or ta_sync
+                        rst_rise, dc, ta_sync, lock_flush, format, abort_push or
+                        drop_push
 ``+sector_bits=<n>``    SECTOR_BITS of every read
 ``+sectors=<n>``        sectors of the main read
 ``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts

@@ -40,6 +40,10 @@ class rfl_tb_coverage;
       bins rst_rise = {KindRstRise};
       bins dc       = {KindDc};
       bins ta_sync  = {KindTaSync};
+      bins lock_flush = {KindLockFlush};
+      bins format     = {KindFormat};
+      bins abort_push = {KindAbortPush};
+      bins drop_push  = {KindDropPush};
     }
     cp_sector_bits: coverpoint sector_bits {
       bins smallest = {4096};

@@ -29,6 +29,11 @@ class rfl_tb_env;
   int                    apb_reset_start;
   int                    apb_reset_end;
 
+  // Configuration lock: reads pushed, and checks made with a certain answer
+  int                    pushed_reads;
+  int                    lock_set_checks;
+  int                    lock_clear_checks;
+
   function new(virtual rfl_tb_apb_if apb_vif, virtual rfl_tb_rst_if rst_vif,
                virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif,
                int unsigned lanes, int unsigned taps, int unsigned depth);
@@ -68,6 +73,10 @@ class rfl_tb_env;
       "rst_rise": return KindRstRise;
       "dc":       return KindDc;
       "ta_sync":  return KindTaSync;
+      "lock_flush": return KindLockFlush;
+      "format":   return KindFormat;
+      "abort_push": return KindAbortPush;
+      "drop_push": return KindDropPush;
       default:    $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -268,6 +277,100 @@ class rfl_tb_env;
 
   task push(rfl_tb_desc desc);
     apb.write(RegDescPush, desc.word());
+    if (desc.first) pushed_reads++;
+  endtask
+
+  // ===========================================================================
+  // Configuration lock
+  // ===========================================================================
+
+  function bit lock_kind();
+    return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush};
+  endfunction
+
+  // STATUS.CFG_LOCKED against the reads pushed and the model's finished
+  // reads, where the model is certain at both ends of the access
+  task lock_check(string where);
+    bit [31:0] data;
+    int        start_clock;
+    int        end_clock;
+    int        least;
+    int        most;
+    start_clock = afe.clock;
+    apb.read(RegStatus, data);
+    end_clock   = afe.clock;
+    least = model.finished_min(start_clock, sb.left_clock);
+    most  = model.finished_max(end_clock, sb.left_clock);
+    if (most < pushed_reads) begin
+      lock_set_checks++;
+      rfl_tb_log::check(data[StatusCfgLocked], $sformatf(
+                        "%s: CFG_LOCKED clear at clock %0d, %0d reads pushed, at most %0d finished",
+                        where, end_clock, pushed_reads, most));
+    end else if (least >= pushed_reads) begin
+      lock_clear_checks++;
+      rfl_tb_log::check(!data[StatusCfgLocked], $sformatf(
+                        "%s: CFG_LOCKED set at clock %0d, %0d reads pushed and finished",
+                        where, start_clock, pushed_reads));
+    end
+  endtask
+
+  task wait_checking(int clock);
+    while (afe.clock < clock) begin
+      if (lock_kind() && afe.started) lock_check("polled");
+      else @(posedge afe_vif.clk);
+    end
+  endtask
+
+  function int next_rise();
+    foreach (sc.frags[k]) if (sc.frags[k].rise_clock > afe.clock) return sc.frags[k].rise_clock;
+    return afe.length();
+  endfunction
+
+  // A CFG write while the model holds the lock closed for certain
+  task cfg_locked();
+    int other;
+    other = sc.sector_bits == 4096 ? 8192 : 4096;
+    rfl_tb_log::check(model.finished_max(afe.clock + SlackClocks, sb.left_clock) < pushed_reads,
+                      "scenario: the lock is not certain to be closed at a locked write");
+    lock_check("before a locked write");
+    if (kind == KindFormat)
+      rfl_tb_log::check(sb.obs_sectors == 0, "read A's sectors left before the locked write");
+    apb.write(RegSectorBits, other, 1);
+    apb.expect_read(RegSectorBits, sc.sector_bits, 32'hFFFF, "after a locked write");
+    apb.write(RegSyncWindow, 32'h01000040, 1);
+    apb.expect_read(RegSyncWindow, (sc.win_end << 16) | sc.win_start, 32'hFFFFFFFF,
+                    "after a locked write");
+  endtask
+
+  // Wait until every pushed read has finished for certain, then the lock must
+  // be open and a CFG write taken. A descriptor given with its own sector
+  // length is pushed after that length is written.
+  task cfg_unlock(rfl_tb_desc desc);
+    int rise;
+    int deadline;
+    int other;
+    rise     = next_rise();
+    deadline = rise - 64;
+    while (model.finished_min(afe.clock, sb.left_clock) < pushed_reads && afe.clock < deadline)
+      lock_check("waiting for the lock to open");
+    rfl_tb_log::check(model.finished_min(afe.clock, sb.left_clock) >= pushed_reads,
+                      $sformatf("reads still unfinished at clock %0d, before the next rise",
+                                afe.clock));
+    lock_check("after every read finished");
+    if (desc != null && desc.sector_bits != 0) begin
+      apb.write_check(RegSectorBits, desc.sector_bits, taps);
+    end else begin
+      other = sc.sector_bits == 4096 ? 8192 : 4096;
+      apb.write_check(RegSectorBits, other, taps);
+      apb.write_check(RegSectorBits, sc.sector_bits, taps);
+    end
+    if (desc == null) return;
+    push(desc);
+    rfl_tb_log::check(afe.clock < rise, $sformatf("push at clock %0d, after the rise at %0d",
+                                                  afe.clock, rise));
+    lock_check("after the push");
+    apb.write(RegSyncPattern, ~sc.sync_pattern, 1);
+    apb.expect_read(RegSyncPattern, sc.sync_pattern, 32'hFFFFFFFF, "locked again");
   endtask
 
   task firmware();
@@ -303,11 +406,11 @@ class rfl_tb_env;
     for (int i = 0; i < sc.actions.size(); i++) begin
       rfl_tb_action action;
       action = next_action(i);
-      afe.wait_clock(action.clock);
+      wait_checking(action.clock);
       do_action(action);
     end
 
-    afe.wait_clock(afe.length());
+    wait_checking(afe.length());
     while (!sb.complete() && afe.clock < afe.length() + 20000) @(posedge afe_vif.clk);
     repeat (64) @(posedge apb_vif.pclk);
   endtask
@@ -324,6 +427,8 @@ class rfl_tb_env;
     bit [31:0]  data;
     case (action.kind)
       ActPush: push(action.desc);
+      ActCfgLocked: cfg_locked();
+      ActCfgUnlock: cfg_unlock(action.desc);
 
       ActRstChan: begin
         #(rng.below(2000) * 1ps);
@@ -440,6 +545,13 @@ class rfl_tb_env;
     apb.expect_read(RegCntDiscard, model.cnt_discard, 32'hFFFFFFFF, "CNT_DISCARD");
     apb.expect_read(RegDescLevel, model.desc_level, 32'hF, "DESC_LEVEL");
 
+    if (lock_kind()) begin
+      lock_check("at the end");
+      rfl_tb_log::info($sformatf("CFG_LOCKED checked %0d times set, %0d times clear",
+                                 lock_set_checks, lock_clear_checks));
+      rfl_tb_log::check(lock_set_checks > 0 && lock_clear_checks > 0,
+                        "CFG_LOCKED was not checked both set and clear");
+    end
     apb.read(RegStatus, data);
     rfl_tb_log::check(!data[StatusChanReset], "STATUS.CHAN_RESET set at the end");
     rfl_tb_log::check(!data[StatusCfgLocked], "STATUS.CFG_LOCKED set after every read finished");

@@ -40,10 +40,19 @@ endclass
 
 class rfl_tb_exp_read;
   int               id;
+  int               sector_total;
   rfl_tb_exp_sector sectors[$];
   rfl_tb_end_e      ending;
   int               count_min;
   int               sector_bits;
+endclass
+
+// A read that counts as finished for the configuration lock: between two
+// clocks, and once the first `after` sectors of the stream have left
+class rfl_tb_finish;
+  int lo;
+  int hi;
+  int after;
 endclass
 
 // =============================================================================
@@ -81,6 +90,12 @@ class rfl_tb_model;
   bit               either_found[int];
   int               apb_reset_clock;
   bit [31:0]        events_may;
+
+  // Configuration lock
+  rfl_tb_finish     finishes[$];
+  int               abort_lo;
+  int               abort_hi;
+  int               stream_sectors;
 
   function new(rfl_tb_scenario sc);
     this.sc = sc;
@@ -135,6 +150,10 @@ class rfl_tb_model;
     current          = null;
     apb_reset_clock  = -1;
     events_may       = 32'h0;
+    abort_lo         = 0;
+    abort_hi         = 0;
+    stream_sectors   = 0;
+    finishes.delete();
     reads.delete();
     fifo.delete();
     frag_read.delete();
@@ -168,6 +187,8 @@ class rfl_tb_model;
       action = pending.pop_front();
       case (action.kind)
         ActPush:    fifo.push_back(action.desc);
+        ActCfgLocked: ;
+        ActCfgUnlock: if (action.desc != null) fifo.push_back(action.desc);
         ActRstChan,
         ActRstRise: chan_reset(action, -1);
         default:    begin
@@ -180,7 +201,8 @@ class rfl_tb_model;
 
   function rfl_tb_action take_action(int frag);
     foreach (pending[i]) begin
-      if (pending[i].kind != ActPush && pending[i].anchor == AnchorData && pending[i].frag == frag)
+      if (pending[i].kind inside {ActRstChan, ActRstApb, ActAbort} &&
+          pending[i].anchor == AnchorData && pending[i].frag == frag)
       begin
         rfl_tb_action action;
         action = pending[i];
@@ -205,7 +227,10 @@ class rfl_tb_model;
     if (fifo.size() == 0) begin
       if (after_reset_rise(k)) events_may[EvNoDesc] = 1;
       else events[EvNoDesc] = 1;
-      if (active) abort_exact();
+      if (active) begin
+        set_abort(f.rise_clock, f.rise_clock + LatencyMax + SlackClocks);
+        abort_exact();
+      end
       return;
     end
     desc = fifo.pop_front();
@@ -213,6 +238,7 @@ class rfl_tb_model;
       if (!desc.restart) begin
         events[EvDiscard] = 1;
         cnt_discard++;
+        if (desc.first) add_finish(f.rise_clock, f.rise_clock + SlackClocks, 0);
         return;
       end
       discard = 0;
@@ -221,12 +247,13 @@ class rfl_tb_model;
       cnt_discard++;
       return;
     end
-    if (desc.first) start_read();
+    if (desc.first) start_read(desc);
     frag_accepted[k] = 1;
 
     if (f.sync_state == SyncAbsent || (f.sync_state == SyncEither && !either_found.exists(k))) begin
       events[EvSyncTimeout] = 1;
       cnt_sync_timeout++;
+      set_abort(f.rise_clock, f.rise_clock + sc.timeout_offset());
       abort_exact();
       return;
     end
@@ -254,6 +281,7 @@ class rfl_tb_model;
       open.zero_max   = open.bits.size() + f.pad_bits + 2 * sc.lanes;
       if (open.zero_max >= open.len_bits) $fatal(1, "model: read gate drop too close to sector end");
       events[EvRgDrop] = 1;
+      set_abort(f.fall_clock, f.fall_clock + LatencyMax + SlackClocks);
       abort_close();
       return;
     end
@@ -270,6 +298,7 @@ class rfl_tb_model;
       events[EvReadDone] = 1;
       current.ending     = EndFull;
       active             = 0;
+      add_finish(data_clock(k, frag_bits - 1), data_clock(k, frag_bits - 1), stream_sectors);
     end
   endfunction
 
@@ -287,6 +316,7 @@ class rfl_tb_model;
     open.zero_max   = open.len_bits;
     open.guard      = 2 * SlackClocks * int'(sc.lanes) + RateGuardBits;
     events[EvRateErr] = 1;
+    set_abort(sc.frags[k].rise_clock, sc.frags[k].fall_clock + LatencyMax + SlackClocks);
     abort_close();
   endfunction
 
@@ -299,13 +329,13 @@ class rfl_tb_model;
     return 0;
   endfunction
 
-  function void start_read();
+  function void start_read(rfl_tb_desc desc);
     current             = new();
     current.id          = reads.size();
     current.ending      = EndFull;
     current.count_min   = 0;
-    current.sector_bits = sc.sector_bits;
-    read_sector_bits    = sc.sector_bits;
+    current.sector_bits = desc.sector_bits != 0 ? desc.sector_bits : sc.sector_bits;
+    read_sector_bits    = current.sector_bits;
     read_offset         = 0;
     reads.push_back(current);
     active = 1;
@@ -337,6 +367,7 @@ class rfl_tb_model;
         open.zero_max    = read_sector_bits;
         open.read_offset = read_offset;
         current.sectors.push_back(open);
+        stream_sectors++;
       end
       if (open.first_frag != k) open.split = 1;
       if (i == from) frag_read_offset[k] = read_offset - i;
@@ -367,11 +398,14 @@ class rfl_tb_model;
   endfunction
 
   function void abort_close();
+    push_until(abort_lo, abort_hi);
     if (open != null) begin
       open.trunc = 1;
       close_sector();
     end
+    if (active) add_finish(abort_lo, abort_hi, stream_sectors);
     if (current != null) current.ending = EndCut;
+    foreach (fifo[i]) if (fifo[i].first) add_finish(abort_lo, abort_hi, 0);
     fifo.delete();
     discard = 1;
     active  = 0;
@@ -390,9 +424,11 @@ class rfl_tb_model;
       cnt_discard      = 0;
     end
     events[EvAbort] = 1;
+    set_abort(action.clock, action.clock + LatencyMax + SlackClocks);
     if (k < 0 || !active) begin
       if (active) abort_exact();
       else begin
+        foreach (fifo[i]) if (fifo[i].first) add_finish(abort_lo, abort_hi, 0);
         fifo.delete();
         discard = 1;
       end
@@ -441,6 +477,64 @@ class rfl_tb_model;
     cnt_discard      = 0;
     sync_errs        = 0;
     fifo.delete();
+  endfunction
+
+  // ===========================================================================
+  // Configuration lock
+  // ===========================================================================
+
+  function void set_abort(int lo, int hi);
+    abort_lo = lo;
+    abort_hi = hi;
+  endfunction
+
+  function void add_finish(int lo, int hi, int after);
+    rfl_tb_finish finish;
+    finish       = new();
+    finish.lo    = lo;
+    finish.hi    = hi;
+    finish.after = after;
+    finishes.push_back(finish);
+  endfunction
+
+  // Pushes made while a fragment was on the medium and before its abort
+  // could act are flushed with it. A push inside the abort window could go
+  // either way, so a scenario must not place one there.
+  function void push_until(int lo, int hi);
+    while (pending.size() > 0 && pending[0].kind == ActPush && pending[0].clock < lo)
+      fifo.push_back(pending.pop_front().desc);
+    foreach (pending[i]) begin
+      if (pending[i].kind == ActPush && pending[i].clock >= lo && pending[i].clock <= hi)
+        $fatal(1, "model: push at clock %0d inside the abort window [%0d, %0d]",
+               pending[i].clock, lo, hi);
+    end
+  endfunction
+
+  // Reads finished for certain and at most, at a clock, given the clocks at
+  // which the sectors of the stream were seen to leave the port. The finished
+  // count reaches the pclk side through the snapshot within SlackClocks.
+  function int finished_min(int clock, ref int sent_clock[$]);
+    int count;
+    count = 0;
+    foreach (finishes[i]) begin
+      if (finishes[i].hi + SlackClocks > clock) continue;
+      if (finishes[i].after > 0 && (sent_clock.size() < finishes[i].after ||
+                                     sent_clock[finishes[i].after-1] + SlackClocks > clock))
+        continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  function int finished_max(int clock, ref int sent_clock[$]);
+    int count;
+    count = 0;
+    foreach (finishes[i]) begin
+      if (finishes[i].lo > clock) continue;
+      if (finishes[i].after > 0 && sent_clock.size() < finishes[i].after) continue;
+      count++;
+    end
+    return count;
   endfunction
 
   // ===========================================================================
@@ -614,9 +708,11 @@ class rfl_tb_model;
     int cap_min;
     int cap_max;
     int ram_beats;
+    int backlog;
     if (sc.stall_clocks == 0) return;
-    ts = sc.stall_start;
-    te = ts + sc.stall_clocks;
+    ts      = sc.stall_start;
+    te      = ts + sc.stall_clocks;
+    backlog = 0;
     foreach (reads[r]) begin
       foreach (reads[r].sectors[s]) begin
         rfl_tb_exp_sector e;
@@ -626,7 +722,9 @@ class rfl_tb_model;
         cap_min   = 2 * beats;
         cap_max   = (SectorQueueSize * beats < ram_beats ? SectorQueueSize * beats : ram_beats) +
             StagingBeats;
-        if (e.last_clock + LatencyMax + SlackClocks - ts < cap_min) e.ovf = OvfNever;
+        // sectors that may still be in the buffer when the stall begins
+        if (e.last_clock + LatencyMax + SlackClocks >= ts) backlog++;
+        if (e.last_clock + LatencyMax + SlackClocks - ts < cap_min || backlog <= 2) e.ovf = OvfNever;
         else if (e.first_clock - ts > cap_max + reads[r].sectors.size() + SlackClocks &&
                  e.first_clock + LatencyMax + SlackClocks < te) begin
           e.ovf = OvfMust;

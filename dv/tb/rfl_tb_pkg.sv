@@ -134,7 +134,11 @@ package rfl_tb_pkg;
     KindRate,
     KindRstRise,
     KindDc,
-    KindTaSync
+    KindTaSync,
+    KindLockFlush,
+    KindFormat,
+    KindAbortPush,
+    KindDropPush
   } rfl_tb_kind_e;
 
   typedef enum int {
@@ -142,7 +146,9 @@ package rfl_tb_pkg;
     ActRstChan,
     ActRstApb,
     ActAbort,
-    ActRstRise
+    ActRstRise,
+    ActCfgLocked,
+    ActCfgUnlock
   } rfl_tb_act_e;
 
   typedef enum int {

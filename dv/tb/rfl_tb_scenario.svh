@@ -60,6 +60,8 @@ class rfl_tb_desc;
   bit          first;
   bit          last;
   bit          restart;
+  // SECTOR_BITS written before the push, zero for the scenario's value
+  int unsigned sector_bits;
 
   function bit [31:0] word();
     return {5'd0, restart, last, first, frag_bits[23:0]};
@@ -259,6 +261,10 @@ class rfl_tb_scenario;
       KindRstRise:     build_rst_rise();
       KindDc:          build_dc();
       KindTaSync:      build_ta_sync();
+      KindLockFlush:   build_lock_flush();
+      KindFormat:      build_format();
+      KindAbortPush:   build_abort_push();
+      KindDropPush:    build_drop_push();
       default:         ;
     endcase
 
@@ -294,6 +300,7 @@ class rfl_tb_scenario;
     desc.first     = first;
     desc.last      = last;
     desc.restart   = restart;
+    desc.sector_bits = 0;
     return desc;
   endfunction
 
@@ -533,6 +540,120 @@ class rfl_tb_scenario;
     void'(new_frag(sectors * sector_bits));
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
     push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 0, LatencyMax + 200);
+  endfunction
+
+  // Mark of a fragment written with mark_errors bit errors, so that no
+  // position of the search window matches
+  function void spoil_mark(rfl_tb_frag frag);
+    int flips[$];
+    for (int attempt = 0; attempt < 256; attempt++) begin
+      frag.sync_medium = sync_pattern;
+      flips.delete();
+      while (flips.size() < int'(mark_errors)) begin
+        int position;
+        position = rng.range(0, sync_len - 1);
+        if (!(position inside {flips})) begin
+          flips.push_back(position);
+          frag.sync_medium ^= 32'h1 << position;
+        end
+      end
+      if (sync_absent(frag)) break;
+      foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+    end
+    frag.sync_state = SyncAbsent;
+  endfunction
+
+  // Clock offset from a gate rise by which a timed-out search has aborted
+  function int timeout_offset();
+    return int'(win_end / lanes) + 1 + LatencyMax + SlackClocks;
+  endfunction
+
+  function void add_action(rfl_tb_act_e act, rfl_tb_anchor_e anchor, int frag, int offset,
+                           rfl_tb_desc desc);
+    rfl_tb_action action;
+    action      = new(act, anchor, frag, offset);
+    action.desc = desc;
+    actions.push_back(action);
+  endfunction
+
+  // Read A of two fragments and read B are pushed before A starts. A's first
+  // mark times out, so the abort flushes A's second descriptor and B's. The
+  // lock must then open with no read left, a CFG write is taken, and a
+  // restart read follows.
+  function void build_lock_flush();
+    rfl_tb_frag frag;
+    int unsigned cut;
+    cut  = round_lanes(sector_bits + sector_bits * cut_permille / 1000);
+    frag = new_frag(cut);
+    spoil_mark(frag);
+    void'(new_frag(2 * sector_bits - cut));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(cut, 1, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(2 * sector_bits - cut, 0, 1, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    add_action(ActCfgUnlock, AnchorRise, 0, timeout_offset() + SlackClocks, null);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 1, LatencyMax + 200);
+  endfunction
+
+  // Read A in SECTOR_BITS S1 while the LDPC stalls, so that its sectors sit
+  // in the buffer after its last framed bit. CFG writes are refused until
+  // they have left, then SECTOR_BITS is set to S2 for read B.
+  function void build_format();
+    rfl_tb_desc desc;
+    int unsigned other_bits;
+    other_bits = sector_bits == 4096 ? 8192 : 4096;
+    gap_clocks = 6000;
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(sectors * other_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    stall_budget = 0;
+    stall_frag   = 0;
+    stall_offset = 0;
+    stall_clocks = int'(sectors * sector_bits / lanes) + LatencyMax + 600;
+    add_action(ActCfgLocked, AnchorFall, 0, LatencyMax, null);
+    desc             = new_desc(sectors * other_bits, 1, 1, 0);
+    desc.sector_bits = other_bits;
+    add_action(ActCfgUnlock, AnchorFall, 0, LatencyMax + 400, desc);
+  endfunction
+
+  // Read A of three fragments, the first of which times out. Read B's first
+  // descriptor, without restart, is pushed while A's second fragment is
+  // still to come: it is discarded there, A's third fragment finds no
+  // descriptor, and a restart read follows.
+  function void build_abort_push();
+    rfl_tb_frag  frag;
+    int unsigned cut[2];
+    cut[0] = round_lanes(sector_bits / 2 + sector_bits * cut_permille / 2000);
+    cut[1] = round_lanes(sector_bits + sector_bits * cut_permille / 1000);
+    frag   = new_frag(cut[0]);
+    spoil_mark(frag);
+    void'(new_frag(cut[1] - cut[0]));
+    void'(new_frag(2 * sector_bits - cut[1]));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(cut[0], 1, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(cut[1] - cut[0], 0, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(2 * sector_bits - cut[1], 0, 1, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorRise, 0, timeout_offset() + SlackClocks);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
+  endfunction
+
+  // The read gate falls inside fragment 1 while firmware keeps pushing the
+  // read: a continuation pushed during that fragment is flushed by the
+  // abort, one pushed after it is discarded, then a retry read with restart
+  function void build_drop_push();
+    int unsigned half;
+    int unsigned short_bits;
+    half       = round_lanes(sector_bits / 2);
+    short_bits = round_lanes(half + sector_bits * cut_permille / 1000);
+    void'(new_frag(sector_bits + half));
+    void'(new_frag(short_bits));
+    void'(new_frag(sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sector_bits + half, 1, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sector_bits + half, 0, 0, 0), AnchorStart, 0, 0);
+    push_at(new_desc(half, 0, 0, 0), AnchorRise, 1, 64);
+    push_at(new_desc(sector_bits, 0, 1, 0), AnchorFall, 1, LatencyMax + 200);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
   endfunction
 
   // ===========================================================================

@@ -25,6 +25,9 @@ class rfl_tb_scoreboard;
   bit             sent_trunc[$];
   bit             sent_overflow[$];
 
+  // Clock of every sector's tlast, for the configuration lock
+  int             left_clock[$];
+
   function new(rfl_tb_model model, rfl_tb_coverage cov, int unsigned lanes);
     this.model            = model;
     this.cov              = cov;
@@ -79,6 +82,7 @@ class rfl_tb_scoreboard;
       obs_overflow++;
       counted_overflow++;
     end
+    left_clock.push_back(obs.end_clock);
     sent_clock.push_back(obs.end_clock);
     sent_trunc.push_back(obs.trunc);
     sent_overflow.push_back(obs.overflow);
