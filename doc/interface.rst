@@ -205,7 +205,8 @@ beat.
 Every error case of a read is handled as in the following table. An abort
 closes the open sector as TRUNCATED (the output buffer pads it to its
 length), flushes the descriptor FIFO and the in-flight queue, and enters the
-discard state. Sectors already in the buffer still drain.
+discard state. Sectors already in the buffer still drain. Descriptors removed
+by the flush raise no DISCARD and are not counted in CNT_DISCARD.
 
 ===========================================  ===============================  =========  ============
 Case                                         Action                           Flag       Event

@@ -302,7 +302,7 @@ module rfl_sequencer
     event_d              = '0;
     event_d.read_done    = read_end_i && !read_end_aborted_i;
     event_d.no_desc      = no_desc;
-    event_d.discard      = pop_discard;
+    event_d.discard      = pop_discard && !flushing_q;
     event_d.sync_timeout = frag_done_i && (frag_status_i == FragSyncTimeout);
     event_d.rg_drop      = frag_done_i && (frag_status_i == FragRgDrop);
     event_d.rate_err     = rate_err_i;
