@@ -171,8 +171,6 @@ its reason.
   specified sector range (at least 512 beats) and is not reachable in use.
 - Not built yet: the BER test of the RTL against the floating-point model, the
   lock and jitter tests, the AGC sweep over the sampling phase, a directed
-  single-correction trace of the zero-phase start, the format change between
-  reads under LDPC backpressure, the abort-then-push and late-push cases, the
-  flush accounting of the configuration lock, a reset of one domain at the
-  edge of a pop, and
-  `make pnr`.
+  single-correction trace of the zero-phase start, the configuration lock
+  across `presetn_ni` alone while a read drains, a reset of one domain at the
+  edge of a pop, and `make pnr`.
