@@ -35,14 +35,14 @@ DR-4   The loop latency by the stage rule is 18      lesser       Budget set to 
 DR-5   A long stall in a 64-sector read filled the   data loss    A sector refused from its first beat takes    make test-top (overflow, 20 sectors), make
        sector queue with refused sectors and the                  no queue entry, only a run count, and a       unit-outbuf, make formal-outbuf; a
        next sector was lost                                       full queue refuses like a full RAM            64-sector stall not yet run
-DR-6   A format change after a read's last framed    data         Lock from the push of a read's first      make test-top (format)
+DR-6   A format change after a read's last framed    data         Lock from the push of a read's first          make test-top (format)
        bit padded the draining sectors to the new    corruption   descriptor until its last sector has left,
-       length, and a write could meet the capture                 and each queued sector keeps its own lengt
+       length, and a write could meet the capture                 and each queued sector keeps its own length
 DR-7   A reset of one domain alone left the          corruption   Both FIFO sides reset by either domain's      partly: make test-top (rst_apb, regs,
        descriptor FIFO pointers out of step, so      or hang      reset, pushes refused while it is active      rst_rise pass; rst_chan fails on a timing
        stale descriptors replayed or pushes hung                                                                slip, known issue)
-DR-8   A descriptor pushed while an aborted read's   data         Without an active read, descriptors withoumake test-top (drop_push, discard,
-       flush was in progress framed sectors of a     corruption   ``first`` are discarded and counted       rg_drop)
+DR-8   A descriptor pushed while an aborted read's   data         Without an active read, descriptors without   make test-top (drop_push, discard,
+       flush was in progress framed sectors of a     corruption   ``first`` are discarded and counted           rg_drop)
        read that no longer existed
 DR-9   The last U core bits of each SOVA block were  lesser       Window tail of D + U with U = D/2             make unit-sova-ref, no LLR differs at 23.5
        decided on unsettled states                                                                              dB; tolerance in the datasheet
@@ -64,7 +64,7 @@ datasheet.
 =====  ============================================  ===========  ============================================  ==========================================
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
-DR-12  After an abort, a ``first`` descriptor        data         NO_DESC inside a read aborts it. After anymake test-top (abort_push)
+DR-12  After an abort, a ``first`` descriptor        data         NO_DESC inside a read aborts it. After any    make test-top (abort_push)
        pushed before firmware saw the event paired   corruption   abort every descriptor is discarded until
        with a fragment of the old read, and a late                one carries ``restart``
        push completed a split sector with the wrong
@@ -77,9 +77,9 @@ DR-14  A DC offset above the TA threshold asserts    hang         TA detection s
 DR-15  The single correction measured after the      missed       The timing unit may measure at its input      not met: make test-acq, float model; RTL
        Farrow leaves too little span before bit      target       over the whole preamble and delay the         measures at the interpolator input
        256 for the frequency estimate                             samples into the interpolator
-DR-16  The configuration lock stays closed after a   hang or      Flushed and discarded ``first`` descriptorpartly: make test-top (lock_flush);
-       flush, and opens early after ``presetn_ni``   corruption   count as finished, both counts reset with presetn_ni alone during a drain not yet
-       alone                                                      the FIFO, reads begun before that reset ar
+DR-16  The configuration lock stays closed after a   hang or      Flushed and discarded ``first`` descriptors   partly: make test-top (lock_flush);
+       flush, and opens early after ``presetn_ni``   corruption   count as finished, both counts reset with     presetn_ni alone during a drain not yet
+       alone                                                      the FIFO, reads begun before that reset are
                                                                   not counted
 DR-17  An asynchronous reset of the far FIFO side    corruption   The other domain's reset asserts              not yet covered; a zero-delay simulation
        changes the running side's inputs inside                   synchronously in the running domain and       cannot show it
