@@ -265,7 +265,9 @@ no sync mark                from the gate rise to SYNC_WIN_END/P + 433 clocks af
 read gate drop              from the gate fall to 432 clocks after it
 repacker overflow           from the gate rise to 432 clocks after the fall
 CTRL.ABORT, APB reset       from the action to 432 clocks after it
-==========================  ============================================================== A watchdog fails the run 40,000 clocks after the end of the
+==========================  ==============================================================
+
+A watchdog fails the run 40,000 clocks after the end of the
 waveform.
 
 3.3 Port assertions
