@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test and elaboration of Riffle-RDC
+# Makefile : build and check targets of Riffle-RDC
 # =============================================================================
 
 SHELL          := /bin/bash
@@ -16,9 +16,6 @@ LINT_TOP       := dv/lint/rfl_lint_top.sv
 BUILDS         := 8_12_32 4_12_32 8_8_32 8_16_32 8_12_16 8_12_64
 
 VERILATOR      ?= verilator
-VFLAGS         := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-                  -O2 -CFLAGS "-O1 -std=c++17" -j $(JOBS)
-export VERILATOR VFLAGS RTL_F MODELS_F BUILD
 
 build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _, ,$(1))) \
                   -GDEPTH=$(word 3,$(subst _, ,$(1)))

@@ -96,6 +96,7 @@ PW50/T = 2 unless the row says otherwise.
 | Sustained throughput, 64 sectors of 32,768 bits in one fragment, LDPC always ready | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-top` (throughput_4kib) |
 | ADC word to last beat of a sector, LDPC ready | 253 clocks at most | 320 | `make test-top` (throughput_4kib) |
 | Frequency offset ±1,000 ppm around ω_nom 1.0012, 512-bit preamble | 0 bit errors | 0 | `make test-top` (offset_plus, offset_minus) |
+| Main path on the builds P 4, taps 8 and 16, D 16 and 64 | 0 bit errors | 0 | `make test-builds` |
 | Farrow interpolator against an independent Lagrange model | bit-exact at ω 1, 1.0012, 1.37 | bit-exact | `make unit-timing` |
 | Timing loop latency, NCO decision to correction | 16 clocks | 18 | `make unit-timing` |
 | SOVA against an independent fixed-point model, P 8 with D 16, 32, 64 and P 4 | bit-exact, 180 checks | bit-exact | `make unit-sova-ref` |
