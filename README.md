@@ -65,9 +65,14 @@ which runs the following targets.
 | `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the output buffer, and the same properties as SVA in Verilator |
 
-`.ci/run` installs the Python packages and runs `make ci`. The synthesis
-flow (`syn/config.mk`, `syn/constraints.sdc`) is run outside CI with the
-OpenROAD flow scripts.
+`.ci/run` installs the Python packages and runs `make ci`. Three more
+targets run outside `make ci`, for the reasons given under known issues.
+
+| Target | What it runs |
+|--------|--------------|
+| `make coverage` | the top-level cases with line coverage, against 90 % of the RTL's lines and branches and the test plan's cover points |
+| `make mutants` | the mutant table of `dv/mutants/mutants.tsv`, each row on its own copy of the tree |
+| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit and slow-corner timing |
 
 ## Parameter builds
 
@@ -106,7 +111,7 @@ PW50/T = 2 unless the row says otherwise.
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 93 and 91 of 100 reads at +1,000 and -1,000 ppm | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 1.83 % and 1.85 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 97.7 % and 95.5 % | 90 % | `make coverage` |
+| RTL line and branch coverage over the top-level cases | 97.7 % and 95.8 % | 90 % | `make coverage` |
 | ASAP7 cells after synthesis, default build, macros not counted | 530,646 (SOVA 343,925) | 240,000 (SOVA 140,000) | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, slow corner, 2,500 ps | -1,181 ps on the SOVA sample ring's read address, +947 ps or more on every other path | 0 or more | `make synth` |
@@ -153,7 +158,7 @@ its reason.
 - The frontend-to-timing latency is 21 clocks against a budget of 8, because
   of the zero-phase start's 11-word delay line. The end-to-end latency stays
   within its budget.
-- Coverage (`make coverage`) reaches 97.7 % of lines and 95.5 % of branches,
+- Coverage (`make coverage`) reaches 97.7 % of lines and 95.8 % of branches,
   but the target fails: six test-plan cover bins are never hit (SYNC_TOL 0,
   a mark with one error, the 4-lane build, OVERFLOW with TRUNCATED on one
   sector, and the reset ending, which only the failing `rst_chan` case
