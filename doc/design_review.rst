@@ -5,10 +5,10 @@ Riffle-RDC Design Review Log
 1. Findings
 ===========
 
-The architecture was reviewed before design work by reviewers who had no part
-in it. They worked concrete cases through the plan and recomputed its
-budgets. Each finding below is a case that failed on the plan, with its
-severity, the change made and the test or run that covers it. A finding whose
+Before design work, concrete cases were worked through the architecture plan
+and its budgets were recomputed. Each finding below is a case that failed on
+the plan, with its severity, the change made and the test or run that covers
+it. A finding whose
 test does not exist or does not pass yet is marked so in the last column, and
 it stands in the known-issues list of the README.
 
@@ -57,7 +57,7 @@ DR-11  At the default the engine count has no        missed       Engines move b
 1.2 Second review
 -----------------
 
-A second reading of the plan against the requirements found the following
+A second reading of the plan against the requirements gave the following
 cases. Nothing was run for them at the time. The fix is in the interface
 datasheet.
 
