@@ -132,7 +132,8 @@ its reason.
   with the reset DFT window of 128 bits) can exceed the loop's pull-in range of
   about 900 ppm. About one read in 40 at ±1,000 ppm then slips a bit and is
   corrupted. Case `rst_chan` of `make test-top` fails this way and is marked
-  as an expected failure, and so does `no_desc` in the 4-lane build.
+  as an expected failure. Case `no_desc` also fails this way in a full run of
+  the 4-lane build (`make test-top LANES=4`), which is not part of `make ci`.
 - The detector slope assumed in the acquisition note (1,700 per T per word) is
   half the one measured in the RTL and in the model itself (about 3,450), so
   the note's gain column is off by a factor of two.
