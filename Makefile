@@ -82,14 +82,20 @@ test-builds:
 	  LANES=$(word 1,$(subst _, ,$(b))) TAPS=$(word 2,$(subst _, ,$(b))) \
 	  DEPTH=$(word 3,$(subst _, ,$(b))) TB_ONLY="$(PARAM_CASES)" &&) true
 
+# A target that fails only on cases marked xfail passes and prints an XFAIL
+# line per case. An XPASS fails its target, so a fixed case gets promoted.
 test:
-	@mkdir -p $(BUILD)
-	@pass=0; fail=0; \
+	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/*.log
+	@pass=0; fail=0; xfail=0; \
 	for t in $(TESTS); do \
-	  if $(MAKE) --no-print-directory $$t; then pass=$$((pass+1)); echo "PASS $$t"; \
+	  log=$(BUILD)/logs/$$t.log; \
+	  if $(MAKE) --no-print-directory $$t 2>&1 | tee $$log; then \
+	    if grep -q "^XFAIL $$t\b" $$log; then echo "XFAIL $$t"; else pass=$$((pass+1)); echo "PASS $$t"; fi; \
 	  else fail=$$((fail+1)); echo "FAIL $$t"; fi; \
+	  xfail=$$((xfail + $$(grep -c '^XFAIL' $$log))); \
 	done; \
-	echo "$$pass passed, $$fail failed"; \
+	echo "expected failures:"; grep -h '^XFAIL' $(BUILD)/logs/*.log | sed 's/^/  /'; \
+	echo "$$pass passed, $$fail failed, $$xfail expected failures"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 # =============================================================================

@@ -45,8 +45,10 @@ $(TB_BIN): $(TB_SOURCES)
 # reported and does not fail the target.
 test-top: $(TB_BIN)
 	@rm -f $(TB_DIR)/results.txt; touch $(TB_DIR)/results.txt; \
-	grep -v '^[[:space:]]*#' $(TB_CASES) | grep -v '^[[:space:]]*$$' | sed 's/#.*//' | \
-	while read -r name seed expect args; do \
+	grep -v '^[[:space:]]*#' $(TB_CASES) | grep -v '^[[:space:]]*$$' | \
+	while IFS= read -r line; do \
+	  reason=$$(echo "$$line" | sed -n 's/^[^#]*#[[:space:]]*//p'); \
+	  read -r name seed expect args <<< "$${line%%#*}"; \
 	  if [ -n "$(TB_ONLY)" ] && ! echo " $(TB_ONLY) " | grep -q " $$name "; then continue; fi; \
 	  dir=$(TB_DIR)/cases/$$name; rm -rf $$dir; mkdir -p $$dir; \
 	  if $(TB_BIN) +plan=$$dir/case.scn +seed=$$seed $$args > $$dir/plan.log 2>&1 && \
@@ -61,9 +63,12 @@ test-top: $(TB_BIN)
 	  if [ "$$expect" = xfail ]; then \
 	    if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
 	  fi; \
-	  printf '%-6s %-16s seed %s\n' $$result $$name $$seed | tee -a $(TB_DIR)/results.txt; \
+	  printf '%-6s %-16s seed %-5s %s\n' $$result $$name $$seed "$$reason" | tee -a $(TB_DIR)/results.txt; \
 	done; \
 	if grep -q '^FAIL' $(TB_DIR)/results.txt; then \
 	  echo "test-top: failing cases, logs in $(TB_DIR)/cases"; exit 1; \
+	fi; \
+	if grep -q '^XPASS' $(TB_DIR)/results.txt; then \
+	  echo "test-top: a case marked xfail passes, remove its mark"; exit 1; \
 	fi; \
 	if ! grep -q . $(TB_DIR)/results.txt; then echo "test-top: no case ran"; exit 1; fi
