@@ -93,7 +93,19 @@ lock_flush,     mark of the first fragment written with 3 bit errors,
 abort_push      SYNC_TOL 1
 format          gap of 6,000 clocks after each fragment, SECTOR_BITS 8,192
                 for the second read
+agc cases       sampling phase fixed at k/8 of a sample, GAIN_INIT the
+                trained value, or 70 % or 141 % of it in agc_low and agc_high
+wander cases    DC offset of 3 LSB plus a sine drift of the baseline of 3 LSB
+                over 8,192 T, or 4 LSB over 2,048 T in wander_fast
+rst_drain       gap of 9,000 clocks, ``tready`` low from the first data bit
+                until 4,000 clocks after the last one has had 400 clocks to
+                reach the port
+edge cases      gap of 4,000 clocks after each fragment
 ==============  ==============================================================
+
+The waveform generator adds the baseline drift at the sample times together
+with the DC offset. The model's thermal-asperity rule then takes the drift as
+already removed by the DC loop, because the loop follows a drift this slow.
 
 The ``dc`` settings make ``ta`` assert in the preamble for certain, because
 the slowed DC loop cannot remove the offset before detection starts. Only the
@@ -128,6 +140,17 @@ outcomes. The model predicts a timeout. If the first sector seen ends before
 the next gate rise, the mark was found, and the model is replayed with it
 found before that sector is checked.
 
+A reset of either domain within 16 clocks of a gate rise meets the
+descriptor pop, so the descriptor is either popped, and its read aborted at
+once, or flushed first. The model sends nothing for that fragment either
+way. After ``presetn_ni`` it accepts NO_DESC and ABORT either way, and after
+``rst_ni`` it expects no event.
+
+``presetn_ni`` alone while no read is in progress aborts nothing. The model
+then accepts ABORT either way. A read that ended before the reset and still
+has sectors in the stalled buffer raises READ_DONE after the reset, when its
+last sector leaves.
+
 A repacker overflow has no predicted time. The model closes the open sector
 TRUNCATED with its zero tail anywhere, raises RATE_ERR and aborts the read.
 Bits up to 2 x 32 x P + 64 bits before the observed tail are checked, because
@@ -142,7 +165,8 @@ rises one clock after ``rst_ni`` ends may be seen while the synchronized
 channel reset still holds, so its NO_DESC is accepted either way.
 
 The model keeps the configuration lock as the interface datasheet defines it
-in section 6.5. The testbench counts the reads pushed, one for every
+in section 6.5. Every ``presetn_ni`` alone starts a new count on both sides,
+so a read that finishes after it is not counted. The testbench counts the reads pushed, one for every
 accepted DESC_PUSH with ``first``. The model records every finished read with
 a clock window and, where the output buffer reports it, the number of
 sectors of the stream that must have left the port first. A read ended by
@@ -218,7 +242,9 @@ The scoreboard checks the items below on every sector that leaves the port.
 * Every bit before the zero tail is a non-zero LLR whose sign equals the
   written bit. A single bit error or erasure fails the case.
 * The zero tail starts where the model predicts. A sector with OVERFLOW may
-  start its zero tail anywhere, and every LLR after its start is zero.
+  start its zero tail anywhere, and every LLR after its start is zero. Unless
+  it is also TRUNCATED, its tail starts on a beat boundary and covers at
+  least one beat, so OVERFLOW marks exactly the sectors that lost beats.
 * Sectors leave in order and none is missing or extra.
 
 When the LDPC is always ready, three more checks apply to every sector that
@@ -244,6 +270,13 @@ status snapshot and checks the following.
   clear, and STATUS.SYNC_ERRS equals the distance of the last match.
 * A W1C write clears IRQ_STATUS and ``irq_o``, and CTRL.CNT_CLEAR clears the
   counters.
+
+In the cases run with ``+irq_poll`` the firmware reads IRQ_STATUS without
+pause while it waits, counts every bit it finds set and clears it. At the end
+the count of each event must equal the model's number of instances: one
+NO_DESC per ignored gate rise, one DISCARD per discarded descriptor, one
+READ_DONE per read that ends normally, one OVERFLOW per sector seen with
+OVERFLOW, and the range of CNT_TA for TA.
 
 Every test with a ``first`` descriptor also checks that STATUS.CFG_LOCKED is
 set after the push and that a CFG write then ends with PSLVERR and changes
@@ -384,7 +417,70 @@ drop_push           the read gate falls inside fragment 1 of a read, a
                     continuation pushed during that fragment is flushed by the
                     abort, one pushed after it is discarded, the split sector
                     TRUNCATED, a retry read with restart intact
+overflow_64         64 sectors of 4,096 bits with ``tready`` low for 12 sector
+                    times early in the read, every sector full length, data
+                    intact up to each zero tail, OVERFLOW only on sectors that
+                    lost beats, each OVERFLOW event counted once
+overflow_64_long    the same with 12,000 clocks of stall from sector 30
+overflow_32k        eight 32,768-bit sectors with ``tready`` low for five
+                    sector times, the case of DR-5
+overflow_40k        four 40,960-bit sectors with ``tready`` low for three sector
+                    times, so the RAM fills before the sector queue
+rg_drop_mark        fragment 1 carries one word of data after its mark, then
+                    the gate falls, RG_DROP, the split sector TRUNCATED
+rg_drop_pad,        fragment 1 carries all its data and the gate falls D + U
+rg_drop_pad_b       bits into the pad, no error, both reads intact
+rg_drop_short_pad   the same with one word of pad, no error and every flag as
+                    for a full pad, the last D + U bits of the fragment not
+                    checked
+agc_phase_0 to 7    a two-sector read at the sampling phases 0 to 7/8 of a
+                    sample, every bit intact
+agc_high, agc_low   the same at four or three phases with GAIN_INIT off the
+                    trained gain by +3 dB or -3 dB
+wander              four 32,768-bit sectors with a DC offset and baseline drift
+                    at 30 dB, every bit intact
+wander_fast         two sectors with a faster and larger drift
+events cases        no_desc, discard, sync_timeout, abort_push, ta, rate and
+                    abort with every event counted as it reaches IRQ_STATUS
+rst_drain           ``presetn_ni`` alone while read A's two sectors sit in the
+                    stalled buffer, accesses during the reset refused, a push
+                    in the first cycle after it refused, read B pushed before
+                    A's sectors leave, CFG_LOCKED held by B until B's last
+                    sector has left, A and B intact, READ_DONE
+apb_edge,           ``presetn_ni`` alone at 5 clock offsets from the rise of
+apb_edge_late       read A's gate (-4 to 4 and 1 to 9), accesses during the reset
+                    refused, nothing of A sent, read B pushed after the reset
+                    intact in every round
+chan_edge,          the same with ``rst_ni`` alone, B pushed from the first pclk
+chan_edge_late      cycle after the reset and exactly one descriptor taken
+fifo_full           a read of eight fragments pushed before it starts fills the
+                    FIFO, a ninth push ends with PSLVERR and DESC_LEVEL stays
+                    8, the read and a following one intact
 ==================  ==============================================================
+
+4.1 Error cases
+---------------
+
+Every row of the error table of the interface datasheet (section 4.5) is
+covered by the cases below.
+
+===========================================  ===============================================
+Error case                                   Cases
+===========================================  ===============================================
+gate rise with no descriptor, no read        no_desc, lock_flush, events_no_desc
+gate rise with no descriptor, read active    no_desc, abort_push, events_no_desc
+descriptor without ``first``, no read        discard, events_discard, rg_drop
+descriptor without ``restart``, discard      sync_timeout, abort_push, drop_push,
+                                             events_timeout
+no sync mark in the window                   sync_timeout, lock_flush, abort_push,
+                                             events_timeout
+read gate falls before FRAG_BITS             rg_drop, rg_drop_mark, drop_push
+thermal asperity                             ta, ta_erase, ta_sync, dc_offset, events_ta
+output buffer or sector queue full           overflow, overflow_64, overflow_64_long,
+                                             overflow_32k, overflow_40k
+repacker overflow                            rate_err, events_rate
+CTRL.ABORT, or ``presetn_ni`` alone          abort, rst_apb, events_abort, apb_edge
+===========================================  ===============================================
 
 A push or write in the first cycle after a reset is started so that the
 first pclk edge after the reset input rises samples its setup phase. After
@@ -431,8 +527,8 @@ Plusarg                 Meaning
 ======================  ==============================================================
 ``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
                         rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
-                        rst_rise, dc, ta_sync, lock_flush, format, abort_push or
-                        drop_push
+                        rst_rise, dc, ta_sync, lock_flush, format, abort_push,
+                        drop_push, rst_drain, apb_edge, chan_edge or fifo_full
 ``+sector_bits=<n>``    SECTOR_BITS of every read
 ``+sectors=<n>``        sectors of the main read
 ``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
@@ -446,6 +542,18 @@ Plusarg                 Meaning
 ``+mark_errors=<n>``    errors in the timed-out mark, 3 by default
 ``+omega_nom_ppm=<n>``  ω_nom = 1 + n·10^-6
 ``+ppm=<n>``            medium offset from ω_nom in ppm
+``+phase=<milli>``       sampling phase in thousandths of a sample
+``+gain_init=<pct>``     GAIN_INIT as a share of the trained gain
+``+stall_bits=<n>``     data bit at which the long stall starts
+``+stall_clocks=<n>``   clocks of the long stall
+``+dc=<lsb>``           DC offset in ADC LSB
+``+wander=<lsb>``       amplitude of the baseline drift in ADC LSB
+``+wander_period=<T>``  period of the baseline drift in bit periods
+``+drop_at=<where>``    ``mark``, ``pad`` or ``short_pad`` for ``rg_drop``
+``+edge_first=<n>``     clock offset of the first reset from the gate rise
+``+edge_step=<n>``      clocks added to the offset in every round
+``+edge_rounds=<n>``    rounds of the edge cases
+``+irq_poll``           firmware counts and clears every event
 ``+dump=<file>``        observed and expected bits of every sector, for debug
 ======================  ==============================================================
 

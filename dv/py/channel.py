@@ -36,6 +36,9 @@ Sampling. Sample n lies at t = n/omega + phase and is found by 4-point cubic
 interpolation of the grid. The DC offset is added there, and the 6-bit ADC
 rounds half up and saturates to -32..31.
 
+Baseline wander. A slow drift of the baseline is a sine of a given amplitude
+(ADC LSB) and period (T), added at the sample times with the DC offset.
+
 Thermal asperity. The baseline pulse starts at the start of its first bit,
 rises linearly over 4 T to its amplitude and then decays exponentially, down
 to 5 % of the amplitude at the end of its length.
@@ -260,6 +263,11 @@ def synthesize(channel, a, first_bit, times, ta_events=(), seed=0):
     if done != len(times):
         raise RuntimeError("sample grid not covered")
     return out
+
+
+def baseline_wander(times, amplitude, period):
+    """Sinusoidal baseline drift in ADC LSB at the sample times (in T)."""
+    return amplitude * np.sin(2.0 * np.pi * np.asarray(times, dtype=np.float64) / period)
 
 
 def adc(analog, dc=0.0):

@@ -65,6 +65,7 @@ class Scenario:
     agc_target: int = 1024
     noise_seed: int = 1
     lead: int = 0
+    wander: tuple = (0.0, 1.0)
     fragments: list = field(default_factory=list)
 
     def channel(self):
@@ -100,6 +101,8 @@ def read_scenario(path):
                     fragment.ta.append((int(args[0]), int(args[1]), float(args[2])))
                 elif key == "target":
                     scn.target = tuple(int(v) for v in args)
+                elif key == "wander":
+                    scn.wander = (float(args[0]), float(args[1]))
                 elif key in ("lanes", "taps", "agc_target", "noise_seed", "lead"):
                     setattr(scn, key, int(args[0]))
                 elif key in KEYS:

@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-from channel import adc, synthesize
+from channel import adc, baseline_wander, synthesize
 from scenario import lay_out, read_scenario
 from training import GAIN_MAX, Training, write_registers
 
@@ -25,6 +25,8 @@ def generate(scn_path, wave_path, regs_path):
     layout = lay_out(scn, bits_seed)
     analog = synthesize(scn.channel(), layout.a, layout.first_bit, layout.times,
                         layout.ta_events, wave_seed)
+    if scn.wander[0] != 0:
+        analog += baseline_wander(layout.times, *scn.wander)
     write_wave(wave_path, layout.gate, adc(analog, scn.dc), scn.lanes)
 
     training = Training(scn, train_seed)

@@ -44,6 +44,10 @@ class rfl_tb_coverage;
       bins format     = {KindFormat};
       bins abort_push = {KindAbortPush};
       bins drop_push  = {KindDropPush};
+      bins rst_drain  = {KindRstDrain};
+      bins apb_edge   = {KindApbEdge};
+      bins chan_edge  = {KindChanEdge};
+      bins fifo_full  = {KindFifoFull};
     }
     cp_sector_bits: coverpoint sector_bits {
       bins smallest = {4096};

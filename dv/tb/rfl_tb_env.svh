@@ -34,6 +34,11 @@ class rfl_tb_env;
   int                    lock_set_checks;
   int                    lock_clear_checks;
 
+  // Firmware that clears every event it sees, and the events it counted
+  bit                    irq_poll;
+  int                    irq_seen[EventBits];
+  bit [31:0]             irq_seen_mask;
+
   function new(virtual rfl_tb_apb_if apb_vif, virtual rfl_tb_rst_if rst_vif,
                virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif,
                int unsigned lanes, int unsigned taps, int unsigned depth);
@@ -77,6 +82,10 @@ class rfl_tb_env;
       "format":   return KindFormat;
       "abort_push": return KindAbortPush;
       "drop_push": return KindDropPush;
+      "rst_drain": return KindRstDrain;
+      "apb_edge": return KindApbEdge;
+      "chan_edge": return KindChanEdge;
+      "fifo_full": return KindFifoFull;
       default:    $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -101,6 +110,18 @@ class rfl_tb_env;
     if ($value$plusargs("mark_errors=%d", value)) sc.mark_errors = value;
     if ($value$plusargs("ppm=%d", value)) sc.ppm = value;
     if ($value$plusargs("omega_nom_ppm=%d", value)) sc.omega_nom_ppm = value;
+    if ($value$plusargs("phase=%d", value)) sc.fix_phase_milli = value;
+    if ($value$plusargs("gain_init=%d", value)) sc.gain_init_percent = value;
+    if ($value$plusargs("stall_bits=%d", value)) sc.fix_stall_bits = value;
+    if ($value$plusargs("stall_clocks=%d", value)) sc.fix_stall_clocks = value;
+    if ($value$plusargs("dc=%d", value)) sc.fix_dc = value;
+    if ($value$plusargs("wander=%d", value)) sc.wander_lsb = value;
+    if ($value$plusargs("wander_period=%d", value)) sc.wander_period = value;
+    if ($value$plusargs("edge_first=%d", value)) sc.edge_first = value;
+    if ($value$plusargs("edge_step=%d", value)) sc.edge_step = value;
+    if ($value$plusargs("edge_rounds=%d", value)) sc.edge_rounds = value;
+    void'($value$plusargs("drop_at=%s", sc.drop_at));
+    irq_poll = $test$plusargs("irq_poll");
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -269,11 +290,25 @@ class rfl_tb_env;
     if (sc.dc_mu_pre >= 0) apb.write_check(RegDcCtrl, 32'h60 | sc.dc_mu_pre, taps);
     apb.write_check(RegTarget, {10'd0, 6'(sc.g2), 2'd0, 6'(sc.g1), 2'd0, 6'(sc.g0)}, taps);
     foreach (reg_addr[i]) apb.write_check(reg_addr[i], reg_data[i], taps);
+    if (sc.gain_init_percent != 0) apb.write_check(RegAgcCtrl, scaled_gain(), taps);
     if (sc.lms_mu >= 0) apb.write_check(RegLmsMu, sc.lms_mu, taps);
     if (sc.acq_lms >= 0) apb.write_check(RegAcqLms, sc.acq_lms, taps);
     apb.write_check(RegIrqEnable, EvAll, taps);
     apb.write_check(RegCtrl, CtrlEnable, taps);
   endtask
+
+  // AGC_CTRL of the register file with GAIN_INIT scaled away from the
+  // trained gain
+  function bit [31:0] scaled_gain();
+    bit [31:0] value;
+    int        gain;
+    value = 32'h440200;
+    foreach (reg_addr[i]) if (reg_addr[i] == RegAgcCtrl) value = reg_data[i];
+    gain = int'(value[11:0]) * int'(sc.gain_init_percent) / 100;
+    if (gain < 1) gain = 1;
+    if (gain > 4095) gain = 4095;
+    return {value[31:12], 12'(gain)};
+  endfunction
 
   task push(rfl_tb_desc desc);
     apb.write(RegDescPush, desc.word());
@@ -285,7 +320,7 @@ class rfl_tb_env;
   // ===========================================================================
 
   function bit lock_kind();
-    return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush};
+    return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush, KindRstDrain};
   endfunction
 
   // STATUS.CFG_LOCKED against the reads pushed and the model's finished
@@ -317,9 +352,43 @@ class rfl_tb_env;
   task wait_checking(int clock);
     while (afe.clock < clock) begin
       if (lock_kind() && afe.started) lock_check("polled");
+      else if (irq_poll && afe.started) poll_irq();
       else @(posedge afe_vif.clk);
     end
   endtask
+
+  // Each event bit seen set is counted and cleared
+  task poll_irq();
+    bit [31:0] data;
+    apb.read(RegIrqStatus, data);
+    data &= EvAll;
+    if (data == 0) return;
+    for (int e = 0; e < EventBits; e++) if (data[e]) irq_seen[e]++;
+    irq_seen_mask |= data;
+    apb.write(RegIrqStatus, data);
+  endtask
+
+  // Instances of every event against the model. Two instances of one event
+  // are never closer than a poll in the cases that count them.
+  function void count_events(bit [31:0] status);
+    int seen;
+    int least;
+    int most;
+    for (int e = 0; e < EventBits; e++) begin
+      if (model.events_may[e]) continue;
+      seen  = irq_seen[e] + int'(status[e]);
+      least = model.ev_count[e];
+      most  = model.ev_count[e];
+      if (e == EvOverflow) begin
+        least = sb.obs_overflow;
+        most  = sb.obs_overflow;
+      end
+      if (e == EvTa) least = most - (model.ta_count_max - model.ta_count_min);
+      rfl_tb_log::check(seen >= least && seen <= most,
+                        $sformatf("event %0d seen %0d times in IRQ_STATUS, expected %0d to %0d",
+                                  e, seen, least, most));
+    end
+  endfunction
 
   function int next_rise();
     foreach (sc.frags[k]) if (sc.frags[k].rise_clock > afe.clock) return sc.frags[k].rise_clock;
@@ -393,6 +462,10 @@ class rfl_tb_env;
       has_first |= sc.start_descs[i].first;
     end
     apb.expect_read(RegDescLevel, sc.start_descs.size(), 32'hF, "DESC_LEVEL after pushes");
+    if (kind == KindFifoFull) begin
+      apb.write(RegDescPush, sc.new_desc(lanes, 1, 1, 0).word(), 1);
+      apb.expect_read(RegDescLevel, DescDepth, 32'hF, "DESC_LEVEL after a push to a full FIFO");
+    end
 
     // configuration lock while a read is pushed
     if (has_first) begin
@@ -411,7 +484,10 @@ class rfl_tb_env;
     end
 
     wait_checking(afe.length());
-    while (!sb.complete() && afe.clock < afe.length() + 20000) @(posedge afe_vif.clk);
+    while (!sb.complete() && afe.clock < afe.length() + 20000) begin
+      if (irq_poll) poll_irq();
+      else @(posedge afe_vif.clk);
+    end
     repeat (64) @(posedge apb_vif.pclk);
   endtask
 
@@ -444,6 +520,8 @@ class rfl_tb_env;
         #(1ns);
         rst_vif.rst_n = 1'b1;
         foreach (action.after[i]) push_first_cycle(action.after[i]);
+        if (kind == KindChanEdge)
+          apb.expect_read(RegDescLevel, action.after.size(), 32'hF, "DESC_LEVEL after the channel reset");
       end
 
       // Released one clock before the gate rises, with the gate low
@@ -459,10 +537,12 @@ class rfl_tb_env;
       end
 
       ActRstApb: begin
-        @(posedge apb_vif.pclk);
+        if (kind != KindApbEdge) @(posedge apb_vif.pclk);
         #(rng.below(2000) * 1ps);
         rst_vif.presetn = 1'b0;
         apb_reset_start = afe.clock;
+        pushed_reads    = 0;
+        if (kind inside {KindApbEdge, KindRstDrain}) access_in_reset();
         afe.wait_clock(action.clock + action.hold);
         @(posedge apb_vif.pclk);
         #(1ns);
@@ -474,6 +554,8 @@ class rfl_tb_env;
         apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after the APB reset");
         configure();
         foreach (action.after[i]) push(action.after[i]);
+        if (kind == KindRstDrain)
+          rfl_tb_log::check(sb.obs_sectors == 0, "read A left the buffer before read B was pushed");
       end
 
       ActAbort: begin
@@ -485,6 +567,16 @@ class rfl_tb_env;
 
       default: ;
     endcase
+  endtask
+
+  // Accesses while presetn_ni is low end with PSLVERR and change nothing
+  task access_in_reset();
+    bit [31:0] data;
+    bit        err;
+    apb.access(0, RegId, 32'h0, 4'h0, data, err);
+    rfl_tb_log::check(err, "ID read taken during the APB reset");
+    apb.access(1, RegDescPush, sc.new_desc(lanes, 1, 1, 0).word(), 4'hF, data, err);
+    rfl_tb_log::check(err, "DESC_PUSH taken during the APB reset");
   endtask
 
   // RW write in the first pclk cycle after the APB reset ends. Its setup
@@ -514,16 +606,22 @@ class rfl_tb_env;
   task end_checks();
     bit [31:0] events;
     bit [31:0] data;
+    bit [31:0] status;
 
     sb.final_check();
     events = model.events;
     if (sb.obs_overflow > 0) events[EvOverflow] = 1'b1;
 
     apb.read(RegIrqStatus, data);
+    status = data;
+    if (irq_poll) begin
+      count_events(status);
+      data |= irq_seen_mask;
+    end
     rfl_tb_log::check((data & ~model.events_may) == (events & ~model.events_may),
                       $sformatf("IRQ_STATUS 0x%03h, expected 0x%03h (bits 0x%03h either way)",
                                 data, events, model.events_may));
-    events = data & EvAll;
+    events = status & EvAll;
     rfl_tb_log::check(apb_vif.irq === |(events & EvAll), "irq_o differs from IRQ_STATUS");
     if (model.apb_reset_clock >= 0) begin
       count_window(RegCntSectors, 0, 0, "CNT_SECTORS");

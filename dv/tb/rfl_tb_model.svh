@@ -53,6 +53,7 @@ class rfl_tb_finish;
   int lo;
   int hi;
   int after;
+  int epoch;
 endclass
 
 // =============================================================================
@@ -90,6 +91,12 @@ class rfl_tb_model;
   bit               either_found[int];
   int               apb_reset_clock;
   bit [31:0]        events_may;
+
+  // Instances of every event, for firmware that clears each one it sees
+  int               ev_count[EventBits];
+
+  // Clocks of the APB resets alone, which clear both lock counts
+  int               apb_resets[$];
 
   // Configuration lock
   rfl_tb_finish     finishes[$];
@@ -153,6 +160,8 @@ class rfl_tb_model;
     abort_lo         = 0;
     abort_hi         = 0;
     stream_sectors   = 0;
+    foreach (ev_count[e]) ev_count[e] = 0;
+    apb_resets.delete();
     finishes.delete();
     reads.delete();
     fifo.delete();
@@ -182,7 +191,7 @@ class rfl_tb_model;
 
   // Pushes and out-of-fragment actions before a clock
   function void run_until(int clock);
-    while (pending.size() > 0 && pending[0].clock < clock) begin
+    while (pending.size() > 0 && pending[0].clock < clock && !edge_action(pending[0])) begin
       rfl_tb_action action;
       action = pending.pop_front();
       case (action.kind)
@@ -197,6 +206,50 @@ class rfl_tb_model;
         end
       endcase
     end
+  endfunction
+
+  // A reset a few clocks from a gate rise, which may meet the descriptor pop
+  function bit edge_action(rfl_tb_action action);
+    return action.kind inside {ActRstApb, ActRstChan} && action.anchor == AnchorRise &&
+        action.offset >= -EdgeClocks && action.offset <= EdgeClocks;
+  endfunction
+
+  function rfl_tb_action take_edge(int frag);
+    foreach (pending[i]) begin
+      if (edge_action(pending[i]) && pending[i].frag == frag) begin
+        rfl_tb_action action;
+        action = pending[i];
+        pending.delete(i);
+        return action;
+      end
+    end
+    return null;
+  endfunction
+
+  // The fragment's descriptor is popped and its read aborted, or flushed
+  // before the pop. Either way nothing of the fragment is sent. Only the
+  // APB reset raises an event, ABORT or NO_DESC.
+  function void reset_edge(int k, rfl_tb_action action);
+    if (action.kind == ActRstChan) begin
+      chan_reset(action, -1);
+    end else begin
+      apb_reset(action);
+      events_may[EvNoDesc] = 1;
+      events_may[EvAbort]  = 1;
+      set_abort(action.clock, action.clock + LatencyMax + SlackClocks);
+      fifo.delete();
+      discard = 1;
+      active  = 0;
+      apb_resets.push_back(action.clock);
+    end
+    open    = null;
+    current = null;
+    foreach (action.after[i]) fifo.push_back(action.after[i]);
+  endfunction
+
+  function void raise(int event_bit);
+    events[event_bit] = 1;
+    ev_count[event_bit]++;
   endfunction
 
   function rfl_tb_action take_action(int frag);
@@ -224,9 +277,15 @@ class rfl_tb_model;
     int           frag_bits;
     f = sc.frags[k];
 
+    action = take_edge(k);
+    if (action != null) begin
+      reset_edge(k, action);
+      return;
+    end
+
     if (fifo.size() == 0) begin
       if (after_reset_rise(k)) events_may[EvNoDesc] = 1;
-      else events[EvNoDesc] = 1;
+      else raise(EvNoDesc);
       if (active) begin
         set_abort(f.rise_clock, f.rise_clock + LatencyMax + SlackClocks);
         abort_exact();
@@ -236,14 +295,14 @@ class rfl_tb_model;
     desc = fifo.pop_front();
     if (discard) begin
       if (!desc.restart) begin
-        events[EvDiscard] = 1;
+        raise(EvDiscard);
         cnt_discard++;
         if (desc.first) add_finish(f.rise_clock, f.rise_clock + SlackClocks, 0);
         return;
       end
       discard = 0;
     end else if (!desc.first && !active) begin
-      events[EvDiscard] = 1;
+      raise(EvDiscard);
       cnt_discard++;
       return;
     end
@@ -251,7 +310,7 @@ class rfl_tb_model;
     frag_accepted[k] = 1;
 
     if (f.sync_state == SyncAbsent || (f.sync_state == SyncEither && !either_found.exists(k))) begin
-      events[EvSyncTimeout] = 1;
+      raise(EvSyncTimeout);
       cnt_sync_timeout++;
       set_abort(f.rise_clock, f.rise_clock + sc.timeout_offset());
       abort_exact();
@@ -280,7 +339,7 @@ class rfl_tb_model;
       open.zero_min   = open.bits.size();
       open.zero_max   = open.bits.size() + f.pad_bits + 2 * sc.lanes;
       if (open.zero_max >= open.len_bits) $fatal(1, "model: read gate drop too close to sector end");
-      events[EvRgDrop] = 1;
+      raise(EvRgDrop);
       set_abort(f.fall_clock, f.fall_clock + LatencyMax + SlackClocks);
       abort_close();
       return;
@@ -288,6 +347,7 @@ class rfl_tb_model;
 
     add_bits(k, 0, frag_bits);
     frag_read[k] = current;
+    if (f.free_tail > 0) free_bits(current, read_offset - int'(f.free_tail), read_offset - 1);
     if (desc.last) begin
       if (open != null) begin
         open.trunc    = 1;
@@ -295,7 +355,7 @@ class rfl_tb_model;
         open.zero_max = open.bits.size();
         close_sector();
       end
-      events[EvReadDone] = 1;
+      raise(EvReadDone);
       current.ending     = EndFull;
       active             = 0;
       add_finish(data_clock(k, frag_bits - 1), data_clock(k, frag_bits - 1), stream_sectors);
@@ -315,7 +375,7 @@ class rfl_tb_model;
     open.zero_min   = 0;
     open.zero_max   = open.len_bits;
     open.guard      = 2 * SlackClocks * int'(sc.lanes) + RateGuardBits;
-    events[EvRateErr] = 1;
+    raise(EvRateErr);
     set_abort(sc.frags[k].rise_clock, sc.frags[k].fall_clock + LatencyMax + SlackClocks);
     abort_close();
   endfunction
@@ -327,6 +387,22 @@ class rfl_tb_model;
       if (sc.actions[i].kind == ActRstRise && sc.actions[i].frag + 1 == k) return 1;
     end
     return 0;
+  endfunction
+
+  // Read bit indices whose signs are not checked, clipped to every sector
+  function void free_bits(rfl_tb_exp_read read, int first, int last);
+    foreach (read.sectors[s]) begin
+      rfl_tb_exp_sector e;
+      int               base;
+      int               top;
+      e    = read.sectors[s];
+      base = e.read_offset;
+      top  = base + e.len_bits - 1;
+      if (first <= top && last >= base) begin
+        e.free_lo = (first > base ? first : base) - base;
+        e.free_hi = (last < top ? last : top) - base;
+      end
+    end
   endfunction
 
   function void start_read(rfl_tb_desc desc);
@@ -416,24 +492,24 @@ class rfl_tb_model;
     int lo;
     int hi;
     int base;
-    if (action.kind == ActRstApb) begin
-      events           = 32'h0;
-      apb_reset_clock  = action.clock;
-      cnt_sync_timeout = 0;
-      cnt_ta           = 0;
-      cnt_discard      = 0;
-    end
-    events[EvAbort] = 1;
+    if (action.kind == ActRstApb) apb_reset(action);
     set_abort(action.clock, action.clock + LatencyMax + SlackClocks);
     if (k < 0 || !active) begin
-      if (active) abort_exact();
-      else begin
+      if (active) begin
+        raise(EvAbort);
+        abort_exact();
+      end else begin
+        // With no read in progress nothing is aborted. Whether the front
+        // half still enters the discard state is not stated.
+        events_may[EvAbort] = 1;
         foreach (fifo[i]) if (fifo[i].first) add_finish(abort_lo, abort_hi, 0);
         fifo.delete();
         discard = 1;
       end
+      if (action.kind == ActRstApb) apb_resets.push_back(action.clock);
       return;
     end
+    raise(EvAbort);
     lo = data_bit_at(k, action.clock - LatencyMax - SlackClocks);
     hi = data_bit_at(k, action.clock + SlackClocks);
     if (lo < 0) lo = 0;
@@ -446,6 +522,32 @@ class rfl_tb_model;
     open.zero_min   = base;
     open.zero_max   = base + (hi - lo);
     abort_close();
+    if (action.kind == ActRstApb) apb_resets.push_back(action.clock);
+  endfunction
+
+  // Registers, events and the pclk counters return to reset. A read that
+  // ended before the reset raises READ_DONE when its last sector leaves,
+  // which under a stall that covers the reset is after it.
+  function void apb_reset(rfl_tb_action action);
+    bit done_after;
+    bit done_may;
+    done_after = 0;
+    done_may   = 0;
+    if (current != null && !active && current.ending == EndFull && current.sectors.size() > 0) begin
+      if (sc.stall_clocks > 0 && action.clock >= sc.stall_start &&
+          action.clock < sc.stall_start + sc.stall_clocks)
+        done_after = 1;
+      else if (current.sectors[$].last_clock + LatencyMax + SlackClocks >= action.clock)
+        done_may = 1;
+    end
+    events           = 32'h0;
+    foreach (ev_count[e]) ev_count[e] = 0;
+    apb_reset_clock  = action.clock;
+    cnt_sync_timeout = 0;
+    cnt_ta           = 0;
+    cnt_discard      = 0;
+    if (done_after) raise(EvReadDone);
+    if (done_may) events_may[EvReadDone] = 1;
   endfunction
 
   // Channel reset alone: the output is cut wherever it stands
@@ -494,6 +596,7 @@ class rfl_tb_model;
     finish.lo    = lo;
     finish.hi    = hi;
     finish.after = after;
+    finish.epoch = apb_resets.size();
     finishes.push_back(finish);
   endfunction
 
@@ -513,10 +616,20 @@ class rfl_tb_model;
   // Reads finished for certain and at most, at a clock, given the clocks at
   // which the sectors of the stream were seen to leave the port. The finished
   // count reaches the pclk side through the snapshot within SlackClocks.
+  // APB resets alone before a clock. Reads begun before the last of them
+  // are not counted.
+  function int epoch_at(int clock);
+    int count;
+    count = 0;
+    foreach (apb_resets[i]) if (apb_resets[i] <= clock) count++;
+    return count;
+  endfunction
+
   function int finished_min(int clock, ref int sent_clock[$]);
     int count;
     count = 0;
     foreach (finishes[i]) begin
+      if (finishes[i].epoch != epoch_at(clock)) continue;
       if (finishes[i].hi + SlackClocks > clock) continue;
       if (finishes[i].after > 0 && (sent_clock.size() < finishes[i].after ||
                                      sent_clock[finishes[i].after-1] + SlackClocks > clock))
@@ -530,6 +643,7 @@ class rfl_tb_model;
     int count;
     count = 0;
     foreach (finishes[i]) begin
+      if (finishes[i].epoch != epoch_at(clock)) continue;
       if (finishes[i].lo > clock) continue;
       if (finishes[i].after > 0 && sent_clock.size() < finishes[i].after) continue;
       count++;
@@ -566,7 +680,7 @@ class rfl_tb_model;
     corrected = new[sc.word_mean.size()];
     foreach (corrected[w]) corrected[w] = sc.word_mean[w];
     for (int w = f.rise_clock + int'(sc.acq_ta / sc.lanes); w < f.fall_clock; w++) begin
-      value        = sc.word_mean[w] - estimate;
+      value        = sc.word_mean[w] - estimate - sc.baseline(w);
       corrected[w] = value;
       over         = (value > level) || (-value > level);
       if (!on) begin
@@ -626,6 +740,7 @@ class rfl_tb_model;
     ta_count_max += counts.max()[0];
     cnt_ta       += counts.max()[0];
     events[EvTa]  = 1;
+    ev_count[EvTa] += counts.max()[0];
     if (!frag_read.exists(k)) return;
 
     sure_lo  = -1;

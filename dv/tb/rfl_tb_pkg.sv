@@ -81,6 +81,7 @@ package rfl_tb_pkg;
   localparam int unsigned EvRateErr       = 7;
   localparam int unsigned EvAbort         = 8;
   localparam bit [31:0]   EvAll           = 32'h1FF;
+  localparam int          EventBits       = 9;
 
   // ===========================================================================
   // Testbench constants
@@ -116,6 +117,10 @@ package rfl_tb_pkg;
   localparam int RateGuardBits   = 64;
   // pclk edges after presetn_ni rises during which the register block refuses
   localparam int ApbResetEdges   = 2;
+  // Descriptor FIFO entries, and the clocks around a gate rise within which a
+  // reset meets the descriptor pop
+  localparam int DescDepth       = 8;
+  localparam int EdgeClocks      = 16;
 
   typedef enum int {
     KindMain,
@@ -138,7 +143,11 @@ package rfl_tb_pkg;
     KindLockFlush,
     KindFormat,
     KindAbortPush,
-    KindDropPush
+    KindDropPush,
+    KindRstDrain,
+    KindApbEdge,
+    KindChanEdge,
+    KindFifoFull
   } rfl_tb_kind_e;
 
   typedef enum int {

@@ -35,6 +35,9 @@ class rfl_tb_frag;
   rfl_tb_sync_e sync_state = SyncFound;
   bit           rate_err   = 0;
 
+  // Last data bits whose signs are not checked, for a pad below D + U
+  int unsigned  free_tail  = 0;
+
   // Read gate edges found in the waveform
   int          rise_clock = -1;
   int          fall_clock = -1;
@@ -116,6 +119,17 @@ class rfl_tb_scenario;
   int unsigned  mark_errors;
   int           ppm;
   int           omega_nom_ppm;
+  int           fix_phase_milli;
+  int unsigned  gain_init_percent;
+  int unsigned  fix_stall_bits;
+  int unsigned  fix_stall_clocks;
+  string        drop_at;
+  int           fix_dc;
+  int unsigned  wander_lsb;
+  int unsigned  wander_period;
+  int           edge_first;
+  int           edge_step;
+  int unsigned  edge_rounds;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -143,6 +157,7 @@ class rfl_tb_scenario;
     lead_clocks inside {[64:256]};
     gap_clocks inside {[1500:2500]};
     phase_milli < 1000;
+    fix_phase_milli >= 0 -> phase_milli == fix_phase_milli;
     noise_seed inside {[1:999999]};
   }
 
@@ -210,6 +225,17 @@ class rfl_tb_scenario;
     this.mark_errors     = 3;
     this.ppm             = 0;
     this.omega_nom_ppm   = 0;
+    this.fix_phase_milli = -1;
+    this.gain_init_percent = 0;
+    this.fix_stall_bits  = 0;
+    this.fix_stall_clocks = 0;
+    this.drop_at         = "";
+    this.fix_dc          = 0;
+    this.wander_lsb      = 0;
+    this.wander_period   = 8192;
+    this.edge_first      = -4;
+    this.edge_step       = 2;
+    this.edge_rounds     = 5;
     this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -222,7 +248,7 @@ class rfl_tb_scenario;
     omega            = omega_nom * (1.0 + real'(ppm) * 1.0e-6);
     pw50             = 2.0;
     amp              = 16.0;
-    dc               = 0.0;
+    dc               = real'(fix_dc);
     g0               = 8;
     g1               = 16;
     g2               = 8;
@@ -265,6 +291,10 @@ class rfl_tb_scenario;
       KindFormat:      build_format();
       KindAbortPush:   build_abort_push();
       KindDropPush:    build_drop_push();
+      KindRstDrain:    build_rst_drain();
+      KindApbEdge:     build_reset_edge(ActRstApb);
+      KindChanEdge:    build_reset_edge(ActRstChan);
+      KindFifoFull:    build_fifo_full();
       default:         ;
     endcase
 
@@ -381,16 +411,29 @@ class rfl_tb_scenario;
     stall_frag   = 0;
     stall_offset = 8 * (LatencyMax + 600);
     stall_clocks = 7000;
+    if (fix_stall_bits != 0) stall_offset = fix_stall_bits;
+    if (fix_stall_clocks != 0) stall_clocks = fix_stall_clocks;
   endfunction
 
-  // Read gate falls inside a sector of fragment 1, firmware goes on pushing
+  // Read gate falls inside a sector of fragment 1, firmware goes on pushing.
+  // With drop_at "mark" the fragment holds one word of data after its mark.
+  // With "pad" or "short_pad" all its data arrive and the gate falls D + U
+  // bits or one word into the pad, which is no error.
   function void build_rg_drop();
+    rfl_tb_frag  frag;
     int unsigned half;
     int unsigned short_bits;
     half       = round_lanes(sector_bits / 2);
     short_bits = round_lanes(half + sector_bits * cut_permille / 1000);
+    if (drop_at == "mark") short_bits = lanes;
+    if (drop_at inside {"pad", "short_pad"}) short_bits = sector_bits + half;
     void'(new_frag(sector_bits + half));
-    void'(new_frag(short_bits));
+    frag = new_frag(short_bits);
+    if (drop_at == "pad") frag.pad_bits = depth + depth / 2;
+    if (drop_at == "short_pad") begin
+      frag.pad_bits  = lanes;
+      frag.free_tail = depth + depth / 2;
+    end
     void'(new_frag(sector_bits));
     void'(new_frag(sectors * sector_bits));
     push_at(new_desc(sector_bits + half, 1, 0, 0), AnchorStart, 0, 0);
@@ -656,6 +699,65 @@ class rfl_tb_scenario;
     push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
   endfunction
 
+  // Read A stalls in the buffer after its last framed bit while presetn_ni
+  // alone is pulsed. Read B is pushed after the reset, before A's sectors
+  // leave, so A's finish must not open the lock that B holds.
+  function void build_rst_drain();
+    rfl_tb_action action;
+    gap_clocks = 9000;
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    stall_budget = 0;
+    stall_frag   = 0;
+    stall_offset = 0;
+    stall_clocks = int'(sectors * sector_bits / lanes) + LatencyMax + 4000;
+    action       = new(ActRstApb, AnchorFall, 0, LatencyMax);
+    action.hold  = hold_clocks;
+    action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
+    actions.push_back(action);
+  endfunction
+
+  // One reset per round at a clock offset from the rise of read A's gate,
+  // where its descriptor is popped, then read B pushed from the first cycle
+  // after the reset. A's descriptor may be popped or flushed, B must be intact.
+  function void build_reset_edge(rfl_tb_act_e act);
+    rfl_tb_action action;
+    gap_clocks = 4000;
+    for (int r = 0; r < int'(edge_rounds); r++) begin
+      void'(new_frag(sector_bits));
+      void'(new_frag(sectors * sector_bits));
+      if (r == 0) push_at(new_desc(sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+      else push_at(new_desc(sector_bits, 1, 1, 0), AnchorFall, 2 * r - 1, LatencyMax + 200);
+      action      = new(act, AnchorRise, 2 * r, edge_first + r * edge_step);
+      action.hold = hold_clocks;
+      action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
+      actions.push_back(action);
+    end
+  endfunction
+
+  // One read of eight fragments fills the descriptor FIFO before it starts,
+  // so a ninth push is refused. A second read is pushed once it has drained.
+  function void build_fifo_full();
+    int unsigned half;
+    half = round_lanes(sector_bits / 2);
+    for (int i = 0; i < DescDepth; i++) begin
+      void'(new_frag(half));
+      push_at(new_desc(half, i == 0, i == DescDepth - 1, 0), AnchorStart, 0, 0);
+    end
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorFall, DescDepth - 1, LatencyMax + 200);
+  endfunction
+
+  // Drift of the baseline at a word, DC offset included, in ADC LSB. It is
+  // the same sine the waveform generator adds, at the word's middle sample.
+  function real baseline(int word);
+    real t;
+    if (wander_lsb == 0) return 0.0;
+    t = (real'(word * int'(lanes)) + real'(lanes - 1) / 2.0) / omega + real'(phase_milli) / 1000.0;
+    return dc + real'(wander_lsb) * $sin(2.0 * 3.14159265358979 * t / real'(wander_period));
+  endfunction
+
   // ===========================================================================
   // Sync mark search on the written bits
   // ===========================================================================
@@ -728,6 +830,7 @@ class rfl_tb_scenario;
     $fdisplay(fd, "ctf 0.0");
     $fdisplay(fd, "ac 0.0");
     $fdisplay(fd, "dc %0.3f", dc);
+    if (wander_lsb != 0) $fdisplay(fd, "wander %0d %0d", wander_lsb, wander_period);
     $fdisplay(fd, "amp %0.1f", amp);
     $fdisplay(fd, "target %0d %0d %0d", g0, g1, g2);
     $fdisplay(fd, "taps %0d", taps);

@@ -192,6 +192,10 @@ class rfl_tb_scoreboard;
     // zero tail: padding after a close or a refusal
     tail = obs.llr.size();
     while (tail > 0 && obs.llr[tail-1] == 0) tail--;
+    // OVERFLOW only on a sector that lost beats, refused from a beat onwards
+    if (obs.overflow && !obs.trunc)
+      rfl_tb_log::check(tail <= obs.llr.size() - int'(lanes) && tail % int'(lanes) == 0,
+                        $sformatf("%s: OVERFLOW with data up to bit %0d", name, tail));
     zero_min = obs.overflow ? 0 : exp.zero_min;
     zero_max = exp.zero_max;
     rfl_tb_log::check(tail >= zero_min && tail <= zero_max,
