@@ -553,6 +553,11 @@ class rfl_tb_env;
         apb.expect_read(RegCtrl, 32'h0, 32'h1, "CTRL after the APB reset");
         apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after the APB reset");
         configure();
+        if (kind == KindApbEdge) begin
+          apb.read(RegIrqStatus, data);
+          rfl_tb_log::info($sformatf("reset at %0d clocks from the rise: IRQ_STATUS 0x%03h",
+                                     action.offset, data));
+        end
         foreach (action.after[i]) push(action.after[i]);
         if (kind == KindRstDrain)
           rfl_tb_log::check(sb.obs_sectors == 0, "read A left the buffer before read B was pushed");
