@@ -143,8 +143,9 @@ found before that sector is checked.
 A reset of either domain within 16 clocks of a gate rise meets the
 descriptor pop, so the descriptor is either popped, and its read aborted at
 once, or flushed first. The model sends nothing for that fragment either
-way. After ``presetn_ni`` it accepts NO_DESC and ABORT either way, and after
-``rst_ni`` it expects no event.
+way. After ``presetn_ni`` it accepts NO_DESC and ABORT either way, and also
+neither, because CTRL.ENABLE returns to 0 with the reset and a rise seen
+without it pops nothing. After ``rst_ni`` it expects no event.
 
 ``presetn_ni`` alone while no read is in progress aborts nothing. The model
 then accepts ABORT either way. A read that ended before the reset and still

@@ -227,8 +227,9 @@ class rfl_tb_model;
   endfunction
 
   // The fragment's descriptor is popped and its read aborted, or flushed
-  // before the pop. Either way nothing of the fragment is sent. Only the
-  // APB reset raises an event, ABORT or NO_DESC.
+  // before the pop. Either way nothing of the fragment is sent. After the
+  // APB reset the event may be ABORT, NO_DESC or none, since CTRL.ENABLE
+  // returns to 0 with it and a rise seen without ENABLE pops nothing.
   function void reset_edge(int k, rfl_tb_action action);
     if (action.kind == ActRstChan) begin
       chan_reset(action, -1);
