@@ -100,6 +100,8 @@ wander cases    DC offset of 3 LSB plus a sine drift of the baseline of 3 LSB
 rst_drain       gap of 9,000 clocks, ``tready`` low from the first data bit
                 until 4,000 clocks after the last one has had 400 clocks to
                 reach the port
+chan_drain      gap of 6,000 clocks, ``tready`` low as in rst_drain but only
+                1,500 clocks past that point
 edge cases      gap of 4,000 clocks after each fragment
 ==============  ==============================================================
 
@@ -150,7 +152,8 @@ without it pops nothing. After ``rst_ni`` it expects no event.
 ``presetn_ni`` alone while no read is in progress aborts nothing. The model
 then accepts ABORT either way. A read that ended before the reset and still
 has sectors in the stalled buffer raises READ_DONE after the reset, when its
-last sector leaves.
+last sector leaves. ``rst_ni`` alone at such a time drops the read from the
+buffer, so none of its sectors may leave and it raises no READ_DONE.
 
 A repacker overflow has no predicted time. The model closes the open sector
 TRUNCATED with its zero tail anywhere, raises RATE_ERR and aborts the read.
@@ -457,6 +460,10 @@ chan_edge_late      cycle after the reset and exactly one descriptor taken
 fifo_full           a read of eight fragments pushed before it starts fills the
                     FIFO, a ninth push ends with PSLVERR and DESC_LEVEL stays
                     8, the read and a following one intact
+chan_drain          ``rst_ni`` alone while read A's two sectors sit in the
+                    stalled buffer, ``tvalid`` low in reset, none of A's
+                    sectors sent and no READ_DONE for A, read B pushed from
+                    the first pclk cycle after the reset intact
 ==================  ==============================================================
 
 4.1 Error cases

@@ -48,6 +48,7 @@ class rfl_tb_coverage;
       bins apb_edge   = {KindApbEdge};
       bins chan_edge  = {KindChanEdge};
       bins fifo_full  = {KindFifoFull};
+      bins chan_drain = {KindChanDrain};
     }
     cp_sector_bits: coverpoint sector_bits {
       bins smallest = {4096};

@@ -86,6 +86,7 @@ class rfl_tb_env;
       "apb_edge": return KindApbEdge;
       "chan_edge": return KindChanEdge;
       "fifo_full": return KindFifoFull;
+      "chan_drain": return KindChanDrain;
       default:    $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -515,7 +516,10 @@ class rfl_tb_env;
         apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL in channel reset");
         // Released with the read gate still high, which is not a rise
         afe.wait_clock(action.clock + action.hold);
-        rfl_tb_log::check(afe_vif.rd_gate === 1'b1, "read gate low at the channel reset release");
+        if (kind == KindChanDrain)
+          rfl_tb_log::check(sb.obs_sectors == 0, "read A left the buffer before the channel reset ended");
+        else
+          rfl_tb_log::check(afe_vif.rd_gate === 1'b1, "read gate low at the channel reset release");
         @(posedge apb_vif.pclk);
         #(1ns);
         rst_vif.rst_n = 1'b1;

@@ -199,7 +199,10 @@ class rfl_tb_model;
         ActCfgLocked: ;
         ActCfgUnlock: if (action.desc != null) fifo.push_back(action.desc);
         ActRstChan,
-        ActRstRise: chan_reset(action, -1);
+        ActRstRise: begin
+          chan_reset(action, -1);
+          foreach (action.after[i]) fifo.push_back(action.after[i]);
+        end
         default:    begin
           abort_at(action, -1);
           foreach (action.after[i]) fifo.push_back(action.after[i]);
@@ -556,6 +559,17 @@ class rfl_tb_model;
     int hi;
     int limit;
     int count;
+    // A read that ended and sits in a buffer stalled over the reset is
+    // dropped whole, so it never raises READ_DONE
+    if (k < 0 && !active && current != null && current.ending == EndFull &&
+        sc.stall_clocks > 0 && action.clock >= sc.stall_start &&
+        action.clock < sc.stall_start + sc.stall_clocks) begin
+      current.ending    = EndChanReset;
+      current.count_min = 0;
+      foreach (current.sectors[i]) current.sectors[i].data_known = 0;
+      ev_count[EvReadDone]--;
+      if (ev_count[EvReadDone] == 0) events[EvReadDone] = 0;
+    end
     if (k >= 0 && active) begin
       hi = data_bit_at(k, action.clock + SlackClocks);
       add_bits(k, 0, hi);

@@ -147,7 +147,8 @@ package rfl_tb_pkg;
     KindRstDrain,
     KindApbEdge,
     KindChanEdge,
-    KindFifoFull
+    KindFifoFull,
+    KindChanDrain
   } rfl_tb_kind_e;
 
   typedef enum int {

@@ -295,6 +295,7 @@ class rfl_tb_scenario;
       KindApbEdge:     build_reset_edge(ActRstApb);
       KindChanEdge:    build_reset_edge(ActRstChan);
       KindFifoFull:    build_fifo_full();
+      KindChanDrain:   build_chan_drain();
       default:         ;
     endcase
 
@@ -713,6 +714,24 @@ class rfl_tb_scenario;
     stall_offset = 0;
     stall_clocks = int'(sectors * sector_bits / lanes) + LatencyMax + 4000;
     action       = new(ActRstApb, AnchorFall, 0, LatencyMax);
+    action.hold  = hold_clocks;
+    action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
+    actions.push_back(action);
+  endfunction
+
+  // The same with rst_ni alone, which drops read A's sectors from the
+  // buffer. Read B is pushed from the first cycle after the reset.
+  function void build_chan_drain();
+    rfl_tb_action action;
+    gap_clocks = 6000;
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    stall_budget = 0;
+    stall_frag   = 0;
+    stall_offset = 0;
+    stall_clocks = int'(sectors * sector_bits / lanes) + LatencyMax + 1500;
+    action       = new(ActRstChan, AnchorFall, 0, LatencyMax);
     action.hold  = hold_clocks;
     action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
     actions.push_back(action);
