@@ -105,6 +105,10 @@ chan_drain      gap of 6,000 clocks, ``tready`` low as in rst_drain but only
 edge cases      gap of 4,000 clocks after each fragment
 ==============  ==============================================================
 
+No register reads back the frontend gain and the interface datasheet states
+no settling tolerance for it, so the agc cases judge the AGC by the bits
+alone.
+
 The waveform generator adds the baseline drift at the sample times together
 with the DC offset. The model's thermal-asperity rule then takes the drift as
 already removed by the DC loop, because the loop follows a drift this slow.
