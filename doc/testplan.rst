@@ -573,3 +573,13 @@ The build is selected with ``LANES``, ``TAPS`` and ``DEPTH``, for example
 ``make test-top LANES=4 TAPS=8 DEPTH=16``. ``TB_ONLY`` limits the run to the
 named cases. A case marked ``xfail`` that fails is reported as XFAIL and does
 not fail the target. Any other failing case fails it.
+
+The error, reset and event cases (the rows of section 4.1, the edge, drain
+and events cases, overflow_64, overflow_40k, the rg_drop variants and
+fifo_full, 31 cases) were also run on the 4-lane build with
+``make test-top LANES=4 TB_ONLY="..."``. Of these, 26 pass. The cases
+no_desc, rg_drop_short_pad, apb_edge_late and fifo_full fail on a timing
+slip in one read. The model refuses overflow_64, because at P = 4 runs in
+the data give word means near TA_THRESH for four words in a row, where the
+``ta`` of the design cannot be predicted. The remaining cases and the other
+parameter builds were not run.
