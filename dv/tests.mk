@@ -41,30 +41,16 @@ $(TB_BIN): $(TB_SOURCES)
 	  { tail -40 $(TB_DIR)/build.log; exit 1; }
 
 # Each case runs in three steps: plan the scenario, generate the waveform and
-# the trained registers, then run and check. A case marked xfail that fails is
-# reported and does not fail the target.
+# the trained registers, then run and check. Cases run in parallel, JOBS at a
+# time. A case marked xfail that fails is reported and does not fail the
+# target. One that passes fails it, so that its mark gets removed.
+TB_CASE_LIST := $(shell sed 's/\#.*//' $(TB_CASES) | awk 'NF { print $$1 }')
+TB_RUN_CASES  = $(if $(strip $(TB_ONLY)),$(filter $(TB_ONLY),$(TB_CASE_LIST)),$(TB_CASE_LIST))
+
 test-top: $(TB_BIN)
-	@rm -f $(TB_DIR)/results.txt; touch $(TB_DIR)/results.txt; \
-	grep -v '^[[:space:]]*#' $(TB_CASES) | grep -v '^[[:space:]]*$$' | \
-	while IFS= read -r line; do \
-	  reason=$$(echo "$$line" | sed -n 's/^[^#]*#[[:space:]]*//p'); \
-	  read -r name seed expect args <<< "$${line%%#*}"; \
-	  if [ -n "$(TB_ONLY)" ] && ! echo " $(TB_ONLY) " | grep -q " $$name "; then continue; fi; \
-	  dir=$(TB_DIR)/cases/$$name; rm -rf $$dir; mkdir -p $$dir; \
-	  if $(TB_BIN) +plan=$$dir/case.scn +seed=$$seed $$args > $$dir/plan.log 2>&1 && \
-	     $(TB_WAVEGEN) $$dir/case.scn $$dir/case.wave $$dir/case.regs > $$dir/wavegen.log 2>&1 && \
-	     $(TB_BIN) +run=$$dir/case +seed=$$seed $$args +verilator+rand+reset+2 \
-	       +verilator+seed+$$seed +verilator+coverage+file+$$dir/coverage.dat \
-	       > $$dir/run.log 2>&1 && grep -q '^TEST PASSED' $$dir/run.log; then \
-	    result=PASS; \
-	  else \
-	    result=FAIL; \
-	  fi; \
-	  if [ "$$expect" = xfail ]; then \
-	    if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
-	  fi; \
-	  printf '%-6s %-16s seed %-5s %s\n' $$result $$name $$seed "$$reason" | tee -a $(TB_DIR)/results.txt; \
-	done; \
+	@rm -rf $(TB_DIR)/cases $(TB_DIR)/results.txt; mkdir -p $(TB_DIR)/cases
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix tb-case-,$(TB_RUN_CASES))
+	@for c in $(TB_RUN_CASES); do cat $(TB_DIR)/cases/$$c/result; done > $(TB_DIR)/results.txt; \
 	if grep -q '^FAIL' $(TB_DIR)/results.txt; then \
 	  echo "test-top: failing cases, logs in $(TB_DIR)/cases"; exit 1; \
 	fi; \
@@ -72,3 +58,22 @@ test-top: $(TB_BIN)
 	  echo "test-top: a case marked xfail passes, remove its mark"; exit 1; \
 	fi; \
 	if ! grep -q . $(TB_DIR)/results.txt; then echo "test-top: no case ran"; exit 1; fi
+
+tb-case-%:
+	@line=$$(grep -E '^$*[[:space:]]' $(TB_CASES) | head -n 1); \
+	reason=$$(echo "$$line" | sed -n 's/^[^#]*#[[:space:]]*//p'); \
+	read -r name seed expect args <<< "$${line%%#*}"; \
+	dir=$(TB_DIR)/cases/$$name; rm -rf $$dir; mkdir -p $$dir; \
+	if $(TB_BIN) +plan=$$dir/case.scn +seed=$$seed $$args > $$dir/plan.log 2>&1 && \
+	   $(TB_WAVEGEN) $$dir/case.scn $$dir/case.wave $$dir/case.regs > $$dir/wavegen.log 2>&1 && \
+	   $(TB_BIN) +run=$$dir/case +seed=$$seed $$args +verilator+rand+reset+2 \
+	     +verilator+seed+$$seed +verilator+coverage+file+$$dir/coverage.dat \
+	     > $$dir/run.log 2>&1 && grep -q '^TEST PASSED' $$dir/run.log; then \
+	  result=PASS; \
+	else \
+	  result=FAIL; \
+	fi; \
+	if [ "$$expect" = xfail ]; then \
+	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
+	fi; \
+	printf '%-6s %-18s seed %-5s %s\n' $$result $$name $$seed "$$reason" | tee $$dir/result
