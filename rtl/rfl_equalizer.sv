@@ -34,6 +34,8 @@ module rfl_equalizer
   localparam int unsigned LaneBits  = $clog2(Lanes);
   localparam int unsigned Taps      = Cfg.fir_taps;
   localparam int unsigned Cursor    = Taps / 2 - 1;
+  localparam int unsigned HeldFirst = Cursor - 1;
+  localparam int unsigned HeldLast  = Cursor + 1;
   localparam int unsigned HistLen   = Taps - 1;
   localparam int unsigned WindowLen = Lanes + HistLen;
 
@@ -446,8 +448,11 @@ module rfl_equalizer
   // Updates of words filtered with the taps from before a load are dropped.
   assign lms_update = lms_valid_s2_q & (lms_hold_q == '0) & ~load;
 
+  // The cursor and both its neighbours are held. With only one neighbour held, the other one
+  // trades the main-cursor amplitude against the AGC and the response symmetry against the
+  // timing loop, and the gain, the taps and the phase walk together over a long read.
   for (genvar i = 0; i < Taps; i++) begin : g_tap
-    if (i == Cursor || i == Cursor + 1) begin : g_held
+    if (i >= HeldFirst && i <= HeldLast) begin : g_held
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           tap_acc_q[i] <= $signed({CfgReset.fir_tap[i], TapFracWidth'(0)});
@@ -516,8 +521,7 @@ module rfl_equalizer
 
   a_held_taps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !load_previous_q |-> tap_acc_q[Cursor] == tap_previous_q[Cursor]
-      && tap_acc_q[Cursor+1] == tap_previous_q[Cursor+1]);
+      !load_previous_q |-> tap_acc_q[HeldLast:HeldFirst] == tap_previous_q[HeldLast:HeldFirst]);
 
   a_taps_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_q |-> tap_acc_q == tap_previous_q);

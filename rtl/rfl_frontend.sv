@@ -14,7 +14,7 @@ module rfl_frontend
     // verilator lint_off UNUSEDSIGNAL
     // Only the frontend fields of the run-time configuration are read here.
     input  rfl_run_cfg_t                                  cfg_i,
-    // The feedback word needs only its rg, pre, lms and ta bits.
+    // The feedback word needs only its rg, pre and ta bits.
     input  logic                                          eq_valid_i,
     input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,
     input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
@@ -260,7 +260,6 @@ module rfl_frontend
   logic eq_valid_q;
   logic eq_rg_q;
   logic eq_pre_q;
-  logic eq_lms_q;
   logic eq_ta_q;
   logic eq_usable;
 
@@ -277,13 +276,11 @@ module rfl_frontend
       eq_valid_q <= 1'b0;
       eq_rg_q    <= 1'b0;
       eq_pre_q   <= 1'b0;
-      eq_lms_q   <= 1'b0;
       eq_ta_q    <= 1'b0;
     end else begin
       eq_valid_q <= eq_valid_i;
       eq_rg_q    <= eq_side_i.rg;
       eq_pre_q   <= eq_side_i.pre;
-      eq_lms_q   <= eq_side_i.lms;
       eq_ta_q    <= eq_side_i.ta;
     end
   end
@@ -507,10 +504,8 @@ module rfl_frontend
   //
   // The data error uses y, not yhat, so that the gain descends the same squared error as the LMS.
   // With yhat the two loops disagree by E[e^2], and the gain ratchets up while the free taps shrink.
-  //
-  // The data loop holds once the feedback word has lms set. With the gain free, the held tap pair
-  // no longer pins the equalizer scale, and the timing loop walks the phase, the gain and the
-  // free taps together over a long read.
+  // The data loop keeps running while the LMS adapts. It relies on the equalizer holding the
+  // cursor and both its neighbours, which leaves the LMS no lever on the main-cursor amplitude.
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (side_o.pre) begin
@@ -527,7 +522,7 @@ module rfl_frontend
       agc_dd_s1_q  <= 1'b0;
     end else begin
       agc_pre_s1_q <= valid_o & side_o.rg & side_o.pre & ~read_start;
-      agc_dd_s1_q  <= valid_o & side_o.rg & ~side_o.pre & eq_usable & ~eq_lms_q & ~read_start;
+      agc_dd_s1_q  <= valid_o & side_o.rg & ~side_o.pre & eq_usable & ~read_start;
     end
   end
 
