@@ -366,7 +366,7 @@ FIR_TAP[i] resets to 256 (1.0) at the cursor tap C = N/2 - 1 and to 0
 elsewhere. FIR_ADAPT[i] shows the equalizer's current tap, which holds the
 FIR_TAP reset values after ``rst_ni``. The counters CNT_* are cleared by
 ``rst_ni``, by ``presetn_ni`` and by CTRL.CNT_CLEAR. BRANCH_M[t] resets to the noiseless target level of branch t with
-the reset target and zero predictors. The held taps are C and C + 1.
+the reset target and zero predictors. The held taps are C - 1, C and C + 1.
 
 6.3 Refused accesses
 --------------------
@@ -530,17 +530,49 @@ total            240k      211k      530.6k
 The rules below are the ones a model of the block needs at its ports and
 registers. Unit notes give the internal arithmetic in full.
 
-10.1 Equalizer
---------------
+10.1 Gain and equalizer
+-----------------------
 
 The FIR output for sample n of the timing unit's output stream is
 y[n] = sat8(floor((Σ w_i·x[n-i] + 128) / 256)) over the N taps, with the taps
 in signed 2.8. The taps are loaded from FIR_TAP at ``rst_ni`` (reset values), at
 the capture of every read, and on CTRL.FIR_RELOAD from the values captured at
-the last read start. LMS adapts every tap except the held
-pair C = N/2 - 1 and C + 1, from ACQ_LMS bits after the gate rise, outside
-the preamble and while ``ta`` is clear. The slicer gives ŷ, the nearest of
-the eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
+the last read start. LMS adapts every tap except the held taps C - 1, C and
+C + 1 (C = N/2 - 1), from ACQ_LMS bits after the gate rise, outside the
+preamble and while ``ta`` is clear. The slicer gives ŷ, the nearest of the
+eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
+
+The gain starts each read at AGC_CTRL.GAIN_INIT. Over the first ACQ_TRACK
+bits it drives the mean y² of the frontend output towards AGC_TARGET, with
+AGC_CTRL.MU_PRE. For the rest of the fragment it descends the squared slicer
+error with AGC_CTRL.MU_DD, while the LMS adapts. Both loops hold while
+``ta`` is set, and later fragments of a read keep the gain.
+
+The following table gives the bounds that the gain and the adaptation meet
+at the default build. They hold with the trained FIR_TAP, GAIN_INIT and
+target, the reset values of the other registers, PW50/T = 2, 30 dB and
+ω = 1. A 40,960-bit sector is taken with its amplitude ramped linearly in dB
+by ±1 dB across the data field, or with a step of 0.5 dB at its middle. The
+sampling phase is the position of each interpolant against the true bit
+instant, and the gain is the frontend's 4.8 gain, which only a testbench
+probe can see.
+
+=====================================================  ===========================
+Quantity                                               Bound
+=====================================================  ===========================
+bit errors in the sector                               0
+drift of each adapted tap from its value at the end    12 LSB of the 2.8 tap
+of the preamble, over the whole sector
+change of the mean sampling phase from data bits       0.04 T
+4,096 to 6,143 to the last 2,048 data bits
+gain after a 0.5 dB step, part of the step made up     at least half
+within 2,048 bits
+gain from 8,192 bits after a 0.5 dB step to the end    within 0.2 dB of the gain
+of the sector                                          before the step scaled by
+                                                       the step
+gain that the preamble loop settles to on a 2T         within ±2 % of its mean
+preamble, over the initial sampling phase              over the phase
+=====================================================  ===========================
 
 10.2 Thermal asperity
 ---------------------

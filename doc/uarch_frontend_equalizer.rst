@@ -46,7 +46,7 @@ in eighths of an ADC LSB:
 * Preamble (``rg`` and ``pre`` of the word in stage 1): S = Σ d over the lanes.
   P samples are whole 2T periods, so the preamble tone cancels.
 * Data (``rg`` and not ``pre`` of the word in stage 1, and a usable feedback
-  word as defined in section 1.5): S = Σ 8e over the lanes of the feedback word.
+  word as defined in section 1.7): S = Σ 8e over the lanes of the feedback word.
 
 The step is ``(S << (13 - log2 P)) >>> MU`` in units of 2^-16 ADC LSB, with MU
 from DC_CTRL.MU_PRE or DC_CTRL.MU_DD, which is the word mean times 2^-MU. On
@@ -65,12 +65,10 @@ multiplier is its top 12 bits. Each word forms an error E from the products of
 a shared 8 x 8 multiplier per lane:
 
 * Preamble (``rg`` and ``pre`` of the output word): E = P·T - Σ y², with T the
-  AGC_TARGET register (mean y² per sample at the output). Σ y² over whole 2T
-  periods does not depend on the sampling phase. E is limited to ±P·T, so the
-  power error of one word counts at most one target either way.
-* Data (``rg`` and not ``pre`` of the output word, and a usable feedback word
-  with ``lms`` clear): E = -Σ e·y over the lanes of the feedback word, with
-  y = ŷ + e.
+  AGC_TARGET register (mean y² per sample at the output). E is limited to
+  ±P·T, so the power error of one word counts at most one target either way.
+* Data (``rg`` and not ``pre`` of the output word, and a usable feedback
+  word): E = -Σ e·y over the lanes of the feedback word, with y = ŷ + e.
 
 The data error is the gradient of the squared slicer error with respect to the
 gain, which is the cost the LMS descends as well, so the two loops share one
@@ -78,11 +76,13 @@ equilibrium. An error of -Σ e·ŷ would differ from it by Σ e². It would then
 raise the gain while the LMS shrinks the free taps, and the gain would drift
 for as long as the LMS runs.
 
-The data loop holds from the first feedback word with ``lms`` set. The held tap
-pair pins the equalizer scale and delay only while the gain is fixed. With the
-gain free, the timing loop, the LMS and the gain walk together: on a read of
-64 sectors of 32,768 bits at 30 dB the gain rose by 18 %, the phase by 0.08 T
-and the saturated share of the output from about 2.5 % to 10 %.
+The data loop runs for the whole data field, while the LMS adapts, so the
+gain follows amplitude changes during a long read. This relies on the
+equalizer holding the cursor tap and both its neighbours (section 2.3). With
+only C and C + 1 held, tap C - 1 is a second handle on the amplitude at the
+target's main cursor and on the symmetry of the response around it. The gain,
+that tap and the timing phase then drift together along a direction in which
+the squared error hardly changes.
 
 The step is ``(E << (12 - log2 P)) >>> (MU + 11 - k)`` in units of 2^-20, with
 MU from AGC_CTRL.MU_PRE or AGC_CTRL.MU_DD and k the position of the leading one
@@ -94,7 +94,62 @@ word after a word is the first to see the gain step that the word caused. With
 that delay the preamble loop is stable for MU_PRE of 3 and more at T = 1024,
 and it rings at 2.
 
-1.4 Loads and blanking
+On data the loop gain per word is about (E[y²] / G)·2^(k - MU - 11), with G
+in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[y²] of
+about 380, G of about 1,900 and MU_DD = 4) this is 1/160, so the gain settles
+with a time constant of about 160 words (1,300 bits).
+
+1.4 Amplitude tracking
+----------------------
+
+The runs below took the default build with the trained registers of the
+testbench and the reset values of AGC_CTRL.MU_DD and LMS_MU, at PW50/T = 2,
+30 dB and ω = 1. The amplitude of the waveform was scaled after the channel
+model by a ramp from -1 dB to +1 dB across the fragment and a step of +0.5 dB
+at its middle. These were scratch runs with that scaling added to a copy of
+the waveform generator, not a make target. The following table compares the
+previous design, in which the data loop held once the LMS ran and tap C - 1
+adapted, with the present one.
+
+=============================================  ================  ============
+Figure over one 40,960-bit sector              Previous design   This design
+                                               (4 seeds)         (18 seeds)
+=============================================  ================  ============
+bit errors                                     0                 0
+largest tap drift from the end of the          18 to 21 LSB      9.3 LSB
+preamble
+largest tap range from data bit 4,096 on       21 to 25 LSB      7.5 LSB
+mean phase over the last 2,048 data bits       0.05 to 0.13 T    0.019 T
+against data bits 4,096 to 6,143
+=============================================  ================  ============
+
+After a step of 0.5 dB alone (6 seeds), the gain made up half of the step
+within 660 to 1,060 bits. From 6,144 bits after the step on, it stayed within
+0.16 dB of the value that compensates the step.
+
+On a read of 64 sectors of 32,768 bits (the scenario of case throughput_4kib
+and a second seed), the gain settled within the first sector, 6 % and 11 %
+above its value at the end of the preamble, and then held within ±1 %. With
+tap C - 1 adapted and the data loop running, the same read drifted by 20 % in
+gain and 0.19 T in phase, and tap C - 1 by 26 LSB.
+
+1.5 Phase independence of the preamble power
+--------------------------------------------
+
+The preamble error takes Σ y² over whole 2T periods, so the 1/(4T) tone
+contributes the same power at every sampling phase. What remains is the third
+harmonic of the 2T pattern, which folds onto 1/(4T) when it is sampled at the
+bit rate. At PW50/T = 2 its amplitude is exp(-π)/3 of the fundamental, which
+is about 1.4 %, so the settled gain moves by about ±1.4 % with the initial
+phase. A sum of magnitudes would move by 3 dB.
+
+This was checked with a frontend-only simulation outside the make targets. It
+fed the frontend a 2T preamble from the testbench's channel model at 30 dB,
+with 16 initial phases from 0 to 15/16 T and two noise seeds. Started from a
+GAIN_INIT of 1,400 and of 2,600 alike, the gain averaged over words 2,000 to
+3,000 lay between 1,872 and 1,934, which is ±1.6 % around the mean.
+
+1.6 Loads and blanking
 ----------------------
 
 When the word in the input register has ``rise`` and ``first``, the DC
@@ -104,7 +159,7 @@ from words that saw the old values are dropped: DC steps for 4 clocks after a
 DC load and gain steps for 6 clocks after a gain load. After reset the gain
 holds the GAIN_INIT reset value and the DC estimate holds 0.
 
-1.5 Freezing and feedback
+1.7 Freezing and feedback
 -------------------------
 
 A step is applied only while ``ta`` of the word in stage 3 is clear, so both
@@ -117,7 +172,7 @@ DC sum and the AGC products in the same clock. Words whose frontend side is
 in the preamble never use feedback, so a preamble and the tail of the previous
 fragment cannot mix.
 
-1.6 TA detector
+1.8 TA detector
 ---------------
 
 The detector judges each word in stage 3 by the word sum S = Σ d of section
@@ -140,7 +195,7 @@ word, so ``ta`` first appears on the word after the TA_ASSERT-th word over the
 threshold and is last set on the TA_RELEASE-th word under it. ``ta_event_o``
 is high with the first output word of each ``ta`` run.
 
-1.7 Latency
+1.9 Latency
 -----------
 
 The frontend's clocks are summarized in the following table.
@@ -209,17 +264,23 @@ nearest level, and the saturation on ``err_o`` never acts.
 -------
 
 One lane is adapted per valid word, in turn 0, 1, ..., P - 1, counted over
-valid words from reset. For that lane every tap other than the held pair
-C = N/2 - 1 and C + 1 updates as
+valid words from reset. For that lane every tap other than the held taps
+C - 1, C and C + 1 (C = N/2 - 1) updates as
 
   acc_i ← sat(acc_i - ((e·x[n-i] << 12) >>> LMS_MU))
 
 where acc_i is the signed tap with 12 more fraction bits (22 bits, saturating
 at the 2.8 range) and w_i = floor(acc_i / 4096). The step is subtracted
-because e is defined as y - ŷ. The held pair keeps its loaded values. A word
+because e is defined as y - ŷ. The held taps keep their loaded values. A word
 adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``ta``
 clear. Its update is written 7 clocks after the word was sampled at the
 input, so the first input word to see it is sampled 8 clocks after.
+
+The trained equalizer is symmetric about C. The three held taps fix the
+amplitude of the equalized response at the target's main cursor and its
+symmetry about that cursor, which belong to the AGC and the timing loop. The
+LMS shapes the rest of the response only, so neither loop has a partner that
+can absorb its correction.
 
 2.4 Step size
 -------------
@@ -231,31 +292,33 @@ input correlation matrix R with eigenvalue λ is stable only while
 slowest mode settles in about 1/(μ·λmin) updates.
 
 The figures below hold for the default build at PW50/T = 2 with an AGC_TARGET
-of 1024. R is taken over the ten adapted taps of the trained equalizer, on
-random data at the trained gain. Note that the data carries about four times
-the preamble power there (E[x²] = 4,213), because the perpendicular channel
-passes low frequencies. The eigenvalues are λmax = 16,032 and λmin = 173, and
-tr(R) is 42,154. The following table gives the bounds for several values of
-LMS_MU, with the bit errors of a closed-loop read of six 4,096-bit sectors at
-30 dB.
+of 1024. R is taken over the nine adapted taps of the equalizer trained by
+the testbench's training script (noise seed 1), on random data at the trained
+gain. Note that the data carries about four times the preamble power there
+(E[x²] = 4,257), because the perpendicular channel passes low frequencies.
+The eigenvalues are λmax = 15,001 and λmin = 173, and tr(R) is 38,304. The
+following table gives the bounds for several values of LMS_MU, with the bit
+errors of the scenarios of cases main_4k (six 4,096-bit sectors) and main_32k
+(two 32,768-bit sectors) at 30 dB, run with ``+lms_mu``.
 
-======  ========  ============  =============  ====================
-LMS_MU  μ·λmax    μ·tr(R)/2     slowest mode   bit errors in 24,576
-                                (words)
-======  ========  ============  =============  ====================
-8       0.245     0.32          380            12,373
-9       0.122     0.16          760            36
-10      0.061     0.080         1,500          1
-11      0.031     0.040         3,000          0
-12      0.015     0.020         6,000          0
-15      0.0019    0.0025        48,000         0
-======  ========  ============  =============  ====================
+======  ========  ============  =============  ==============  ==============
+LMS_MU  μ·λmax    μ·tr(R)/2     slowest mode   bit errors,     bit errors,
+                                (words)        main_4k         main_32k
+======  ========  ============  =============  ==============  ==============
+8       0.229     0.29          380            223             393
+9       0.114     0.15          760            0               2
+10      0.057     0.073         1,500          0               0
+11      0.029     0.037         3,000          0               0
+12      0.014     0.018         6,100          0               0
+15      0.0018    0.0023        48,000         0               0
+======  ========  ============  =============  ==============  ==============
 
-LMS_MU must be 9 or more for stability, and 12 or more in closed loop. The
-taps outside the held pair can still shift the sampling phase, and a fast LMS
-absorbs a phase error before the MM loop corrects it, so the loop never removes
-the frequency error left by the ZPS. At 12 a read of 64 sectors and one of two
-32,768-bit sectors showed no bit error.
+LMS_MU must be 9 or more for stability and 10 or more in closed loop. A fast
+LMS still absorbs part of a phase error through the taps outside the held
+ones before the MM loop corrects it. Cases main_4k_lms10 and main_32k_lms10
+of make test-top run at 10. A read of 64 sectors of 32,768 bits at 10 showed
+no bit error, and neither did one at the reset value of 12 (case
+throughput_4kib).
 
 2.5 Tap loads
 -------------
