@@ -127,6 +127,13 @@ After a step of 0.5 dB alone (6 seeds), the gain made up half of the step
 within 660 to 1,060 bits. From 6,144 bits after the step on, it stayed within
 0.16 dB of the value that compensates the step.
 
+A second set of scratch runs used the amplitude events of the testbench's own
+generator, which scale the signal but not the noise. It took ramps from 0 to
++1 dB and to -1 dB across the data field and +0.5 dB steps at its middle, 6
+seeds each. It gave at most 7.4 LSB of tap drift, 0.026 T of phase drift (as
+in the table), no bit error, and half of each step made up within 710 to
+1,070 bits. The previous design reached 15.6 LSB and 0.080 T on the ramps.
+
 On a read of 64 sectors of 32,768 bits (the scenario of case throughput_4kib
 and a second seed), the gain settled within the first sector, 6 % and 11 %
 above its value at the end of the preamble, and then held within ±1 %. With
