@@ -101,6 +101,10 @@ class rfl_tb_env;
     if ($value$plusargs("mark_errors=%d", value)) sc.mark_errors = value;
     if ($value$plusargs("ppm=%d", value)) sc.ppm = value;
     if ($value$plusargs("omega_nom_ppm=%d", value)) sc.omega_nom_ppm = value;
+    if ($value$plusargs("sync_tol=%d", value)) sc.fix_sync_tol = value;
+    if ($value$plusargs("sync_errors=%d", value)) sc.sync_errors = value;
+    if ($value$plusargs("drop_sector=%d", value)) sc.drop_sector = value;
+    if ($value$plusargs("restart=%d", value)) sc.restart_read = value != 0;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -198,6 +202,11 @@ class rfl_tb_env;
                                sb.obs_sectors, sb.checked_bits, sb.bit_errors, apb.accesses));
     if (sc.stall_budget == 0 && sc.stall_clocks == 0)
       rfl_tb_log::info($sformatf("longest ADC to tlast latency %0d clocks", sb.latency_max));
+    if (kind != KindRegs) begin
+      rfl_tb_log::info($sformatf("FIR output checked on %0d words, %0d lanes differ",
+                                 rfl_tb_fir_stats::checked, rfl_tb_fir_stats::mismatches));
+      rfl_tb_log::check(rfl_tb_fir_stats::checked > 0, "FIR check: no equalizer word checked");
+    end
     if (rfl_tb_log::errors == 0) begin
       $display("TEST PASSED %s seed %0d", kind.name(), seed);
       $finish;

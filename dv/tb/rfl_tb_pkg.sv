@@ -164,6 +164,7 @@ package rfl_tb_pkg;
   } rfl_tb_end_e;
 
   `include "rfl_tb_util.svh"
+  `include "rfl_tb_fir_stats.svh"
   `include "rfl_tb_scenario.svh"
   `include "rfl_tb_model.svh"
   `include "rfl_tb_apb_agent.svh"

@@ -116,6 +116,10 @@ class rfl_tb_scenario;
   int unsigned  mark_errors;
   int           ppm;
   int           omega_nom_ppm;
+  int           fix_sync_tol;
+  int           sync_errors;
+  int unsigned  drop_sector;
+  bit           restart_read;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -210,6 +214,10 @@ class rfl_tb_scenario;
     this.mark_errors     = 3;
     this.ppm             = 0;
     this.omega_nom_ppm   = 0;
+    this.fix_sync_tol    = -1;
+    this.sync_errors     = 2;
+    this.drop_sector     = 0;
+    this.restart_read    = 1;
     this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -243,6 +251,7 @@ class rfl_tb_scenario;
     stall_clocks     = 0;
     stall_start      = -1;
     expect_sync_errs = 0;
+    if (fix_sync_tol >= 0) sync_tol = fix_sync_tol;
 
     case (kind)
       KindMain:     build_main();
@@ -355,27 +364,38 @@ class rfl_tb_scenario;
     push_at(new_desc(total - cut[1], 0, 1, 0), AnchorStart, 0, 0);
   endfunction
 
-  // Two bit errors in the mark, tolerance 2
+  // Bit errors in the mark, two by default with tolerance 2
   function void build_sync_err();
     rfl_tb_frag frag;
-    int         first_flip;
-    int         second_flip;
-    sync_tol = 2;
-    frag     = new_frag(sectors * sector_bits);
+    int         flips[$];
+    sync_tol = fix_sync_tol >= 0 ? fix_sync_tol : 2;
+    if (sync_errors < 0 || sync_errors > int'(sync_tol))
+      $fatal(1, "scenario: %0d mark errors with SYNC_TOL %0d", sync_errors, sync_tol);
+    frag = new_frag(sectors * sector_bits);
     for (int attempt = 0; attempt < 64; attempt++) begin
-      first_flip  = rng.range(0, sync_len - 1);
-      second_flip = rng.range(0, sync_len - 2);
-      if (second_flip >= first_flip) second_flip++;
-      frag.sync_medium = sync_pattern ^ (32'h1 << first_flip) ^ (32'h1 << second_flip);
+      frag.sync_medium = sync_pattern;
+      flips.delete();
+      while (flips.size() < sync_errors) begin
+        int position;
+        position = rng.range(0, sync_len - 1);
+        if (!(position inside {flips})) begin
+          flips.push_back(position);
+          frag.sync_medium ^= 32'h1 << position;
+        end
+      end
       if (sync_unique(frag)) break;
     end
-    expect_sync_errs = 2;
+    expect_sync_errs = sync_errors;
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
   endfunction
 
-  // LDPC stalled for longer than the buffer holds
+  // LDPC stalled for longer than the buffer holds. With a drop sector the
+  // read gate falls halfway through that sector while the stall lasts.
   function void build_overflow();
-    void'(new_frag(sectors * sector_bits));
+    if (drop_sector > 0)
+      void'(new_frag(drop_sector * sector_bits + round_lanes(sector_bits / 2)));
+    else
+      void'(new_frag(sectors * sector_bits));
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
     stall_budget = 0;
     stall_frag   = 0;
@@ -438,7 +458,7 @@ class rfl_tb_scenario;
     if (act == ActRstChan) stall_budget = 256;
     action      = new(act, AnchorData, 0, sector * sector_bits + cut);
     action.hold = hold_clocks;
-    action.after.push_back(new_desc(2 * sector_bits, 1, 1, 1));
+    if (restart_read) action.after.push_back(new_desc(2 * sector_bits, 1, 1, 1));
     actions.push_back(action);
   endfunction
 
