@@ -68,7 +68,7 @@ SNR               30 dB            as defined by the waveform generator
 amp               16 ADC LSB       peak of the isolated transition response
 target            8, 16, 8         TARGET reset value
 preamble          288 to 352 bits  multiple of 4, random per case
-sync mark         0xA1B7, 16 bits  SYNC_TOL 1, or 2 in ``sync_err2``
+sync mark         0xA1B7, 16 bits  SYNC_TOL 1, or as the case sets it
 sync window       256 to 576 bits  SYNC_WINDOW reset value
 pad               D + U + 64 bits
 gap               1,500 to 2,500   clocks after each fragment
@@ -88,6 +88,8 @@ rate            ω_nom 1.0, medium at ω 0.995, one 40,960-bit sector
 dc              DC offset of 14 LSB, TA_THRESH 8, ACQ_TA 0, TA_MAX 4 words,
                 DC_CTRL.MU_PRE 8, ACQ_DFT 96 to 224 bits
 ta_sync         asperity of 60 LSB peak and 64 bits from the fourth mark bit
+sync_err        SYNC_TOL 2 and 2 bit errors in the mark, or as the case sets
+                them
 sync_timeout    mark of fragment 1 written with 3 bit errors, SYNC_TOL 1
 lock_flush,     mark of the first fragment written with 3 bit errors,
 abort_push      SYNC_TOL 1
@@ -170,7 +172,9 @@ largest buffer            8 sectors   sector queue, or 2 x 40,960 bits of RAM
 
 An abort at clock t closes the open sector between the data bit that reached
 the ADC at t - 432 and the one at t + 32. A case places the abort so that
-this range lies inside one sector. A channel reset cuts the read's output.
+this range lies inside one sector, or wholly before the first data bit of the
+read, in which case the read sends nothing. A channel reset cuts the read's
+output.
 Every sector whose last bit reached the ADC 432 clocks plus the stall budget
 before the reset must have left the port.
 
@@ -249,7 +253,7 @@ Every test with a ``first`` descriptor also checks that STATUS.CFG_LOCKED is
 set after the push and that a CFG write then ends with PSLVERR and changes
 nothing.
 
-In the lock cases lock_flush, format, abort_push and drop_push the
+In the lock cases lock_flush, format, abort_push, drop_push and abort_early the
 testbench reads STATUS without pause while it waits for the next action,
 and once more at the end. CFG_LOCKED must be set when fewer reads can have
 finished at the end of the access than were pushed, and clear when all of
@@ -291,6 +295,19 @@ a_apb_setup_then_access     requester rule, setup followed by access
 a_apb_request_stable        requester rule, request held from setup to access
 ==========================  ==========================================================
 
+3.4 Equalizer output
+--------------------
+
+The module ``rfl_tb_fir_check`` is bound into ``rfl_equalizer``. It keeps the
+samples of the valid input words and computes every output word from them
+and from ``taps_o`` by the FIR rule of the interface datasheet, section 10.1,
+then compares ``y_o`` bit by bit. A word is compared only when ``taps_o`` held
+still from 32 clocks before the word entered until it left, because the clock
+at which the FIR takes up a new tap is internal. The first words after
+``rst_ni``, whose history would hold samples from before the reset, are not
+compared. Every case that carries data fails unless at least one word was
+compared, and the run log gives the count.
+
 4. Test cases
 =============
 
@@ -313,6 +330,9 @@ split               three fragments of one read cut inside sectors, split sector
                     intact
 sync_err2           SYNC_TOL 2 and two bit errors in the written mark,
                     STATUS.SYNC_ERRS of 2, data intact
+sync_err1           SYNC_TOL 1 and one bit error in the written mark,
+                    STATUS.SYNC_ERRS of 1, data intact
+sync_tol0           main path with SYNC_TOL 0 and a clean mark
 overflow            twenty 4,096-bit sectors with ``tready`` low for 7,000 clocks,
                     full length of every sector, OVERFLOW on the predicted
                     sectors, data before every zero tail intact, CNT_OVERFLOW
@@ -335,6 +355,16 @@ rst_apb             ``presetn_ni`` alone inside a sector, ABORT, open sector
                     values, counters cleared, restart read intact
 abort               CTRL.ABORT inside a sector, ABORT, open sector TRUNCATED,
                     restart read intact
+abort_early         CTRL.ABORT one clock after the gate rise of a read's first
+                    fragment, while it is queued ahead of the framer, nothing
+                    of that read sent, the read finished for the lock, restart
+                    read intact
+overflow_drop       the overflow stall with the read gate falling halfway through
+                    sector 12 of a 20-sector read, that sector with both OVERFLOW
+                    and TRUNCATED, RG_DROP
+rst_chan_end        ``rst_ni`` alone inside a sector as in rst_chan, with no
+                    restart read, so the cut read ends the run and the next
+                    fragment is ignored with NO_DESC
 ta                  a thermal asperity of 60 LSB peak with a 1,024-bit decay,
                     early in a sector, TA on that sector only, TA event, CNT_TA,
                     data outside the asperity and its recovery intact
@@ -398,7 +428,13 @@ repeated and must be taken within 64 accesses.
 
 The covergroups sample once per case and once per observed sector. Their
 points are given below. Verilator writes them to ``coverage.dat`` in each
-case folder.
+case folder. ``make coverage`` also runs main_4k on the 4-lane build and
+merges its cover points, but not its line and branch points, because
+Verilator keys those by the instance path, which differs between the builds.
+The line and branch figures are those of the default build. A failing case
+ends before Verilator writes its coverage file, so a case marked ``xfail``
+that fails is left out of the figures and named in the report. Any other case
+without a coverage file fails the target.
 
 ====================  ==================================================================
 Point                 Bins
@@ -444,6 +480,12 @@ Plusarg                 Meaning
 ``+preamble=<n>``       preamble bits of every fragment
 ``+tail_bits=<n>``      data bits of the main read after its whole sectors
 ``+mark_errors=<n>``    errors in the timed-out mark, 3 by default
+``+sync_tol=<n>``       SYNC_TOL of every read
+``+sync_errors=<n>``    errors in the found mark of ``sync_err``, 2 by default
+``+drop_sector=<n>``    in ``overflow``, the read gate falls halfway through
+                        sector n
+``+restart=0``          no restart read after the reset or abort
+``+abort_early=1``      in ``abort``, CTRL.ABORT one clock after the first gate rise
 ``+omega_nom_ppm=<n>``  ω_nom = 1 + n·10^-6
 ``+ppm=<n>``            medium offset from ω_nom in ppm
 ``+dump=<file>``        observed and expected bits of every sector, for debug

@@ -135,6 +135,8 @@ def main():
     parser.add_argument("--testplan",   required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out",        required=True)
+    parser.add_argument("--points",     action="append", default=[],
+                        help="coverage file of another build, cover points only")
     parser.add_argument("--line-min",   type=float, required=True)
     parser.add_argument("--branch-min", type=float, required=True)
     args = parser.parse_args()
@@ -143,16 +145,32 @@ def main():
     # Coverage file of every case
     results = case_results(args.results)
     inputs = []
+    notes = []
     for name in case_names(args.cases):
         data = os.path.join(args.case_dir, name, "coverage.dat")
         if os.path.exists(data):
             inputs.append(data)
+        elif results.get(name) == "XFAIL":
+            notes.append(f"case {name} is an expected failure and is left out of the coverage")
         else:
             fail(f"case {name} ({results.get(name, 'not run')}) wrote no coverage file")
     if not inputs:
         for message in failures:
             print(f"FAIL  {message}")
         sys.exit("FAIL  no coverage file to merge")
+
+    # Cover points of other builds. Verilator keys a line point by its
+    # hierarchy, so the RTL points of another build would count as new lines.
+    for number, data in enumerate(args.points):
+        if not os.path.exists(data):
+            fail(f"coverage file {data} of another build is missing")
+            continue
+        points = [r for r in read_records(data) if r[1]["t"] == "covergroup"]
+        if not points:
+            fail(f"coverage file {data} of another build holds no cover point")
+            continue
+        inputs.append(os.path.join(args.out, f"points{number}.dat"))
+        write_records(inputs[-1], points)
 
     # Merge and split
     merged = os.path.join(args.out, "merged.dat")
@@ -217,6 +235,8 @@ def main():
             fail(f"cover point {point}: bins never hit: {' '.join(missed)}")
 
     print(f"\nannotated RTL in {os.path.join(args.out, 'annotate')}\n")
+    for message in notes:
+        print(f"NOTE  {message}")
     for message in failures:
         print(f"FAIL  {message}")
     if failures:

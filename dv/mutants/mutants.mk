@@ -7,7 +7,8 @@ MUTANTS_WORK  ?= $(abspath $(or $(BUILD),build))/mutants
 
 # Rows of any other test are pending. Rows marked equiv are proved equivalent.
 MUTANTS_TESTS ?= unit-timing unit-outbuf unit-sova unit-sova-ref test-top equiv
+MUTANTS_ONLY  ?=
 
 .PHONY: mutants
 mutants:
-	MUTANTS_WORK=$(MUTANTS_WORK) $(MUTANTS_DIR)/run.sh $(MUTANTS_TESTS)
+	MUTANTS_WORK=$(MUTANTS_WORK) MUTANTS_ONLY="$(MUTANTS_ONLY)" $(MUTANTS_DIR)/run.sh $(MUTANTS_TESTS)

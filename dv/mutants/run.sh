@@ -3,10 +3,13 @@
 # run.sh : run the mutant table against the active tests
 # =============================================================================
 #
-# Usage: dv/mutants/run.sh test...
+# Usage: dv/mutants/run.sh target...
 #
-# Rows whose test is not named are pending. MUTANTS_RECORD=1 writes the
-# status of every row back into the table.
+# A row's test is a make target, optionally narrowed to some of its cases as
+# target:case+case, which runs the target with TB_ONLY set to those cases.
+# Rows whose target is not named are pending, and so are rows left out of
+# MUTANTS_ONLY when it lists row ids. MUTANTS_RECORD=1 writes the status of
+# every row back into the table.
 
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -21,6 +24,11 @@ moved_to() {
   grep -nxF -- "$(field "$1" 6)" "$root/$(field "$1" 4)" | cut -d : -f 1 | tr '\n' ' '
 }
 
+# File name and make command line of a test
+test_key() { echo "${1//[:+]/_}"; }
+test_target() { echo "${1%%:*}"; }
+test_cases() { case $1 in *:*) echo "${1#*:}" | tr '+' ' ' ;; esac; }
+
 copy_tree() {
   rm -rf "$1" && mkdir -p "$1" && cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/Makefile" "$1/"
 }
@@ -31,12 +39,15 @@ copy_tree() {
 # cycle watchdog, all of which end in %Error, %Fatal or a FAIL line.
 run_test() {
   local dir=$1 test=$2 log=$3 limit=$4 rc target
-  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" "$test" > "$log" 2>&1
+  local only=()
+  [ -n "$(test_cases "$test")" ] && only=(TB_ONLY="$(test_cases "$test")")
+  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" "$(test_target "$test")" \
+    "${only[@]}" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then echo passed; return; fi
   if [ $rc -eq 124 ]; then echo timeout; return; fi
   target=$(grep -o '\*\*\* \[[^]]*\] Error' "$log" | tail -n 1 | sed 's/.*: \(.*\)\] Error/\1/')
-  if [ "$target" != "$test" ]; then echo no-build; return; fi
+  if [ "$target" != "$(test_target "$test")" ]; then echo no-build; return; fi
   if grep -q -E '^%(Error|Fatal)|FAIL' "$log"; then echo killed; else echo crashed; fi
 }
 
@@ -86,12 +97,13 @@ EOF
 # as a kill.
 if [ "${1:-}" = --baseline ]; then
   test=$2
+  base=$work/base-$(test_key "$test")
   start=$SECONDS
-  copy_tree "$work/base-$test"
-  status=$(run_test "$work/base-$test" "$test" "$work/base-$test.log" 3600)
-  rm -rf "$work/base-$test"
-  echo "$status" > "$work/base-$test.status"
-  echo $((4 * (SECONDS - start) + 120)) > "$work/base-$test.limit"
+  copy_tree "$base"
+  status=$(run_test "$base" "$test" "$base.log" 3600)
+  rm -rf "$base"
+  echo "$status" > "$base.status"
+  echo $((4 * (SECONDS - start) + 120)) > "$base.limit"
   echo "baseline $test $status $((SECONDS - start)) s"
   exit 0
 fi
@@ -113,7 +125,7 @@ if [ "${1:-}" = --mutant ]; then
     if [ "$test" = equiv ]; then
       status=$(run_equiv "$dir" "$file" "$work/$id.log" 900)
     else
-      status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$test.limit")")
+      status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$(test_key "$test").limit")")
       [ "$status" = passed ] && status=survived
     fi
   fi
@@ -133,8 +145,9 @@ run_ids=""
 tests=""
 for id in $rows; do
   test=$(field "$id" 8)
+  [ -z "${MUTANTS_ONLY:-}" ] || case " $MUTANTS_ONLY " in *" $id "*) ;; *) continue ;; esac
   case $active in
-    *" $test "*)
+    *" $(test_target "$test") "*)
       run_ids="$run_ids $id"
       case " $tests equiv " in *" $test "*) ;; *) tests="$tests $test" ;; esac
       ;;
@@ -147,8 +160,8 @@ printf '%s\n' $tests | xargs -r -P 2 -n 1 "$0" --baseline
 
 failed=0
 for test in $tests; do
-  if [ "$(cat "$work/base-$test.status" 2> /dev/null)" != passed ]; then
-    echo "mutants: $test fails on the unmutated tree, log in $work/base-$test.log"
+  if [ "$(cat "$work/base-$(test_key "$test").status" 2> /dev/null)" != passed ]; then
+    echo "mutants: $test fails on the unmutated tree, log in $work/base-$(test_key "$test").log"
     failed=1
   fi
 done

@@ -105,6 +105,7 @@ class rfl_tb_env;
     if ($value$plusargs("sync_errors=%d", value)) sc.sync_errors = value;
     if ($value$plusargs("drop_sector=%d", value)) sc.drop_sector = value;
     if ($value$plusargs("restart=%d", value)) sc.restart_read = value != 0;
+    if ($value$plusargs("abort_early=%d", value)) sc.abort_early = value != 0;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -294,7 +295,7 @@ class rfl_tb_env;
   // ===========================================================================
 
   function bit lock_kind();
-    return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush};
+    return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush} || sc.abort_early;
   endfunction
 
   // STATUS.CFG_LOCKED against the reads pushed and the model's finished

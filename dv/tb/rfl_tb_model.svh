@@ -437,6 +437,11 @@ class rfl_tb_model;
     lo = data_bit_at(k, action.clock - LatencyMax - SlackClocks);
     hi = data_bit_at(k, action.clock + SlackClocks);
     if (lo < 0) lo = 0;
+    // aborted before its first data bit, so the read sends nothing
+    if (hi <= 0) begin
+      abort_close();
+      return;
+    end
     add_bits(k, 0, lo);
     if (open == null || (open.bits.size() + (hi - lo)) >= open.len_bits)
       $fatal(1, "model: abort window [%0d, %0d] crosses a sector boundary", lo, hi);

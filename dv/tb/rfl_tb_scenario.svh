@@ -120,6 +120,7 @@ class rfl_tb_scenario;
   int           sync_errors;
   int unsigned  drop_sector;
   bit           restart_read;
+  bit           abort_early;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -218,6 +219,7 @@ class rfl_tb_scenario;
     this.sync_errors     = 2;
     this.drop_sector     = 0;
     this.restart_read    = 1;
+    this.abort_early     = 0;
     this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -457,6 +459,9 @@ class rfl_tb_scenario;
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
     if (act == ActRstChan) stall_budget = 256;
     action      = new(act, AnchorData, 0, sector * sector_bits + cut);
+    // In the preamble, one clock after the rise, while the first fragment
+    // is still queued ahead of the framer
+    if (abort_early) action.offset = int'(lanes) - int'(preamble_bits + sync_len);
     action.hold = hold_clocks;
     if (restart_read) action.after.push_back(new_desc(2 * sector_bits, 1, 1, 1));
     actions.push_back(action);
