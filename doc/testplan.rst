@@ -495,3 +495,50 @@ The build is selected with ``LANES``, ``TAPS`` and ``DEPTH``, for example
 ``make test-top LANES=4 TAPS=8 DEPTH=16``. ``TB_ONLY`` limits the run to the
 named cases. A case marked ``xfail`` that fails is reported as XFAIL and does
 not fail the target. Any other failing case fails it.
+
+7. Mutants
+==========
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
+one RTL line each, drawn by ``dv/mutants/draw.sh`` from a fixed list of
+operators. None of them is ever applied to the product. ``make mutants``
+copies the tree once per row, replaces the row's line with its new text and
+runs the row's test on the copy, two rows at a time. The columns are given
+below.
+
+==========  ==================================================================
+Column      Content
+==========  ==================================================================
+id          row name, m01 upward, never reused
+unit        unit of the drawn file
+class       control or data, as the draw classified the line
+file, line  RTL file and line number of the fault
+old, new    the whole line before and after the fault
+test        make target, a target narrowed to cases as ``test-top:a+b``, or
+            ``equiv``
+status      result of the last recorded run
+reason      reason of a waiver, empty otherwise
+==========  ==================================================================
+
+A narrowed test runs the target with ``TB_ONLY`` set to the listed cases.
+Each distinct test first runs on an unmodified copy and must pass. A row then
+gets four times that baseline time plus two minutes. An ``equiv`` row is
+checked with Yosys's equivalence passes on the mutated module against the
+original one. The statuses are listed below.
+
+================  ===========================================================
+Status            Meaning
+================  ===========================================================
+killed            the test failed through a check, an assertion or its
+                  cycle watchdog
+equivalent        the mutated module was proved equivalent
+survived          the test passed, which fails the target unless waived
+no-build          the copy did not build, so the row may leave the table
+line-gone         the line no longer holds the old text, so the row may leave
+timeout           the wall-clock limit was reached, which fails the target
+pending           the row's test was not run
+================  ===========================================================
+
+At most two rows may be waived. ``MUTANTS_ONLY`` limits a run to the listed
+row ids or units, and ``MUTANTS_RECORD=1`` writes the statuses back into the
+table.

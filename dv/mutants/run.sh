@@ -8,7 +8,7 @@
 # A row's test is a make target, optionally narrowed to some of its cases as
 # target:case+case, which runs the target with TB_ONLY set to those cases.
 # Rows whose target is not named are pending, and so are rows left out of
-# MUTANTS_ONLY when it lists row ids. MUTANTS_RECORD=1 writes the status of
+# MUTANTS_ONLY when it lists row ids or units. MUTANTS_RECORD=1 writes the status of
 # every row back into the table.
 
 set -uo pipefail
@@ -145,7 +145,7 @@ run_ids=""
 tests=""
 for id in $rows; do
   test=$(field "$id" 8)
-  [ -z "${MUTANTS_ONLY:-}" ] || case " $MUTANTS_ONLY " in *" $id "*) ;; *) continue ;; esac
+  [ -z "${MUTANTS_ONLY:-}" ] || case " $MUTANTS_ONLY " in *" $id "* | *" $(field "$id" 2) "*) ;; *) continue ;; esac
   case $active in
     *" $(test_target "$test") "*)
       run_ids="$run_ids $id"
