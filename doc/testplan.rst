@@ -521,8 +521,9 @@ reason      reason of a waiver, empty otherwise
 ==========  ==================================================================
 
 A narrowed test runs the target with ``TB_ONLY`` set to the listed cases.
-Each distinct test first runs on an unmodified copy and must pass. A row then
-gets four times that baseline time plus two minutes. An ``equiv`` row is
+The rows of one target share a baseline, one run on an unmodified copy of
+every case their tests name, which must pass. A row then gets four times
+that baseline time plus two minutes. An ``equiv`` row is
 checked with Yosys's equivalence passes on the mutated module against the
 original one. The statuses are listed below.
 

@@ -24,8 +24,7 @@ moved_to() {
   grep -nxF -- "$(field "$1" 6)" "$root/$(field "$1" 4)" | cut -d : -f 1 | tr '\n' ' '
 }
 
-# File name and make command line of a test
-test_key() { echo "${1//[:+]/_}"; }
+# Make target and cases of a test
 test_target() { echo "${1%%:*}"; }
 test_cases() { case $1 in *:*) echo "${1#*:}" | tr '+' ' ' ;; esac; }
 
@@ -92,12 +91,13 @@ EOF
 # One baseline or one mutant, called back through xargs
 # =============================================================================
 
-# The unmutated tree must pass first. A mutant gets four times the baseline
-# wall-clock time plus two minutes, and a time-out is reported, not counted
-# as a kill.
+# The unmutated tree must pass first. Rows of one target share a baseline
+# that runs every case their tests name. A mutant gets four times the
+# baseline wall-clock time plus two minutes, and a time-out is reported, not
+# counted as a kill.
 if [ "${1:-}" = --baseline ]; then
   test=$2
-  base=$work/base-$(test_key "$test")
+  base=$work/base-$(test_target "$test")
   start=$SECONDS
   copy_tree "$base"
   status=$(run_test "$base" "$test" "$base.log" 3600)
@@ -125,7 +125,7 @@ if [ "${1:-}" = --mutant ]; then
     if [ "$test" = equiv ]; then
       status=$(run_equiv "$dir" "$file" "$work/$id.log" 900)
     else
-      status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$(test_key "$test").limit")")
+      status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$(test_target "$test").limit")")
       [ "$status" = passed ] && status=survived
     fi
   fi
@@ -142,26 +142,38 @@ fi
 active=" $* "
 rows=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
 run_ids=""
-tests=""
+declare -A cases
 for id in $rows; do
   test=$(field "$id" 8)
+  target=$(test_target "$test")
   [ -z "${MUTANTS_ONLY:-}" ] || case " $MUTANTS_ONLY " in *" $id "* | *" $(field "$id" 2) "*) ;; *) continue ;; esac
-  case $active in
-    *" $(test_target "$test") "*)
-      run_ids="$run_ids $id"
-      case " $tests equiv " in *" $test "*) ;; *) tests="$tests $test" ;; esac
-      ;;
-  esac
+  case $active in *" $target "*) ;; *) continue ;; esac
+  run_ids="$run_ids $id"
+  [ "$test" != equiv ] || continue
+  if [ "$test" = "$target" ]; then
+    cases[$target]=all
+  elif [ "${cases[$target]:-}" != all ]; then
+    cases[$target]="${cases[$target]:-} $(test_cases "$test")"
+  fi
 done
 [ -n "$run_ids" ] || { echo "mutants: no active row"; exit 1; }
+
+tests=""
+for target in "${!cases[@]}"; do
+  if [ "${cases[$target]}" = all ]; then
+    tests="$tests $target"
+  else
+    tests="$tests $target:$(printf '%s\n' ${cases[$target]} | sort -u | paste -s -d +)"
+  fi
+done
 
 rm -f "$work"/base-*.status "$work"/m*.result
 printf '%s\n' $tests | xargs -r -P 2 -n 1 "$0" --baseline
 
 failed=0
 for test in $tests; do
-  if [ "$(cat "$work/base-$(test_key "$test").status" 2> /dev/null)" != passed ]; then
-    echo "mutants: $test fails on the unmutated tree, log in $work/base-$(test_key "$test").log"
+  if [ "$(cat "$work/base-$(test_target "$test").status" 2> /dev/null)" != passed ]; then
+    echo "mutants: $test fails on the unmutated tree, log in $work/base-$(test_target "$test").log"
     failed=1
   fi
 done
@@ -171,7 +183,11 @@ done
 # Mutants and verdict
 # =============================================================================
 
-printf '%s\n' $run_ids | xargs -P 2 -n 1 "$0" --mutant
+# Longest rows first, so that the two slots end close together
+for id in $run_ids; do
+  test=$(field "$id" 8)
+  if [ "$test" = equiv ]; then echo "900 $id"; else echo "$(cat "$work/base-$(test_target "$test").limit") $id"; fi
+done | sort -k 1,1 -n -r -s | cut -d ' ' -f 2 | xargs -P 2 -n 1 "$0" --mutant
 
 waivers=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ && $10 != ""' "$table" | wc -l)
 if [ "$waivers" -gt 2 ]; then
