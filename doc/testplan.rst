@@ -456,6 +456,11 @@ x_flags               OVERFLOW by TRUNCATED
 x_split_stalled       split by stalled
 ====================  ==================================================================
 
+The last run of ``make coverage`` reached 97.7 % of the RTL lines (591 of
+605) and 95.9 % of the branches (633 of 660), with 48 property lines
+excluded, and hit every bin of these points. It took 359 s of wall-clock
+time with other jobs on the machine.
+
 6. Running
 ==========
 
@@ -543,3 +548,26 @@ pending           the row's test was not run
 At most two rows may be waived. ``MUTANTS_ONLY`` limits a run to the listed
 row ids or units, and ``MUTANTS_RECORD=1`` writes the statuses back into the
 table.
+
+7.1 Results
+-----------
+
+The last run of ``make mutants`` gave the results below. It took 1,723 s of
+wall-clock time with other jobs on the machine, of which 364 s were the
+baselines. A top-level row takes 73 s to 135 s, most of it the testbench
+build, and row m11 takes 411 s because it runs every case.
+
+==========  =====================================================
+Status      Rows
+==========  =====================================================
+killed      m01, m02, m05 to m07, m09, m10, m12 to m22, m24 to
+            m29, m31
+equivalent  m03, m04, m08
+waived      m30
+survived    m11
+==========  =====================================================
+
+Row m30 is waived with the reason given in the table. Row m11 changes the
+AGC step, and no case checks the gain, because the interface datasheet gives
+neither the AGC step nor a settling bound for the preamble power at the
+frontend output. The target fails on this row.
