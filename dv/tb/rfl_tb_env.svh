@@ -123,6 +123,11 @@ class rfl_tb_env;
     if ($value$plusargs("edge_rounds=%d", value)) sc.edge_rounds = value;
     void'($value$plusargs("drop_at=%s", sc.drop_at));
     irq_poll = $test$plusargs("irq_poll");
+    if ($value$plusargs("sync_tol=%d", value)) sc.fix_sync_tol = value;
+    if ($value$plusargs("sync_errors=%d", value)) sc.sync_errors = value;
+    if ($value$plusargs("drop_sector=%d", value)) sc.drop_sector = value;
+    if ($value$plusargs("restart=%d", value)) sc.restart_read = value != 0;
+    if ($value$plusargs("abort_early=%d", value)) sc.abort_early = value != 0;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -220,6 +225,11 @@ class rfl_tb_env;
                                sb.obs_sectors, sb.checked_bits, sb.bit_errors, apb.accesses));
     if (sc.stall_budget == 0 && sc.stall_clocks == 0)
       rfl_tb_log::info($sformatf("longest ADC to tlast latency %0d clocks", sb.latency_max));
+    if (kind != KindRegs) begin
+      rfl_tb_log::info($sformatf("FIR output checked on %0d words, %0d lanes differ",
+                                 rfl_tb_fir_stats::checked, rfl_tb_fir_stats::mismatches));
+      rfl_tb_log::check(rfl_tb_fir_stats::checked > 0, "FIR check: no equalizer word checked");
+    end
     if (rfl_tb_log::errors == 0) begin
       $display("TEST PASSED %s seed %0d", kind.name(), seed);
       $finish;
@@ -321,7 +331,8 @@ class rfl_tb_env;
   // ===========================================================================
 
   function bit lock_kind();
-    return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush, KindRstDrain};
+    return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush, KindRstDrain} ||
+        sc.abort_early;
   endfunction
 
   // STATUS.CFG_LOCKED against the reads pushed and the model's finished
