@@ -581,3 +581,53 @@ The detector decides each core block of B bits in its own window. At the
 operating point where the hard-decision BER is 1e-3, at most 0.1 % of the LLRs
 in the first and in the last U bits of a block may differ from those of a
 continuous SOVA with the same D and U, and none in the rest of the block.
+
+10.4 Timing probe
+-----------------
+
+The sampling instants of the timing unit can be observed on internal signals
+of ``rfl_timing``, which keep their names and meaning. They are listed in the
+following table.
+
+================  ==========================  ================================================
+Signal            Type                        Meaning
+================  ==========================  ================================================
+``word_valid``    logic                       a word of P samples enters the NCO
+``word_side``     ``rfl_side_t``              sideband of that word, ``rise`` on the first
+                                              word of a fragment
+``inst_valid``    logic [P:0]                 instant k of the word is interpolated
+``inst_base``     logic [P:0][clog2(P+1)-1:0] base sample index of instant k
+``inst_mu``       logic [P:0][7:0]            fractional position of instant k, 1/256 sample
+================  ==========================  ================================================
+
+The NCO registers its outputs, so ``inst_valid``, ``inst_base`` and
+``inst_mu`` in cycle t belong to the word that had ``word_valid`` in cycle
+t - 1. Let w count the words with ``word_valid``, with w = 0 for the word
+whose ``word_side.rise`` is set. The sampling position of instant k of word w,
+in ADC samples after the first sample of the rise word, is
+
+  t(w, k) = P·w + inst_base[k] - 1 + inst_mu[k] / 256
+
+The constant -1 holds because base 0 interpolates between the last sample of
+the previous word and sample 0 of the current one. At ``inst_mu`` = 0 the
+interpolant equals the sample exactly. The position is the one the
+interpolator uses, with the NCO phase truncated to eight fractional bits.
+
+The valid instants of a word always form a prefix of ``inst_valid``. Taken
+in word order, and in order of k within a word, they form the interpolant
+stream one for one, so the repacker neither drops nor adds an interpolant
+(unless ``rate_err_o`` has been raised). Let n be the index of a valid
+instant in that stream, counted from reset, and n0 the index of the first
+valid instant of the rise word. Instant n becomes lane n mod P of an output
+word. The fragment's first output word (the one with ``side.rise`` at the
+timing output) starts at the first index at or after n0 that is a multiple
+of P, so bit i of the fragment, in stream order, is the instant with
+
+  n = n0 + ((P - n0 mod P) mod P) + i
+
+The first few instants of the rise word can therefore fall in the last
+output word before the fragment. The zero-phase start jump changes only
+``inst_base`` and ``inst_mu`` of the word it is applied to, and the rule
+above holds across it. The timing output follows the instants by a fixed
+four clocks for the Horner stages plus one for the repacker, which matters
+only to a probe that lines instants up with ``data_o`` by cycle.
