@@ -589,16 +589,16 @@ The sampling instants of the timing unit can be observed on internal signals
 of ``rfl_timing``, which keep their names and meaning. They are listed in the
 following table.
 
-================  ==========================  ================================================
-Signal            Type                        Meaning
-================  ==========================  ================================================
-``word_valid``    logic                       a word of P samples enters the NCO
-``word_side``     ``rfl_side_t``              sideband of that word, ``rise`` on the first
-                                              word of a fragment
-``inst_valid``    logic [P:0]                 instant k of the word is interpolated
-``inst_base``     logic [P:0][clog2(P+1)-1:0] base sample index of instant k
-``inst_mu``       logic [P:0][7:0]            fractional position of instant k, 1/256 sample
-================  ==========================  ================================================
+================  ================================  ==============================================
+Signal            Type                              Meaning
+================  ================================  ==============================================
+``word_valid``    logic                             a word of P samples enters the NCO
+``word_side``     ``rfl_side_t``                    sideband of that word, ``rise`` on the first
+                                                    word of a fragment
+``inst_valid``    logic [P:0]                       instant k of the word is interpolated
+``inst_base``     logic [P:0][clog2(P+1)-1:0]       base sample index of instant k
+``inst_mu``       logic [P:0][7:0]                  fractional position of instant k, 1/256 sample
+================  ================================  ==============================================
 
 The NCO registers its outputs, so ``inst_valid``, ``inst_base`` and
 ``inst_mu`` in cycle t belong to the word that had ``word_valid`` in cycle
@@ -628,6 +628,6 @@ of P, so bit i of the fragment, in stream order, is the instant with
 The first few instants of the rise word can therefore fall in the last
 output word before the fragment. The zero-phase start jump changes only
 ``inst_base`` and ``inst_mu`` of the word it is applied to, and the rule
-above holds across it. The timing output follows the instants by a fixed
-four clocks for the Horner stages plus one for the repacker, which matters
-only to a probe that lines instants up with ``data_o`` by cycle.
+above holds across it. An instant reaches the repacker four clocks after it
+is valid, and it leaves in the output word registered in that clock or in a
+later one, depending on how many interpolants the repacker holds.
