@@ -70,9 +70,11 @@ TESTS += test-header
 test-header:
 	python3 dv/sw/check_header.py
 
-# Main-path cases on every parameter build other than the default
+# Main-path cases on every parameter build other than the default, and the
+# acquisition cases on the 4-lane build as well
 PARAM_BUILDS := $(filter-out 8_12_32,$(BUILDS))
 PARAM_CASES  := main_4k main_32k split
+NARROW_CASES := no_desc rst_chan offset_plus offset_minus
 
 TESTS += test-builds
 
@@ -80,7 +82,8 @@ TESTS += test-builds
 test-builds:
 	$(foreach b,$(PARAM_BUILDS),$(MAKE) --no-print-directory test-top \
 	  LANES=$(word 1,$(subst _, ,$(b))) TAPS=$(word 2,$(subst _, ,$(b))) \
-	  DEPTH=$(word 3,$(subst _, ,$(b))) TB_ONLY="$(PARAM_CASES)" &&) true
+	  DEPTH=$(word 3,$(subst _, ,$(b))) \
+	  TB_ONLY="$(PARAM_CASES) $(if $(filter 4_%,$(b)),$(NARROW_CASES))" &&) true
 
 test:
 	@mkdir -p $(BUILD)

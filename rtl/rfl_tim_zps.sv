@@ -45,21 +45,31 @@ module rfl_tim_zps
   localparam int unsigned SubSamples = 16;
   localparam int unsigned SubWords = SubSamples / Lanes;
   localparam int unsigned LogLanes = $clog2(Lanes);
-  localparam int unsigned MaxLogSubs = 5;
+  localparam int unsigned MaxSubs = 32;
+  localparam int unsigned SubWidth = $clog2(MaxSubs + 1);
   localparam int unsigned FracWidth = OmegaWidth - 2;
   localparam int unsigned PhaseWidth = 16;
   localparam int unsigned CordicIn = 14;
-  localparam int unsigned TagWidth = 4;
+  localparam int unsigned TagWidth = 3;
   localparam int unsigned DftWidth = SampleWidth + $clog2(SubSamples);
-  localparam int unsigned StepWidth = 4;
+  localparam int unsigned StepWidth = 5;
+  localparam int unsigned SumWidth = 26;
+  localparam int unsigned RampWidth = 30;
+  localparam int unsigned MantWidth = 10;
+  localparam int unsigned ChunkWidth = 10;
+  localparam int unsigned SlopeWidth = 32;
 
   // Solve steps, in cycles after the last word of the window is seen
   localparam int unsigned StepTarget = 3;
   localparam int unsigned StepEq = 4;
   localparam int unsigned StepSolve = 10;
-  localparam int unsigned StepExtrap = 11;
-  localparam int unsigned StepSum = 12;
-  localparam int unsigned StepFire = 13;
+  localparam int unsigned StepMoment = 11;
+  localparam int unsigned StepScale = 12;
+  localparam int unsigned StepScaleSum = 13;
+  localparam int unsigned StepNorm = 14;
+  localparam int unsigned StepExtrap = 15;
+  localparam int unsigned StepSum = 16;
+  localparam int unsigned StepFire = 17;
 
   // Frequency preset and slope limit, 2^-6 in units of 2^-24
   localparam int RhoLimit = 1 << 18;
@@ -77,8 +87,87 @@ module rfl_tim_zps
   typedef logic signed [DftWidth-1:0] dft_t;
   typedef logic [PhaseWidth-1:0] phase_t;
   typedef logic signed [CordicIn-1:0] cordic_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [RampWidth-1:0] ramp_t;
+  typedef logic signed [SlopeWidth-1:0] slope_t;
+
+  // A constant k(S) as a 10-bit mantissa and a right shift
+  typedef struct packed {
+    logic [MantWidth-1:0] mant;
+    logic [5:0]           shift;
+  } scale_t;
+
+  typedef enum logic [1:0] {
+    ScaleSlope,
+    ScaleExtrap,
+    ScaleMean
+  } scale_e;
+
+  // Least-squares constants for S sub-windows: the slope in 2^-24 UI per
+  // sample is 2N * 96 / (S (S^2 - 1)) and the extrapolation to the jump
+  // (8S + 1) times that, with 2N = sum (2i - S + 1) phi_i. The mean is 1 / S.
+  function automatic scale_t scale_of(scale_e kind, int subs);
+    real value;
+    scale_t result;
+    int shift;
+    if (subs < 2) return '0;
+    unique case (kind)
+      ScaleSlope:  value = 96.0 / (real'(subs) * (real'(subs) * real'(subs) - 1.0));
+      ScaleExtrap: value = 96.0 * (8.0 * real'(subs) + 1.0)
+                           / (real'(subs) * (real'(subs) * real'(subs) - 1.0));
+      default:     value = 1.0 / real'(subs);
+    endcase
+    shift = 0;
+    while (value * real'(1 << shift) < real'(1 << (MantWidth - 1))) shift++;
+    result.mant  = MantWidth'($rtoi(value * real'(1 << shift) + 0.5));
+    result.shift = 6'(shift);
+    return result;
+  endfunction
+
+  typedef scale_t [MaxSubs:0] scale_table_t;
+
+  function automatic scale_table_t table_of(scale_e kind);
+    scale_table_t values;
+    for (int subs = 0; subs <= MaxSubs; subs++) values[subs] = scale_of(kind, subs);
+    return values;
+  endfunction
+
+  localparam scale_table_t SlopeTable = table_of(ScaleSlope);
+  localparam scale_table_t ExtrapTable = table_of(ScaleExtrap);
+  localparam scale_table_t MeanTable = table_of(ScaleMean);
+
+  // Value times mantissa as three 10-bit chunk products, summed a stage later
+  typedef logic signed [ChunkWidth+MantWidth+2:0] part_t;
+  typedef part_t [2:0] parts_t;
+
+  function automatic parts_t chunk_products(slope_t value, logic [MantWidth-1:0] mant);
+    parts_t parts;
+    logic signed [MantWidth:0] factor;
+    factor   = $signed({1'b0, mant});
+    parts[0] = part_t'($signed({1'b0, value[ChunkWidth-1:0]}) * factor);
+    parts[1] = part_t'($signed({1'b0, value[2*ChunkWidth-1:ChunkWidth]}) * factor);
+    parts[2] = part_t'($signed(value[SlopeWidth-1:2*ChunkWidth]) * factor);
+    return parts;
+  endfunction
+
+  function automatic longint chunk_sum(parts_t parts);
+    return (longint'(parts[2]) <<< (2 * ChunkWidth)) + (longint'(parts[1]) <<< ChunkWidth)
+           + longint'(parts[0]);
+  endfunction
+
+  // Rounded arithmetic right shift
+  function automatic longint round_shift(longint value, logic [5:0] shift);
+    if (shift == '0) return value;
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
 
   function automatic int clamp(int value, int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic longint clamp_wide(longint value, longint limit);
     if (value > limit) return limit;
     if (value < -limit) return -limit;
     return value;
@@ -88,29 +177,23 @@ module rfl_tim_zps
   // Window size
   // ===========================================================================
 
-  // The window is the largest power of two of 16-sample sub-windows that
-  // fits in the dft span, at most 32 of them
+  // Every whole 16-sample sub-window of the dft span is used, at most 32
   logic [BitCountWidth-1:0] span;
   logic [BitCountWidth-1:0] subs_avail;
-  logic [              2:0] log_subs;
-  logic [              2:0] log_subs_q;
+  logic [     SubWidth-1:0] subs;
+  logic [     SubWidth-1:0] subs_q;
 
   always_comb begin
     span       = dft_end_i - dft_start_i;
     subs_avail = span >> $clog2(SubSamples);
-    log_subs   = '0;
-    for (int i = 1; i <= MaxLogSubs; i++) begin
-      if (subs_avail >= BitCountWidth'(1 << i)) begin
-        log_subs = 3'(i);
-      end
-    end
+    subs       = subs_avail >= BitCountWidth'(MaxSubs) ? SubWidth'(MaxSubs) : SubWidth'(subs_avail);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_subs_q <= '0;
+      subs_q <= '0;
     end else begin
-      log_subs_q <= log_subs;
+      subs_q <= subs;
     end
   end
 
@@ -122,17 +205,17 @@ module rfl_tim_zps
   logic                                done_q;
   logic                                bad_q;
   logic       [$clog2(SubWords+1)-1:0] word_q;
-  logic       [        MaxLogSubs-1:0] sub_q;
+  logic       [          SubWidth-1:0] sub_q;
   logic       [         StepWidth-1:0] step_q;
   logic                                start;
   logic                                in_window;
   logic                                sub_last_word;
   logic                                window_last_word;
-  logic       [        MaxLogSubs-1:0] sub_count;
+  logic       [          SubWidth-1:0] sub_count;
 
-  assign sub_count = MaxLogSubs'((1 << log_subs_q) - 1);
+  assign sub_count = subs_q - 1'b1;
   assign start            = valid_i && side_i.rg && side_i.dft && !done_q && !side_i.rise
-                            && state_q == ZpsIdle && log_subs_q != '0;
+                            && state_q == ZpsIdle && subs_q >= SubWidth'(2);
   assign in_window = valid_i && (start || state_q == ZpsMeasure);
   assign sub_last_word = word_q == ($clog2(SubWords + 1))'(SubWords - 1);
   assign window_last_word = sub_last_word && sub_q == sub_count;
@@ -205,12 +288,10 @@ module rfl_tim_zps
   logic acc_first_q;
   logic acc_last_q;
   logic acc_lead_q;
-  logic acc_half_q;
   dft_t sum_i_q;
   dft_t sum_q_q;
   logic sub_valid_q;
   logic sub_lead_q;
-  logic sub_half_q;
 
   always_ff @(posedge clk_i) begin
     dft_t acc_i;
@@ -242,19 +323,15 @@ module rfl_tim_zps
       acc_first_q <= 1'b0;
       acc_last_q  <= 1'b0;
       acc_lead_q  <= 1'b0;
-      acc_half_q  <= 1'b0;
       sub_valid_q <= 1'b0;
       sub_lead_q  <= 1'b0;
-      sub_half_q  <= 1'b0;
     end else begin
       acc_en_q    <= in_window && side_i.dft;
       acc_first_q <= start || word_q == '0;
       acc_last_q  <= start ? SubWords == 1 : sub_last_word;
       acc_lead_q  <= start || sub_q == '0;
-      acc_half_q  <= !start && (sub_q > (sub_count >> 1));
       sub_valid_q <= acc_en_q && acc_last_q;
       sub_lead_q  <= acc_lead_q;
-      sub_half_q  <= acc_half_q;
     end
   end
 
@@ -306,15 +383,15 @@ module rfl_tim_zps
     cordic_y     = cordic_t'(sum_q_q) <<< 1;
     if (sub_valid_q) begin
       cordic_valid = 1'b1;
-      cordic_tag   = {TagSub, sub_lead_q, sub_half_q};
+      cordic_tag   = {TagSub, sub_lead_q};
     end else if (state_q == ZpsSolve && step_q == StepWidth'(StepTarget)) begin
       cordic_valid = 1'b1;
-      cordic_tag   = {TagTarget, 2'b00};
+      cordic_tag   = {TagTarget, 1'b0};
       cordic_x     = target_re;
       cordic_y     = target_im;
     end else if (state_q == ZpsSolve && step_q == StepWidth'(StepEq)) begin
       cordic_valid = 1'b1;
-      cordic_tag   = {TagEq, 2'b00};
+      cordic_tag   = {TagEq, 1'b0};
       cordic_x     = eq_re_q;
       cordic_y     = eq_im_q;
     end
@@ -336,18 +413,19 @@ module rfl_tim_zps
   );
 
   // ===========================================================================
-  // Unwrap and half sums
+  // Unwrap and running sums
   // ===========================================================================
 
   // Phases are kept in bit periods (UI): four times the angle in turns,
-  // modulo one
+  // modulo one. sum_q is the sum of the unwrapped phases and ramp_q the sum
+  // of sum_q over all but the last phase, so that the first moment needs no
+  // multiply per sub-window.
   phase_t psi;
   phase_t psi_last_q;
   int     unwrap_q;
   logic   unwrap_valid_q;
-  logic   unwrap_half_q;
-  int     sum_lead_q;
-  int     sum_trail_q;
+  sum_t   sum_q;
+  ramp_t  ramp_q;
   phase_t target_angle_q;
 
   assign psi = {angle[PhaseWidth-3:0], 2'b00};
@@ -355,34 +433,29 @@ module rfl_tim_zps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unwrap_valid_q <= 1'b0;
-      unwrap_half_q  <= 1'b0;
     end else begin
-      unwrap_valid_q <= angle_valid && angle_tag[3:2] == TagSub;
-      unwrap_half_q  <= angle_tag[0];
+      unwrap_valid_q <= angle_valid && angle_tag[2:1] == TagSub;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (angle_valid && angle_tag[3:2] == TagSub) begin
+    if (angle_valid && angle_tag[2:1] == TagSub) begin
       psi_last_q <= psi;
-      if (angle_tag[1]) begin
+      if (angle_tag[0]) begin
         unwrap_q <= int'($signed(psi));
       end else begin
         unwrap_q <= unwrap_q + int'($signed(psi - psi_last_q));
       end
     end
-    if (angle_valid && angle_tag[3:2] == TagTarget) begin
+    if (angle_valid && angle_tag[2:1] == TagTarget) begin
       target_angle_q <= angle;
     end
     if (start) begin
-      sum_lead_q  <= 0;
-      sum_trail_q <= 0;
+      sum_q  <= '0;
+      ramp_q <= '0;
     end else if (unwrap_valid_q) begin
-      if (unwrap_half_q) begin
-        sum_trail_q <= sum_trail_q + unwrap_q;
-      end else begin
-        sum_lead_q <= sum_lead_q + unwrap_q;
-      end
+      sum_q  <= sum_q + sum_t'(unwrap_q);
+      ramp_q <= ramp_q + ramp_t'(sum_q);
     end
   end
 
@@ -390,32 +463,64 @@ module rfl_tim_zps
   // Solve
   // ===========================================================================
 
-  // Centre phase u_c at sample 8K - 1/2 of the window and slope rho in UI
-  // per sample, from the two half sums. All later terms are in 2^-24 UI and
+  // Least-squares line through the S sub-window phases. The centre phase is
+  // at sample 8S - 1/2 of the window. All later terms are in 2^-24 UI and
   // only their value modulo one bit is used.
-  phase_t                 centre_q;
-  phase_t                 expect_q;
-  int                     rho_q;
-  logic   [FracWidth-1:0] term_slope_q;
-  logic   [FracWidth-1:0] term_phase_q;
-  logic   [FracWidth-1:0] term_nco_q;
-  logic   [FracWidth-1:0] offset_q;
-  logic                   fire_q;
+  logic   [  SubWidth-1:0]                 moment_subs_q;
+  logic signed [SumWidth-13+SubWidth:0]    moment_hi_q;
+  logic signed [13+SubWidth:0]             moment_lo_q;
+  logic signed [RampWidth:0]               ramp_twice_q;
+  sum_t                                    mean_sum_q;
+  slope_t                                  moment_q;
+  parts_t [2:0]                            parts_q;
+  longint                                  scaled_q           [3];
+  phase_t                                  centre_q;
+  phase_t                                  expect_q;
+  int                                      rho_q;
+  logic   [FracWidth-1:0]                  term_slope_q;
+  logic   [FracWidth-1:0]                  term_phase_q;
+  logic   [FracWidth-1:0]                  term_nco_q;
+  logic   [FracWidth-1:0]                  offset_q;
+  logic                                    fire_q;
 
   always_ff @(posedge clk_i) begin
+    // 2N = (S - 1) sum - 2 ramp, the product split at bit 13
     if (state_q == ZpsSolve && step_q == StepWidth'(StepSolve)) begin
-      centre_q <= phase_t'((sum_lead_q + sum_trail_q) >>> log_subs_q);
-      rho_q <= clamp(
-          int'((longint'(sum_trail_q) - longint'(sum_lead_q) <<< (FracWidth - PhaseWidth))
-                             >>> (2 * log_subs_q + 2)),
-          RhoLimit
-      );
+      moment_subs_q <= subs_q;
+      moment_hi_q   <= $signed(sum_q[SumWidth-1:13]) * $signed({1'b0, sub_count});
+      moment_lo_q   <= $signed({1'b0, sum_q[12:0]}) * $signed({1'b0, sub_count});
+      ramp_twice_q  <= $signed({ramp_q, 1'b0});
+      mean_sum_q    <= sum_q;
       // u_exp = -1/4 turn' + 4 (arg G - arg H) + trim
       expect_q <= phase_t'(16'h8000 + ((target_angle_q - angle) << 2) + (phase_t'(trim_i) << 8));
     end
+    if (state_q == ZpsSolve && step_q == StepWidth'(StepMoment)) begin
+      moment_q <= slope_t'((longint'(moment_hi_q) <<< 13) + longint'(moment_lo_q)
+                           - longint'(ramp_twice_q));
+    end
+
+    // Constants of S as mantissa products, then their sums and shifts
+    if (state_q == ZpsSolve && step_q == StepWidth'(StepScale)) begin
+      parts_q[ScaleSlope]  <= chunk_products(moment_q, SlopeTable[moment_subs_q].mant);
+      parts_q[ScaleExtrap] <= chunk_products(moment_q, ExtrapTable[moment_subs_q].mant);
+      parts_q[ScaleMean]   <= chunk_products(slope_t'(mean_sum_q), MeanTable[moment_subs_q].mant);
+    end
+    if (state_q == ZpsSolve && step_q == StepWidth'(StepScaleSum)) begin
+      for (int k = 0; k < 3; k++) begin
+        scaled_q[k] <= chunk_sum(parts_q[k]);
+      end
+    end
+    if (state_q == ZpsSolve && step_q == StepWidth'(StepNorm)) begin
+      rho_q <= int'(clamp_wide(
+          round_shift(scaled_q[ScaleSlope], SlopeTable[moment_subs_q].shift), longint'(RhoLimit)
+      ));
+      term_slope_q <= FracWidth'(round_shift(
+          scaled_q[ScaleExtrap], ExtrapTable[moment_subs_q].shift
+      ));
+      centre_q <= phase_t'(round_shift(scaled_q[ScaleMean], MeanTable[moment_subs_q].shift));
+    end
+
     if (state_q == ZpsSolve && step_q == StepWidth'(StepExtrap)) begin
-      // rho (8K + 1): from the window centre to the first instant of the jump
-      term_slope_q <= FracWidth'((rho_q <<< (3 + log_subs_q)) + rho_q);
       term_phase_q  <= FracWidth'(longint'(phase_t'(centre_q - expect_q)) <<< (FracWidth - PhaseWidth));
       // (omega - 1) 2P: lattice drift over the two cycles to the jump
       term_nco_q <= FracWidth'((longint'(omega_i) - (64'sd1 <<< FracWidth)) <<< (LogLanes + 1));

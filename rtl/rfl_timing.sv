@@ -41,9 +41,9 @@ module rfl_timing
   localparam int unsigned ErrWidth = 2 * YWidth + $clog2(Lanes) + 2;
 
   // A word on data_i reaches the NCO NcoDelay cycles later. The ZPS needs
-  // 16 cycles from the last word of its window to the jump, so the jump
+  // 20 cycles from the last word of its window to the jump, so the jump
   // lands on the first word after the window.
-  localparam int unsigned NcoDelay = 15;
+  localparam int unsigned NcoDelay = 19;
   localparam int unsigned DelayWords = NcoDelay - 4;
   localparam int unsigned HornerDepth = 4;
 
@@ -342,6 +342,7 @@ module rfl_timing
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
 
 `ifndef SYNTHESIS
   // The stream from the frontend has no gaps

@@ -233,7 +233,7 @@
 #define RFL_SYNC_PATTERN_RESET       0x0000A1B7u
 #define RFL_SYNC_CTRL_RESET          0x00000110u
 #define RFL_SYNC_WINDOW_RESET        0x02400100u
-#define RFL_ACQ_DFT_RESET            0x00C00040u
+#define RFL_ACQ_DFT_RESET            0x01000010u
 #define RFL_ACQ_TRACK_RESET          0x00000100u
 #define RFL_ACQ_LMS_RESET            0x00000200u
 #define RFL_ACQ_TA_RESET             0x00000080u

@@ -38,6 +38,7 @@ OMEGA_NOM      = 1.0012
 SNR_DB         = 23.6
 LOCK_LIMIT     = 0.10
 JITTER_LIMIT   = 0.03
+MAX_RUN        = 16       # bits, longest run of equal bits the format allows
 
 # The word sum enters the phase path with its LSB at 2^-KP_POINT sample and
 # the frequency integrator at 2^-KI_POINT sample per bit, ahead of the shifts.
@@ -58,11 +59,24 @@ class Setup:
     kp_trk: int = 7
     ki_trk: int = 12
     track: int = 1024
+    gear_step: int = 0
     trim: float = 0.0
     cordic: int = 0
     blank: int = 2
     preamble: int = PREAMBLE
     latency: int = LOOP_DELAY
+    preset_error: float = None
+    data: str = "random"
+    max_run: int = MAX_RUN
+
+    def gains(self, bit_count):
+        """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
+        if bit_count < self.track:
+            return self.kp_acq, self.ki_acq
+        if self.gear_step == 0:
+            return self.kp_trk, self.ki_trk
+        steps = 1 + (bit_count - self.track) // self.gear_step
+        return min(self.kp_acq + steps // 2, self.kp_trk), min(self.ki_acq + steps, self.ki_trk)
 
     def jump_clock(self):
         """Clock of the NCO decision that takes the jump, rd_gate_i rise at clock 0."""
@@ -124,14 +138,17 @@ class Readback:
         a = [2 * ((t >> j) & 1) - 1 for j in range(3)]
         return g0 * a[0] + g1 * a[1] + g2 * a[2]
 
-    def readback(self, ppm, seed, omega_nom, preamble=PREAMBLE):
+    def readback(self, ppm, seed, omega_nom, preamble=PREAMBLE, data="random", run=MAX_RUN):
         """Frontend output, scenario, rise word and first preamble bit of one fragment."""
         rng = np.random.default_rng([seed, 7])
         scn = replace(self.scn, omega=omega_nom * (1 + ppm * 1e-6), phase=rng.uniform(0, 1),
                       lead=LEAD_WORDS + int(rng.integers(0, LANES)), noise_seed=seed)
-        data = rng.integers(0, 2, DATA_BITS, dtype=np.int8)
+        bits = rng.integers(0, 2, DATA_BITS, dtype=np.int8)
+        if data == "maxrun":
+            # runs of the longest allowed length, starting with a random polarity
+            bits = ((np.arange(DATA_BITS) // run + bits[0]) % 2).astype(np.int8)
         scn.fragments = [Fragment(preamble, SYNC_LEN, SYNC_PATTERN, DATA_BITS, PAD_BITS, 1,
-                                  data=data)]
+                                  data=bits)]
         bits_seed, wave_seed = np.random.SeedSequence([seed, 11]).spawn(2)
         layout = lay_out(scn, bits_seed)
         rise = int(np.argmax(layout.gate))
@@ -206,7 +223,7 @@ def farrow(x, position):
             - (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2)
 
 
-def run(channel, setup, x, rise, omega_nom, words, log=None):
+def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None):
     """Clocked timing loop: interpolant positions (samples) and decision clocks."""
     taps = channel.taps[::-1]
     span = len(taps)
@@ -221,7 +238,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None):
     decided_prev = 0.0
     word_sum = 0.0
     word_blank = False
-    word_track = False
+    word_gains = setup.gains(0)
     pending = {}
 
     tau = rise * LANES + 0.5
@@ -254,17 +271,17 @@ def run(channel, setup, x, rise, omega_nom, words, log=None):
             jump = -error / slope
             tau += jump
             step = (np.pi / 2) / slope
+            if setup.preset_error is not None:
+                step = omega * (1 + setup.preset_error * 1e-6)
             preset = step
             closed = True
             first_after_jump = len(positions)
 
         # loop corrections due in this clock
         if clock in pending:
-            total, track, decided = pending.pop(clock)
+            total, (kp, ki), decided = pending.pop(clock)
             if log is not None:
                 log.append((decided, clock))
-            kp = setup.kp_trk if track else setup.kp_acq
-            ki = setup.ki_trk if track else setup.ki_acq
             tau += total * 2.0 ** -(KP_POINT + kp)
             step += total * 2.0 ** -(KI_POINT + ki)
 
@@ -293,12 +310,14 @@ def run(channel, setup, x, rise, omega_nom, words, log=None):
             if first_after_jump is None or k < first_after_jump + setup.blank * LANES:
                 word_blank = True
             if k % LANES == 0:
-                word_track = bit_count >= setup.track
+                word_gains = setup.gains(bit_count)
             if k % LANES == LANES - 1:
                 if closed and not word_blank:
+                    if sums is not None:
+                        sums.append((bit_count, word_sum))
                     due = clock + setup.latency
-                    old = pending.get(due, (0.0, word_track, clock))
-                    pending[due] = (old[0] + word_sum, word_track, clock)
+                    old = pending.get(due, (0.0, word_gains, clock))
+                    pending[due] = (old[0] + word_sum, word_gains, clock)
                 word_sum = 0.0
                 word_blank = False
             tau += step
@@ -311,10 +330,12 @@ def run(channel, setup, x, rise, omega_nom, words, log=None):
 # =============================================================================
 
 def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
-    x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble)
+    x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
+                                        setup.max_run)
     preamble = setup.preamble
     words = (preamble + SYNC_LEN + DATA_BITS) // LANES + 4
-    positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words)
+    positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words,
+                                          omega=scn.omega)
     result = Trial(ppm, seed, channel.scn.snr_db)
 
     # interpolant times against the nearest bit instants, from bit 256 on
@@ -383,7 +404,7 @@ def timeline(setup):
 
 def print_lock(channel, setup, ppms, count, first_seed, omega_nom):
     print(f"{'ppm':>6s} {'locked':>8s} {'peak_med':>9s} {'peak_max':>9s} {'jit_mean':>9s} "
-          f"{'jit_max':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s}")
+          f"{'jit_max':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s} {'slipped':>8s}")
     for ppm in ppms:
         results = trials(channel, setup, ppm, count, first_seed, omega_nom)
         jump = np.array([r.jump_error for r in results])
@@ -392,9 +413,11 @@ def print_lock(channel, setup, ppms, count, first_seed, omega_nom):
         jitter = np.array([r.jitter for r in results])
         offset = np.array([r.offset for r in results])
         locked = sum(r.locked for r in results)
+        slipped = sum(r.slipped for r in results)
         print(f"{ppm:+6.0f} {locked:4d}/{count:<3d} {np.median(peak):9.4f} {np.max(peak):9.4f} "
               f"{np.mean(jitter):9.4f} {np.max(jitter):8.4f} {np.mean(offset):+8.4f} "
-              f"{np.sqrt(np.mean(jump ** 2)):9.4f} {np.sqrt(np.mean(preset ** 2)):10.0f}")
+              f"{np.sqrt(np.mean(jump ** 2)):9.4f} {np.sqrt(np.mean(preset ** 2)):10.0f} "
+              f"{slipped:4d}/{count:<3d}")
 
 
 def print_jitter(setup, snrs, count, first_seed):
@@ -408,6 +431,28 @@ def print_jitter(setup, snrs, count, first_seed):
         print(f"{snr:7.1f} {len(results) - np.sum([not r.locked for r in results]):4d}/{count:<3d} "
               f"{np.sqrt(np.mean(jitter ** 2)):8.4f} {np.percentile(jitter, 90):8.4f} "
               f"{np.max(jitter):8.4f}")
+
+
+def print_slope(channel, setup, count, first_seed):
+    """Detector word sum against a fixed phase error, loop open, over the data field."""
+    print(f"{'early_T':>8s} {'mean_S':>8s}")
+    errors = np.array([-0.1, -0.05, 0.0, 0.05, 0.1])
+    means = []
+    for error in errors:
+        # the trim moves the jump target, and no correction ever arrives
+        held = replace(setup, trim=-error, latency=1 << 30, preset_error=0.0)
+        sums = []
+        for seed in range(first_seed, first_seed + count):
+            x, scn, rise, _ = channel.readback(0.0, seed, 1.0, held.preamble, held.data)
+            words = (held.preamble + SYNC_LEN + DATA_BITS) // LANES
+            log = []
+            run(channel, held, x, rise, 1.0, words, omega=scn.omega, sums=log)
+            sums += [value for bit, value in log if bit >= held.preamble + SYNC_LEN]
+        means.append(np.mean(sums))
+        print(f"{error:+8.2f} {means[-1]:8.1f}")
+    slope = np.polyfit(errors, means, 1)[0]
+    print(f"slope {slope:.0f} per T per word, phase gain {slope * 2.0 ** -(KP_POINT + setup.kp_acq):.4f} "
+          f"per word at KP {setup.kp_acq}")
 
 
 def numbers(text, kind=float):
@@ -428,7 +473,15 @@ def main(argv):
     parser.add_argument("--window", type=int, default=Setup.window, help="sub-window in samples")
     parser.add_argument("--gains", default=f"{Setup.kp_acq},{Setup.ki_acq},{Setup.kp_trk},"
                         f"{Setup.ki_trk}", help="KP_ACQ,KI_ACQ,KP_TRK,KI_TRK")
-    parser.add_argument("--track", type=int, default=Setup.track, help="ACQ_TRACK in bits")
+    parser.add_argument("--track", type=int, default=Setup.track, help="ACQ_GEAR in bits")
+    parser.add_argument("--gear-step", type=int, default=Setup.gear_step,
+                        help="bits per gear step after ACQ_GEAR, 0 for one switch")
+    parser.add_argument("--preset-error", type=float, default=None,
+                        help="force the frequency preset this many ppm off the true omega")
+    parser.add_argument("--data", choices=("random", "maxrun"), default=Setup.data,
+                        help="data field content")
+    parser.add_argument("--max-run", type=int, default=MAX_RUN,
+                        help="run length of the maxrun data field, bits")
     parser.add_argument("--trim", type=float, default=Setup.trim, help="ZPS trim in T")
     parser.add_argument("--cordic", type=int, default=Setup.cordic,
                         help="CORDIC iterations on 8-bit samples, 0 for atan2")
@@ -438,6 +491,8 @@ def main(argv):
     parser.add_argument("--latency", type=int, default=LOOP_DELAY, help="loop clocks")
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
     parser.add_argument("--jitter-snr", help="list of SNRs for the jitter table at omega = 1")
+    parser.add_argument("--slope", action="store_true",
+                        help="detector slope with the loop open, at omega = 1")
     args = parser.parse_args(argv[1:])
 
     start, end = numbers(args.dft, int)
@@ -445,7 +500,9 @@ def main(argv):
     setup = Setup(site=args.site, delay=args.delay, dft_start=start, dft_end=end,
                   window=args.window, kp_acq=kp_acq, ki_acq=ki_acq, kp_trk=kp_trk,
                   ki_trk=ki_trk, track=args.track, trim=args.trim, cordic=args.cordic,
-                  blank=args.blank, preamble=args.preamble, latency=args.latency)
+                  blank=args.blank, preamble=args.preamble, latency=args.latency,
+                  gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
+                  max_run=args.max_run)
 
     if args.timeline:
         for clock, event in timeline(setup):
@@ -456,10 +513,13 @@ def main(argv):
         return 0
 
     channel = Readback(args.snr)
+    if args.slope:
+        print_slope(channel, setup, args.trials, args.seed)
+        return 0
     print(f"snr {args.snr} dB, omega_nom {args.omega_nom}, site {setup.site}, delay {setup.delay}, "
           f"DFT {setup.dft_start}..{setup.dft_end} in {setup.window}-sample windows, "
           f"jump at clock {setup.jump_clock()} (word {setup.jump_word()}), gains {args.gains}, "
-          f"track {setup.track}")
+          f"gear {setup.track} step {setup.gear_step}, data {setup.data}")
     print_lock(channel, setup, numbers(args.ppm), args.trials, args.seed, args.omega_nom)
     return 0
 

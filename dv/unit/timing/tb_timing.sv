@@ -21,6 +21,7 @@ module tb_timing;
   // Sampling phase limits in bit periods
   localparam real JumpTolerance = 0.04;
   localparam real HoldTolerance = 0.06;
+  localparam real PresetTolerance = 20.0;
   localparam int SettleCycles = 150;
 
   // The longest passing run is about 10,000 clocks (P = 4)
@@ -249,6 +250,7 @@ module tb_timing;
   longint open_next = 0;
   real    max_err_after = 0.0;
   real    jump_err = 1.0;
+  real    preset_ppm = 1.0e6;
   int     hold_from = -1;
   int     checked = 0;
   int     mismatches = 0;
@@ -298,6 +300,10 @@ module tb_timing;
       if (longint'(u_dut.u_nco.nco_omega_q) != last_omega) begin
         omega_changes.push_back(cycle);
         last_omega = longint'(u_dut.u_nco.nco_omega_q);
+      end
+      if (u_dut.u_loop.preset_i) begin
+        preset_ppm = ((real'(cfg.omega_nom) + real'(u_dut.u_loop.preset_freq_i)) / real'(One)
+                      / omega_now - 1.0) * 1.0e6;
       end
       if (u_dut.u_repack.overflow) overflowed = 1;
       if (rate_err) rate_errs++;
@@ -433,6 +439,7 @@ module tb_timing;
     last_omega     = -1;
     max_err_after  = 0.0;
     jump_err       = 1.0;
+    preset_ppm     = 1.0e6;
     hold_from      = -1;
     checked        = 0;
     mismatches     = 0;
@@ -539,8 +546,11 @@ module tb_timing;
     run_until_drained(40);
 
     $display(
-        "zps offset %f omega %f: jump at cycle %p, error after jump %f T, worst hold error %f T, lock %0d",
-        offset, omega, jump_cycles, jump_err, max_err_after, lock);
+        "zps offset %f omega %f: jump at cycle %p, error after jump %f T, preset %0.1f ppm off, worst hold error %f T, lock %0d",
+        offset, omega, jump_cycles, jump_err, preset_ppm, max_err_after, lock);
+    if (preset_ppm > PresetTolerance || preset_ppm < -PresetTolerance) begin
+      fail($sformatf("frequency preset %0.1f ppm off", preset_ppm));
+    end
     if (jump_cycles.size() != 1) fail($sformatf("%0d jumps, expected 1", jump_cycles.size()));
     if (jump_err > JumpTolerance) fail($sformatf("phase error %f T after the jump", jump_err));
     if (max_err_after > HoldTolerance) fail($sformatf("phase error %f T in hold", max_err_after));
