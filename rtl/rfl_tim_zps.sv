@@ -105,7 +105,8 @@ module rfl_tim_zps
 
   // Least-squares constants for S sub-windows: the slope in 2^-24 UI per
   // sample is 2N * 96 / (S (S^2 - 1)) and the extrapolation to the jump
-  // (8S + 1) times that, with 2N = sum (2i - S + 1) phi_i. The mean is 1 / S.
+  // (8S + 1 - P) times that, with 2N = sum (2i - S + 1) phi_i. The mean is
+  // 1 / S.
   function automatic scale_t scale_of(scale_e kind, int subs);
     real value;
     scale_t result;
@@ -113,7 +114,7 @@ module rfl_tim_zps
     if (subs < 2) return '0;
     unique case (kind)
       ScaleSlope:  value = 96.0 / (real'(subs) * (real'(subs) * real'(subs) - 1.0));
-      ScaleExtrap: value = 96.0 * (8.0 * real'(subs) + 1.0)
+      ScaleExtrap: value = 96.0 * (8.0 * real'(subs) + 1.0 - real'(Lanes))
                            / (real'(subs) * (real'(subs) * real'(subs) - 1.0));
       default:     value = 1.0 / real'(subs);
     endcase

@@ -42,8 +42,10 @@ module rfl_timing
 
   // A word on data_i reaches the NCO NcoDelay cycles later. The ZPS needs
   // 20 cycles from the last word of its window to the jump, so the jump
-  // lands on the first word after the window.
-  localparam int unsigned NcoDelay = 19;
+  // lands on the last word of the window. One word later, a backward jump
+  // at -1,000 ppm could move the first bit after the window into the word
+  // before the jump.
+  localparam int unsigned NcoDelay = 20;
   localparam int unsigned DelayWords = NcoDelay - 4;
   localparam int unsigned HornerDepth = 4;
 

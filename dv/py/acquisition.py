@@ -25,7 +25,7 @@ FARROW_DELAY   = 8        # clocks, NCO decision to interpolant word out
 LOOP_DELAY     = 18       # clocks, NCO decision to its correction
 DFT_DELAY      = 2        # clocks, word sum and sub-window accumulator
 CORDIC_DELAY   = 6        # clocks, 12 vectoring iterations
-FIT_DELAY      = 5        # clocks, unwrap, weight, accumulate, extrapolate, scale
+FIT_DELAY      = 12       # clocks, unwrap, sums, least-squares scaling, extrapolation
 
 PREAMBLE       = 256
 SYNC_LEN       = 16
@@ -50,14 +50,14 @@ KI_POINT       = 18
 class Setup:
     """Acquisition schedule, estimator and loop settings."""
     site: str = "input"
-    delay: int = 13
+    delay: int = 20
     dft_start: int = 16
     dft_end: int = 256
     window: int = 16
     kp_acq: int = 6
     ki_acq: int = 8
     kp_trk: int = 7
-    ki_trk: int = 12
+    ki_trk: int = 9
     track: int = 1024
     gear_step: int = 0
     trim: float = 0.0
