@@ -14,11 +14,8 @@ module rfl_tim_loop
     // verilator lint_on SYNCASYNCNET
     input  logic                         err_valid_i,
     input  logic signed [  ErrWidth-1:0] err_i,
-    input  logic                         track_i,
-    input  logic        [           3:0] kp_acq_i,
-    input  logic        [           3:0] ki_acq_i,
-    input  logic        [           3:0] kp_trk_i,
-    input  logic        [           3:0] ki_trk_i,
+    input  logic        [           3:0] kp_i,
+    input  logic        [           3:0] ki_i,
     input  logic        [OmegaWidth-1:0] omega_nom_i,
     input  logic                         clear_i,
     input  logic                         preset_i,
@@ -56,15 +53,11 @@ module rfl_tim_loop
   // Gains
   // ===========================================================================
 
-  logic  [3:0] kp;
-  logic  [3:0] ki;
-  wide_t       prop;
-  wide_t       step;
+  wide_t prop;
+  wide_t step;
 
-  assign kp   = track_i ? kp_trk_i : kp_acq_i;
-  assign ki   = track_i ? ki_trk_i : ki_acq_i;
-  assign prop = err_valid_i ? (wide_t'(err_i) <<< PropShift) >>> kp : wide_t'(0);
-  assign step = err_valid_i ? (wide_t'(err_i) <<< IntShift) >>> ki : wide_t'(0);
+  assign prop = err_valid_i ? (wide_t'(err_i) <<< PropShift) >>> kp_i : wide_t'(0);
+  assign step = err_valid_i ? (wide_t'(err_i) <<< IntShift) >>> ki_i : wide_t'(0);
 
   // ===========================================================================
   // Integrator and omega

@@ -49,6 +49,13 @@ module rfl_timing
   localparam int unsigned DelayWords = NcoDelay - 4;
   localparam int unsigned HornerDepth = 4;
 
+  // Gear-down: from ACQ_GEAR bits on, KI grows by one shift every
+  // GearStepBits and KP by one every two steps, until both reach their
+  // tracking values
+  localparam int unsigned GearStepBits = 128;
+  localparam int unsigned ShiftWidth = 4;
+  localparam int unsigned GearWidth = ShiftWidth + 2;
+
   // ===========================================================================
   // Input register
   // ===========================================================================
@@ -75,21 +82,54 @@ module rfl_timing
   // Gear shift
   // ===========================================================================
 
-  // Bits since the gate rise, counted at the input register. Counting stops
-  // once the tracking gains are selected, so the counter never wraps.
-  logic [BitCountWidth-1:0] gear_bits_q;
+  // Bits since the gate rise, counted at the input register, against the
+  // bit count of the next step. Counting stops once the tracking gains are
+  // reached, so neither counter wraps.
+  logic [BitCountWidth:0]   gear_bits_q;
+  logic [BitCountWidth:0]   gear_next_q;
+  logic [    GearWidth-1:0] gear_step_q;
   logic                     gear_track_q;
+  logic [    ShiftWidth-1:0] gear_kp_q;
+  logic [    ShiftWidth-1:0] gear_ki_q;
+  logic                     gear_due;
+  logic [    GearWidth-1:0] gear_step_next;
+  logic [    GearWidth-1:0] gear_kp_sum;
+  logic [    GearWidth-1:0] gear_ki_sum;
+  logic [    ShiftWidth-1:0] gear_kp;
+  logic [    ShiftWidth-1:0] gear_ki;
+
+  assign gear_due       = gear_bits_q >= gear_next_q;
+  assign gear_step_next = gear_step_q + GearWidth'(gear_due);
+
+  always_comb begin
+    gear_kp_sum = GearWidth'(cfg_i.kp_acq) + (gear_step_next >> 1);
+    gear_ki_sum = GearWidth'(cfg_i.ki_acq) + gear_step_next;
+    gear_kp     = gear_kp_sum >= GearWidth'(cfg_i.kp_trk) ? cfg_i.kp_trk : ShiftWidth'(gear_kp_sum);
+    gear_ki     = gear_ki_sum >= GearWidth'(cfg_i.ki_trk) ? cfg_i.ki_trk : ShiftWidth'(gear_ki_sum);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gear_bits_q  <= '0;
+      gear_next_q  <= '0;
+      gear_step_q  <= '0;
       gear_track_q <= 1'b0;
+      gear_kp_q    <= '0;
+      gear_ki_q    <= '0;
     end else if (in_valid_q && in_side_q.rise) begin
-      gear_bits_q  <= BitCountWidth'(Lanes);
-      gear_track_q <= cfg_i.acq_gear == '0;
+      gear_bits_q  <= (BitCountWidth + 1)'(Lanes);
+      gear_next_q  <= (BitCountWidth + 1)'(cfg_i.acq_gear);
+      gear_step_q  <= '0;
+      gear_track_q <= 1'b0;
+      gear_kp_q    <= cfg_i.kp_acq;
+      gear_ki_q    <= cfg_i.ki_acq;
     end else if (in_valid_q && !gear_track_q) begin
-      gear_bits_q  <= gear_bits_q + BitCountWidth'(Lanes);
-      gear_track_q <= gear_bits_q >= cfg_i.acq_gear;
+      gear_bits_q  <= gear_bits_q + (BitCountWidth + 1)'(Lanes);
+      gear_next_q  <= gear_next_q + (gear_due ? (BitCountWidth + 1)'(GearStepBits) : '0);
+      gear_step_q  <= gear_step_next;
+      gear_track_q <= gear_kp == cfg_i.kp_trk && gear_ki == cfg_i.ki_trk;
+      gear_kp_q    <= gear_kp;
+      gear_ki_q    <= gear_ki;
     end
   end
 
@@ -312,11 +352,8 @@ module rfl_timing
       .rst_ni       (rst_ni),
       .err_valid_i  (err_valid),
       .err_i        (err),
-      .track_i      (gear_track_q),
-      .kp_acq_i     (cfg_i.kp_acq),
-      .ki_acq_i     (cfg_i.ki_acq),
-      .kp_trk_i     (cfg_i.kp_trk),
-      .ki_trk_i     (cfg_i.ki_trk),
+      .kp_i         (gear_kp_q),
+      .ki_i         (gear_ki_q),
       .omega_nom_i  (cfg_i.omega_nom),
       .clear_i      (word_valid && word_side.rise && word_side.first),
       .preset_i     (zps_preset),
@@ -363,10 +400,24 @@ module rfl_timing
   // The gear returns to the acquisition gains only at a fragment start
   property p_gear_hold;
     @(posedge clk_i) disable iff (!rst_ni)
-    gear_track_q && !(in_valid_q && in_side_q.rise) |=> gear_track_q;
+    gear_track_q && !(in_valid_q && in_side_q.rise) |=> gear_track_q && $stable(
+        gear_kp_q
+    ) && $stable(
+        gear_ki_q
+    );
   endproperty
   a_gear_hold :
   assert property (p_gear_hold);
+
+  // Every step moves the shifts by at most one
+  property p_gear_step;
+    @(posedge clk_i) disable iff (!rst_ni)
+    !(in_valid_q && in_side_q.rise) && !gear_track_q |=> gear_ki_q <= $past(
+        gear_ki_q
+    ) + 1'b1 || gear_ki_q == cfg_i.ki_trk;
+  endproperty
+  a_gear_step :
+  assert property (p_gear_step);
 
   // The jump and the integrator preset never meet a fragment start
   property p_jump_not_rise;

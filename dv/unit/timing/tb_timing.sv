@@ -22,6 +22,7 @@ module tb_timing;
   localparam real JumpTolerance = 0.04;
   localparam real HoldTolerance = 0.06;
   localparam real PresetTolerance = 20.0;
+  localparam int GearStepBits = 128;
   localparam int SettleCycles = 150;
 
   // The longest passing run is about 10,000 clocks (P = 4)
@@ -260,6 +261,7 @@ module tb_timing;
   int     gear_fed = -1;
   int     gear_errors = 0;
   int     gear_acq_words = 0;
+  int     gear_mid_words = 0;
   int     gear_trk_words = 0;
 
   function automatic real phase_error(longint pos);
@@ -308,18 +310,32 @@ module tb_timing;
       if (u_dut.u_repack.overflow) overflowed = 1;
       if (rate_err) rate_errs++;
 
-      // Gear: the tracking gains apply from the second clock after the word
-      // at ACQ_GEAR bits is applied to the input
+      // Gear: the first step applies from the second clock after the word at
+      // ACQ_GEAR bits is applied to the input, then one every GearStepBits.
+      // The gains are checked where the loop filter uses them.
       if (gear_word >= 0) begin
-        automatic bit want_track = gear_fed >= 0 && cycle >= gear_fed + 2;
-        if (u_dut.u_loop.track_i !== want_track) begin
+        automatic int steps = 0;
+        automatic int want_kp;
+        automatic int want_ki;
+        if (gear_fed >= 0 && cycle >= gear_fed + 2) begin
+          steps = 1 + (cycle - gear_fed - 2) / (GearStepBits / Lanes);
+        end
+        want_kp = int'(cfg.kp_acq) + steps / 2;
+        want_ki = int'(cfg.ki_acq) + steps;
+        if (want_kp > int'(cfg.kp_trk)) want_kp = int'(cfg.kp_trk);
+        if (want_ki > int'(cfg.ki_trk)) want_ki = int'(cfg.ki_trk);
+        if (u_dut.u_loop.err_valid_i
+            && (int'(u_dut.u_loop.kp_i) != want_kp || int'(u_dut.u_loop.ki_i) != want_ki)) begin
           gear_errors++;
-          if (gear_errors < 4)
-            fail($sformatf("gear %0b, expected %0b", u_dut.u_loop.track_i, want_track));
+          if (gear_errors < 4) begin
+            fail($sformatf("gains KP %0d KI %0d, expected %0d %0d", u_dut.u_loop.kp_i,
+                           u_dut.u_loop.ki_i, want_kp, want_ki));
+          end
         end
         if (u_dut.u_loop.err_valid_i) begin
-          if (want_track) gear_trk_words++;
-          else gear_acq_words++;
+          if (steps == 0) gear_acq_words++;
+          else if (want_kp == int'(cfg.kp_trk) && want_ki == int'(cfg.ki_trk)) gear_trk_words++;
+          else gear_mid_words++;
         end
       end
 
@@ -450,6 +466,7 @@ module tb_timing;
     gear_fed       = -1;
     gear_errors    = 0;
     gear_acq_words = 0;
+    gear_mid_words = 0;
     gear_trk_words = 0;
     repeat (4) @(posedge clk);
     #0.5ns rst_n = 1'b1;
@@ -559,10 +576,11 @@ module tb_timing;
     if (mismatches != 0) fail($sformatf("%0d Farrow mismatches", mismatches));
     if (checked < (preamble_bits + data_bits) / 2) fail("too few interpolants checked");
     if (gear_fed < 0) fail("the word at ACQ_GEAR was never applied");
-    if (gear_acq_words == 0 || gear_trk_words == 0) begin
+    if (gear_acq_words == 0 || gear_mid_words == 0 || gear_trk_words == 0) begin
       fail($sformatf(
-           "%0d words with acquisition gains, %0d with tracking gains",
+           "%0d words with acquisition gains, %0d between, %0d with tracking gains",
            gear_acq_words,
+           gear_mid_words,
            gear_trk_words
            ));
     end
