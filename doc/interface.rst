@@ -177,8 +177,11 @@ so every later unit sees it as a gap.
 The acquisition schedule is a set of bit counts from the rise of the read
 gate, all multiples of P. It drives the sideband bits listed in section 5.2.
 The timing loop closes at its zero-phase correction with the acquisition
-gains and shifts to the tracking gains ACQ_GEAR bits after the rise, counted
-at the timing unit's input.
+gains. From ACQ_GEAR bits after the rise, counted at the timing unit's
+input, the gains are geared down in steps of 256 bits. At step n (n = 1 at
+ACQ_GEAR) the shifts are min(KI_ACQ + n, KI_TRK) and
+min(KP_ACQ + floor(n/2), KP_TRK). They hold once both reach their tracking
+values.
 
 4.4 Back half
 -------------
@@ -334,13 +337,13 @@ Offset    Name              Access  Reset        Fields
 0x044     SYNC_PATTERN      CFG     0x0000A1B7   [31:0] mark, last SYNC_LEN bits used
 0x048     SYNC_CTRL         CFG     0x110        [5:0] SYNC_LEN (8 to 32), [9:8] SYNC_TOL (0 to 2)
 0x04C     SYNC_WINDOW       CFG     0x02400100   [15:0] SYNC_WIN_START, [31:16] SYNC_WIN_END
-0x060     ACQ_DFT           CFG     0x00C00040   [15:0] ACQ_DFT_START, [31:16] ACQ_DFT_END
+0x060     ACQ_DFT           CFG     0x01000010   [15:0] ACQ_DFT_START, [31:16] ACQ_DFT_END
 0x064     ACQ_TRACK         CFG     0x100        [15:0] ACQ_TRACK
 0x068     ACQ_LMS           CFG     0x200        [15:0] ACQ_LMS
 0x06C     ACQ_TA            CFG     0x80         [15:0] ACQ_TA
-0x070     ACQ_GEAR          CFG     0x400        [15:0] ACQ_GEAR
+0x070     ACQ_GEAR          CFG     0x300        [15:0] ACQ_GEAR
 0x080     OMEGA_NOM         CFG     0x1000000    [25:0] ω_nom, unsigned 2.24
-0x084     LOOP_GAINS        CFG     0x9786       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
+0x084     LOOP_GAINS        CFG     0x9776       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
                                                  [15:12] KI_TRK (right shifts)
 0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
 0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T
@@ -631,3 +634,18 @@ output word before the fragment. The zero-phase start jump changes only
 above holds across it. An instant reaches the repacker four clocks after it
 is valid, and it leaves in the output word registered in that clock or in a
 later one, depending on how many interpolants the repacker holds.
+
+10.5 Zero-phase start
+---------------------
+
+The zero-phase start measures the 2T preamble on the frontend output over K
+sub-windows of 16 samples, where K is the number of whole sub-windows in
+ACQ_DFT_END - ACQ_DFT_START bits, at most 32. With K below 2 it does not run
+and the loop stays open for the fragment. Sub-window i holds I and Q of its
+samples against the sequence 1, -j, -1, j, and its phase φ_i is taken in
+bits. The frequency preset is ω = 1 - ρ, limited to ω_nom ± 2^-6, where ρ is
+the least-squares slope of the unwrapped φ_i in bits per sample. The phase
+jump is applied to the last word of the window, so that its first instant
+lies on the line fitted through the φ_i, moved by the target and FIR phases
+at 1/(4T) and by ZPS_TRIM. When ``ta`` is seen in the window the jump is
+zero and ω is not preset.

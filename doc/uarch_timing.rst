@@ -141,12 +141,22 @@ counted from their own ``rise``, so the blanking needs no tag on the word.
 
 A counter at the input register counts the bits of every word from the word
 with ``rise``. The acquisition gains (KP_ACQ, KI_ACQ) apply until the word at
-ACQ_GEAR bits has been registered and the tracking gains (KP_TRK, KI_TRK)
-from the next cycle on. The gear returns to the acquisition gains at the next
-``rise``, and ACQ_GEAR = 0 selects the tracking gains for the whole fragment.
-The loop is open until the jump (section 3.8), so in practice the acquisition
-gains run from the jump to ACQ_GEAR. With err the word error, the loop filter
-computes
+ACQ_GEAR bits has been registered. From the next cycle on the gains are
+geared down in steps of 256 bits. Step n (n = 1 at ACQ_GEAR, n = 2 at
+ACQ_GEAR + 256 bits, and so on) uses
+
+* ``Ki = min(KI_ACQ + n, KI_TRK)``
+* ``Kp = min(KP_ACQ + floor(n/2), KP_TRK)``
+
+until both shifts equal their tracking values, which are then held to the
+end of the fragment. Raising Ki by two for every step of Kp keeps the
+damping of the loop, so no step leaves a large phase transient. The gear
+returns to the acquisition gains at the next ``rise``, and ACQ_GEAR = 0
+starts the steps at the first word. The loop is open until the jump
+(section 3.8), so in practice the acquisition gains run from the jump to
+ACQ_GEAR. With the reset gains (KP 6, KI 7 to KP 7, KI 9) and ACQ_GEAR of
+768 bits the steps are KP 6 KI 8 from bit 768 and KP 7 KI 9 from bit 1,024.
+With err the word error, the loop filter computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
 * ``prop  = err · 2^(11 - Kp)`` in units of 2^-24, limited to ±2^-7
@@ -158,25 +168,28 @@ NCO and is preset by the ZPS.
 
 At P = 8 a word error S moves the phase by S·2^-(10 + Kp) samples and the
 frequency by S·2^-(18 + Ki) samples per bit, which is the alignment of the
-floating-point acquisition model. The detector slope is about 3,450 per T
-per word on random data, both in that model and at the top level. The loop
-gains that follow are listed below.
+floating-point acquisition model. The detector slope on random data falls
+with the SNR because the slicer decisions feed it. The model measures 1,370
+per T per word at 23.6 dB and 2,970 at 30 dB with the loop open
+(``acquisition.py --slope``). The loop gains that follow are listed below,
+the frequency gain counting the P = 8 bits of a word.
 
-=======  ===========================  ==========================
-Shift    Phase gain per word          Frequency gain per word²
-=======  ===========================  ==========================
-6        0.053 (Kp)                   1.6e-3 (Ki)
-7        0.026 (Kp)                   8.2e-4 (Ki)
-8        0.013 (Kp)                   4.1e-4 (Ki)
-9        0.0066 (Kp)                  2.1e-4 (Ki)
-=======  ===========================  ==========================
+=======  ==================  ==================  ====================  ====================
+Shift    Phase gain          Phase gain          Frequency gain        Frequency gain
+         23.6 dB (Kp)        30 dB (Kp)          23.6 dB (Ki)          30 dB (Ki)
+=======  ==================  ==================  ====================  ====================
+5        0.042               0.091               1.3e-3                2.8e-3
+6        0.021               0.045               6.5e-4                1.4e-3
+7        0.010               0.023               3.3e-4                7.1e-4
+8        0.0052              0.011               1.6e-4                3.5e-4
+9        0.0026              0.0057              8.2e-5                1.8e-4
+=======  ==================  ==================  ====================  ====================
 
-The decision-directed S-curve of the detector peaks at about ±0.17 T and has
-false zeros near ±0.35 T. A residual frequency error after the preset makes
-the phase drift for about 18 words (blanking and loop latency) before the
-first correction arrives. At the reset acquisition gains (Kp 6, Ki 8) the
-loop pulls in about ±850 ppm of preset error before the drift passes the
-S-curve peak and the loop slips.
+The decision-directed S-curve of the detector peaks at about ±0.2 T and
+falls to near zero beyond about ±0.35 T. A residual frequency error after
+the preset makes the phase drift for about 20 words (blanking and loop
+latency) before the first correction arrives. The pull-in that results is
+given in section 8.3 of the acquisition note.
 
 3.7 Lock detector
 -----------------
@@ -192,23 +205,46 @@ cleared by a used word at or above it, or by a returning ``rise``.
 The DFT runs on the undelayed input words. I and Q of a word are
 ``x0 - x2 + x4 - x6`` and ``-x1 + x3 - x5 + x7``, summed over sub-windows of
 16 samples. The window starts at the first word with ``dft`` and holds K
-sub-windows, where K is the largest power of two, at most 32, that fits in
-ACQ_DFT_END - ACQ_DFT_START bits. With fewer than two sub-windows the ZPS
-does not run and the loop stays open for that fragment.
+sub-windows, where K is the number of whole sub-windows in
+ACQ_DFT_END - ACQ_DFT_START bits, at most 32. With fewer than two
+sub-windows the ZPS does not run and the loop stays open for that fragment.
 
 The CORDIC gives each sub-window phase in units of 2^-16 turn. Phases are
 then handled in bit periods (UI), four times the angle modulo 1. The
-sub-window phases are unwrapped and summed over the first half (S1) and the
-second half (S2) of the window. The centre phase, taken at sample 8K - 1/2 of
-the window, is ``u_c = (S1 + S2) / K`` and the slope is
-``ρ = (S2 - S1) / (4K²)`` UI per sample.
+sub-window phases φ_i are unwrapped from the first one, and two running sums
+are kept so that no multiply is needed per sub-window: A = Σ φ_i and
+B = Σ A_i over all but the last partial sum. The least-squares line through
+the phases then has the first moment 2N = (K - 1)·A - 2B = Σ (2i - K + 1)·φ_i.
+The centre phase, taken at sample 8K - 1/2 of the window, is ``u_c = A / K``
+and the slope is ``ρ = 2N · 6 / (16·K·(K² - 1))`` UI per sample.
+
+The constants 1/K, 96/(K(K² - 1)) and 96(8K + 1 - P)/(K(K² - 1)) (the
+last two in 2^-24 UI) are held in a table indexed by K as a 10-bit mantissa
+and a right shift, which limits their relative error to 2^-10. A product of
+a 32-bit value and a mantissa is formed as three 10-bit chunk products in
+one clock and summed in the next. The solve steps are listed in the
+following table, in clocks after the last word of the window was on
+``data_i``.
+
+=====  ====================================================================
+Clock  Step
+=====  ====================================================================
+12     (K - 1)·A as two 13-bit chunk products, expected phase
+13     2N
+14     chunk products of 2N and A with the three constants
+15     chunk sums
+16     rounded shifts: ρ, ρ·(8K + 1 - P) and u_c
+17     phase and NCO terms, frequency preset value
+18     offset e - τ, fire: ω preset, jump computed from τ
+20     jump applied at the NCO
+=====  ====================================================================
 
 The expected phase is ``u_exp = -1/2 + 4(arg G - arg H) + ZPS_TRIM/256`` UI,
 with G = (g0 - g2) - j·g1 and H = Σ w_i·exp(-jπi/2), both put through the
 same CORDIC. Tap i is taken to weight the sample i bits before the newest.
 The error of the NCO lattice at the first instant of the jump cycle is
 
-``e = τ + u_c - u_exp + ρ·(8K + 1) + 2P·(ω - 1)``   (modulo 1)
+``e = τ + u_c - u_exp + ρ·(8K + 1 - P) + 2P·(ω - 1)``   (modulo 1)
 
 where τ is ``nco_phase_q`` two cycles before the jump. The jump is ``J = -e``
 in [-1/2, 1/2) and the integrator is preset to ``1 - ρ - ω_nom``, limited
@@ -217,13 +253,15 @@ left out (ρ·(τ - 1/2), the second order of ω - 1 and the instant count over
 the last two cycles) stay below 2·abs(ω - 1) UI. When ``ta`` was seen in the
 window the jump is zero and there is no preset.
 
-The DFT assumes ω_nom near 1 (within about ±0.5 %). The FIR taps are read
-two cycles after the last sub-window has been summed.
+The jump applies to the last word of the window. One word later, a backward
+jump at -1,000 ppm could move the first bit after the window into the word
+before the jump. The DFT assumes ω_nom near 1 (within about ±0.5 %). The FIR
+taps are read two cycles after the last sub-window has been summed.
 
 4. Latency and timeline
 =======================
 
-A word on ``data_i`` reaches the NCO 15 cycles later. The NCO to word out
+A word on ``data_i`` reaches the NCO 20 cycles later. The NCO to word out
 latency is 6 cycles. The loop latency, from an NCO decision to the first NCO
 cycle that uses the correction, is 16 cycles with a 5-cycle equalizer
 (budget 18). It is made up of 6 in the unit, 5 in the equalizer, 3 in the
@@ -238,24 +276,26 @@ or of the word at the NCO where noted.
 Cycle  Event
 =====  ==========================================================================
 0      word with ``rise`` on ``data_i``
-8      first ``dft`` word (bit 64), start of sub-window 0 of K = 8
-15     ``rise`` word at the NCO, integrator cleared on a ``first`` fragment
-18     sub-window 0 phase out of the CORDIC
-23     last ``dft`` word (bit 184)
-26     sub-window 7 summed, into the CORDIC
-27     G into the CORDIC
-28     H into the CORDIC (taps sampled)
-32     sub-window 7 phase out
-34     half sums complete, arg H out
-35     centre phase, slope and expected phase
-36     slope, phase and NCO terms, frequency preset value
-37     offset e - τ ready, fire: ω preset, jump computed from τ
-39     jump applied at the NCO to the word of bit 192
-45     first output word of post-jump instants only (approximate)
-55     first ω update from a settled word (approximate)
-56     first NCO cycle using it (word of bit 328)
-128    word of bit 1,024 (ACQ_GEAR) on ``data_i``
-130    tracking gains in the loop filter
+2      first ``dft`` word (bit 16), start of sub-window 0 of K = 15
+12     sub-window 0 phase out of the CORDIC
+20     ``rise`` word at the NCO, integrator cleared on a ``first`` fragment
+31     last ``dft`` word (bit 248)
+34     sub-window 14 summed, into the CORDIC
+35     G into the CORDIC
+36     H into the CORDIC (taps sampled)
+40     sub-window 14 phase out
+42     running sums complete, arg H out
+43     (K - 1)·A products and expected phase
+47     centre phase, slope and extrapolation
+48     phase and NCO terms, frequency preset value
+49     offset e - τ ready, fire: ω preset, jump computed from τ
+51     jump applied at the NCO to the word of bit 248
+57     first output word of post-jump instants only (approximate)
+67     first ω update from a settled word (approximate)
+68     first NCO cycle using it (word of bit 384)
+96     word of bit 768 (ACQ_GEAR) on ``data_i``
+98     first gear step (KP 6, KI 8) in the loop filter
+130    last gear step (KP 7, KI 9) in the loop filter
 =====  ==========================================================================
 
 5. Probe signals
@@ -263,7 +303,7 @@ Cycle  Event
 
 A testbench reads the sampling phase through the signals below, all in
 instance ``u_nco`` of ``rfl_timing``. The word at the NCO in a cycle with
-``valid_i`` set is the one that was on ``data_i`` 15 cycles before.
+``valid_i`` set is the one that was on ``data_i`` 20 cycles before.
 
 =================  ==================  ===============================================
 Signal             Type                Meaning
@@ -291,9 +331,11 @@ Farrow, open loop, ω 1, 1.0012, 1.37, random    bit-exact, instants from i·ω 
 Farrow, closed loop, all ZPS runs               bit-exact, including the jump cycle
 Rate error at ω 0.998                           one pulse in the fragment
 ZPS at ω = 1, 8 initial phases                  error after the jump below 0.015 T
-ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.002 T
+ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.003 T
+ZPS frequency preset, every closed-loop run     within 20 ppm of ω (largest 12.4 ppm)
 Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
-Gear shift, every closed-loop run               exact cycle, both gains used
+Gear steps, every closed-loop run               gains of every used word, acquisition,
+                                                intermediate and tracking gains used
 Loop latency                                    16 cycles, budget 18
 ==============================================  ============================================
 
@@ -309,8 +351,10 @@ testbench.
 The top-level testbench was run with the main scenario (four 4,096-bit
 sectors, 288 to 352 preamble bits, PW50/T = 2, 30 dB) on seeds 5001 to 5040
 with the reset loop gains. The DFT window of these runs is bits 64 to 192
-(K = 8), which gives a frequency preset error of about 350 ppm RMS. A read
-fails when any bit is wrong. The results are listed below.
+(K = 8), which gave a frequency preset error of about 350 ppm RMS with the
+earlier fit of two half sums. These runs predate the least-squares fit over
+the whole span and the reset window of bits 16 to 256. A read fails when any
+bit is wrong. The results are listed below.
 
 =================================  ==========  ================================
 Condition                          Passed      Failures

@@ -52,7 +52,7 @@ module rfl_timing
   // Gear-down: from ACQ_GEAR bits on, KI grows by one shift every
   // GearStepBits and KP by one every two steps, until both reach their
   // tracking values
-  localparam int unsigned GearStepBits = 128;
+  localparam int unsigned GearStepBits = 256;
   localparam int unsigned ShiftWidth = 4;
   localparam int unsigned GearWidth = ShiftWidth + 2;
 
@@ -84,7 +84,8 @@ module rfl_timing
 
   // Bits since the gate rise, counted at the input register, against the
   // bit count of the next step. Counting stops once the tracking gains are
-  // reached, so neither counter wraps.
+  // reached, so neither counter wraps. The gear is held from reset to the
+  // first rise, where the acquisition gains are loaded.
   logic [BitCountWidth:0]   gear_bits_q;
   logic [BitCountWidth:0]   gear_next_q;
   logic [    GearWidth-1:0] gear_step_q;
@@ -113,7 +114,7 @@ module rfl_timing
       gear_bits_q  <= '0;
       gear_next_q  <= '0;
       gear_step_q  <= '0;
-      gear_track_q <= 1'b0;
+      gear_track_q <= 1'b1;
       gear_kp_q    <= '0;
       gear_ki_q    <= '0;
     end else if (in_valid_q && in_side_q.rise) begin

@@ -55,11 +55,11 @@ class Setup:
     dft_end: int = 256
     window: int = 16
     kp_acq: int = 6
-    ki_acq: int = 8
+    ki_acq: int = 7
     kp_trk: int = 7
     ki_trk: int = 9
-    track: int = 1024
-    gear_step: int = 0
+    track: int = 768
+    gear_step: int = 256
     trim: float = 0.0
     cordic: int = 0
     blank: int = 2

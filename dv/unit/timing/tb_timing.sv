@@ -22,7 +22,7 @@ module tb_timing;
   localparam real JumpTolerance = 0.04;
   localparam real HoldTolerance = 0.06;
   localparam real PresetTolerance = 20.0;
-  localparam int GearStepBits = 128;
+  localparam int GearStepBits = 256;
   localparam int SettleCycles = 150;
 
   // The longest passing run is about 10,000 clocks (P = 4)
