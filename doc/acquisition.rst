@@ -18,9 +18,10 @@ A DFT at 1/(4T) runs on the frontend output, which is the interpolator
 input, from ACQ_DFT_START = 16 to ACQ_DFT_END = 256 bits after the read gate
 rise. I and Q are sums of plus and minus samples, so no multiplier is needed.
 The span is cut into sub-windows of 16 samples (two words), which gives 15
-phases. The frontend output reaches the Farrow through a delay line of 13
-clocks that lies outside the timing loop. The estimate is therefore ready
-before the interpolator reaches the end of the measured span.
+phases. The timing unit uses every whole sub-window of the span, up to 32.
+The frontend output reaches the Farrow through a delay line of 20 clocks
+that lies outside the timing loop. The estimate is therefore ready when the
+interpolator reaches the last word of the measured span.
 
 Samples are taken at Ts rather than T. The reference turns by exactly a
 quarter period per sample, so the sub-window phases carry a slope of
@@ -31,8 +32,9 @@ quarter period per sample, so the sub-window phases carry a slope of
 
 Each sub-window phase comes from a 12-iteration vectoring CORDIC. The phases
 are unwrapped, and a straight line is fitted to them over the sub-window
-centres by least squares. The slope gives ω directly. Two short windows are
-never used for the frequency.
+centres by least squares. The slope gives ω directly, and the line's value
+at the centre of the span gives the phase. Two short windows are never used
+for the frequency.
 
 At the bit instants the preamble tone has a phase of -π/4 modulo π/2. The
 expected phase adds the fractional phases of the target and of the FIR at
@@ -40,20 +42,57 @@ expected phase adds the fractional phases of the target and of the FIR at
 ZPS_TRIM. With the trained 12 taps the FIR term is 0.005 T. The phase error at
 the NCO's next position is wrapped to ±T/2.
 
-1.3 Correction
+1.3 Accuracy of the estimate
+----------------------------
+
+The 2T preamble at the frontend output is a tone at 1/(4T). The Lorentzian
+step response has the transfer function e^(-π·PW50·abs(f)), so the tone's
+amplitude is A = (4/π)·e^(-π/2)·amp = 0.265·amp at PW50/T = 2. The noise at
+the samples has the variance σ² = amp²·10^(-SNR/10), to which the 6-bit ADC
+adds 1/12 LSB². With η = A²/(2σ²) per sample, the Cramér-Rao bound for the
+frequency of a real tone from N samples is var(ω) = 12/(η·N³) in
+(rad per sample)², and the relative error of ω is its square root divided by
+π/2. A least-squares phase slope over sub-windows reaches the bound at these
+SNRs. A fit of two half sums has 2/√3 times its RMS error. The bound at
+amp = 20 LSB is given in the following table, next to the preset error
+measured by the model (``acquisition.py``, seeds 1 to 200, maximum-run data).
+
+======  =============  ==========================  ==========================  ===============
+SNR     η              Bound, N = 240              Bound, N = 128              Model, N = 240
+(dB)    (dB)           (ppm RMS)                   (ppm RMS)                   (ppm RMS)
+======  =============  ==========================  ==========================  ===============
+23.6    8.8            214                         550                         225
+30.0    14.6           110                         283                         126
+======  =============  ==========================  ==========================  ===============
+
+A preset error of 900 ppm at 30 dB is eight times the RMS error of a
+240-sample fit and cannot be noise there. It is, however, about three times
+the RMS error of a 128-sample fit of two half sums (327 ppm). The timing unit
+used to fit two half sums over the largest power of two of sub-windows, so a
+240-bit span was cut to 128 samples, and the reset DFT window was bits 64 to
+192. The presets of the reads that slipped in the top-level cases rst_chan
+(-902 ppm) and no_desc at P = 4 (-778 ppm) agree within 20 ppm with the
+same fit made offline on the ADC samples of those reads, and a 240-sample
+fit on the same samples gives -56 and -11 ppm. The error was therefore the
+noise of the short fit and not a bias of the datapath. The unit now fits a
+least-squares line through every whole sub-window of the span, and the reset
+window is bits 16 to 256.
+
+1.4 Correction
 --------------
 
 In one clock the NCO phase jumps by the error extrapolated to that clock with
 the measured frequency, and the frequency integrator is preset with the
-measured ω. The jump is taken in the NCO decision for word 31, so preamble
-bit 256 is interpolated after it at every offset. Word 32 is not early enough
-at -1,000 ppm, because a backward jump can move bit 256 into the word before.
+measured ω. The jump is taken in the NCO decision for word 31, the last
+word of the span, so preamble bit 256 is interpolated after it at every
+offset. Word 32 is not early enough at -1,000 ppm, because a backward jump
+can move bit 256 into the word before.
 
 Phase detector outputs of words decided before the jump are blanked, and so
 are those of the next two words. Blanking must cover the two later words
 because the 12-tap FIR still holds interpolants from before the jump.
 
-1.4 Loop
+1.5 Loop
 --------
 
 The loop is a PI filter on the per-word sum S of the Mueller-Muller outputs
@@ -61,30 +100,67 @@ The loop is a PI filter on the per-word sum S of the Mueller-Muller outputs
 alignment given in the following table. The timing unit must use the same
 alignment for the shift values of this note to apply.
 
-=================  =========================================  =========================
-Path               Step per word                              Gain at the chosen shift
-=================  =========================================  =========================
-phase              S · 2^-(10 + KP) sample                    0.026 per word at KP = 6
-frequency          S · 2^-(18 + KI) sample per bit            2.0e-4 per word² at KI = 8
-=================  =========================================  =========================
+=================  ====================================  ===================  ===================
+Path               Step per word                         Gain at 23.6 dB      Gain at 30 dB
+=================  ====================================  ===================  ===================
+phase              S · 2^-(10 + KP) sample               0.021 per word       0.045 per word
+                                                         at KP = 6            at KP = 6
+frequency          S · 2^-(18 + KI) sample per bit       1.6e-4 per word²     3.5e-4 per word²
+                                                         at KI = 8            at KI = 8
+=================  ====================================  ===================  ===================
 
-The gains in the last column use the measured detector slope of about 1,700
-per T per word on random data (about 1,900 on the preamble).
+The gains use the detector slope measured with the loop open on random data
+(``acquisition.py --slope --snr 23.6 --trials 10`` and the same at 30 dB),
+1,370 per T per word at 23.6 dB and 2,970 at 30 dB. The slope falls with
+the SNR because the slicer decisions feed the detector. The frequency gain
+counts the P = 8 bits of a word. The detector output stays near zero beyond
+about ±0.35 T, so a loop that is pushed that far can hang or slip.
 
-1.5 Settings
+The gains are geared down in steps rather than switched. From ACQ_GEAR bits
+on, KI moves one shift toward its tracking value every 256 bits and KP one
+shift every two steps. A single switch halves the proportional gain while
+the integrator may still carry a large preset error, and the phase error
+then doubles. The gear settings compared at 23.6 dB are listed in the
+following table. Pull-in counts the slips of 20 reads at each sign of a
+forced preset error (section 8.3), the max-run column the slips of 50 reads
+at +1,000 ppm with the pattern of section 8.1, and the lock column the locked
+reads of 50 at -1,000 ppm with random data.
+
+========================  ===========  ===========  ===========  ===========
+Acquisition gains, gear   Pull-in      Pull-in      Max-run      Locked
+start and step            500 ppm      750 ppm      slips        (of 50)
+========================  ===========  ===========  ===========  ===========
+KP 6 KI 8, 1,024, switch  20/40        40/40        11/50        44
+KP 6 KI 7, 768, 256       1/40         39/40        6/50         44
+KP 6 KI 7, 768, 128       6/40         39/40        8/50         45
+KP 6 KI 7, 1,024, 128     0/40         37/40        5/50         40
+KP 6 KI 6, 512, 128       9/40         37/40        7/50         41
+KP 5 KI 6, 768, 128       0/40         5/40         1/50         34
+========================  ===========  ===========  ===========  ===========
+
+The second row is the reset setting. KP 5 pulls in further but rings at
+30 dB, where the detector slope is twice as high. It locked 12 of 20 reads
+there against 20 of 20 for the reset setting (``acquisition.py --snr 30
+--trials 20 --ppm 1000 --gains 5,6,7,9 --track 768 --gear-step 128``). The
+rows were run with ``acquisition.py --gains KP,KI,7,9 --track START
+--gear-step STEP`` and the options of the columns.
+
+1.6 Settings
 ------------
 
-The settings that gave the best lock count are listed below.
+The settings of the model are those of the register reset values. They are
+listed below.
 
 =====================  ===============  ================================================
 Setting                Value            Register or model constant
 =====================  ===============  ================================================
 DFT span               16 to 256 bits   ACQ_DFT = 0x01000010
 sub-window             16 samples       fixed in the timing unit
-delay to the Farrow    13 clocks        fixed in the timing unit
-acquisition gains      KP 6, KI 8       LOOP_GAINS[7:0] = 0x86
-tracking gains         KP 7, KI 12      LOOP_GAINS[15:8] = 0xC7
-gain switch            1,024 bits       ACQ_TRACK = 0x400
+delay to the Farrow    20 clocks        fixed in the timing unit
+acquisition gains      KP 6, KI 7       LOOP_GAINS[7:0] = 0x76
+tracking gains         KP 7, KI 9       LOOP_GAINS[15:8] = 0x97
+gear-down start        768 bits         ACQ_GEAR = 0x300
+gear step              256 bits         fixed in the timing unit
 ZPS trim               0                ZPS_TRIM = 0x00
 blanking               jump plus 2      words after the jump, fixed in the timing unit
 =====================  ===============  ================================================
@@ -100,7 +176,8 @@ per point (``floatmodel.py --snr 22.5:25:0.5``) and at 23.56 dB with
 --seed 2``). The model runs at 23.6 dB.
 
 Each trial is one fragment with a 256-bit preamble, the 16-bit mark 0xA1B7
-and 4,096 random data bits. The sampling phase, the lead, the data and the
+and 4,096 data bits, random unless the maximum-run pattern of section 8 is
+named. The sampling phase, the lead, the data and the
 noise are drawn from the trial's seed. The NCO runs at ω_nom = 1.0012 and the
 medium at ω_nom(1 + ppm · 10^-6). The tables of sections 5 and 6 use
 seeds 1 to 100, and ``acq_check.py`` uses seeds 5001 to 5100.
@@ -112,6 +189,10 @@ cubic Lagrange Farrow. The frontend is ideal (trained gain, no DC), the FIR
 is fixed with LMS off, and the NCO, Farrow, FIR and loop filter are in
 floating point. The CORDIC and the 8-bit frontend output are modelled only
 with ``--cordic 12``, which leaves the lock counts within one trial.
+
+Sections 4 to 7 were measured with the earlier 13-clock estimator and a
+tracking KI of 12. They were not run again with the settings above, except
+for the check seeds of ``acq_check.py``.
 
 The phase error of a bit is the time of its interpolant less the bit's true
 instant. The static offset is the mean error over the data field of the
@@ -131,27 +212,31 @@ Clock  Event
 0      ``rd_gate_i`` high, word 0 at ``adc_i``. The NCO runs open at ω_nom
 4      word 0 at the frontend output
 6      first DFT word (word 2, bit 16)
-17     word 0 at the Farrow input after the delay line, first NCO decision
+24     word 0 at the Farrow input after the delay line, first NCO decision
 35     last DFT word (word 31, bit 255)
 37     last sub-window sum registered
 43     last sub-window phase out of the CORDIC
-48     unwrap, fit, extrapolation and scaling done. Phase jump and frequency
+55     unwrap, fit, scaling and extrapolation done. Phase jump and frequency
        preset in the NCO decision for word 31. Loop closed
-50     first NCO decision of a word that is not blanked (word 33)
-68     first correction from an unblanked word
-145    first NCO decision of a word at bit 1,024 (tracking sideband)
-163    first correction with tracking gains
+57     first NCO decision of a word that is not blanked (word 33)
+75     first correction from an unblanked word
+152    first NCO decision of a word at bit 1,024 (tracking sideband)
+170    first correction with tracking gains
 =====  =========================================================================
 
-The estimator takes 13 clocks from the last DFT word to the jump: 2 for the
-DFT, 6 for the CORDIC at two iterations per clock and 5 for unwrapping,
-weighting, accumulation, extrapolation and scaling. The delay line adds 13
-clocks to the latency from the ADC to the AXI4-Stream port.
+The estimator takes 20 clocks from the last DFT word to the jump: 2 for the
+DFT, 6 for the CORDIC at two iterations per clock and 12 for unwrapping, the
+running sums, the least-squares scaling, extrapolation and the jump. The
+scaling multiplies by constants of the sub-window count as 10-bit mantissa
+products, which takes four of those clocks. The delay line adds 20 clocks to
+the latency from the ADC to the AXI4-Stream port.
 
 4. Measurement Site
 ===================
 
-The jump must land on word 31. Measuring at the Farrow output puts the NCO,
+The jump must land on word 31. The comparison below was made with the
+earlier 13-clock estimator and a 13-clock delay line. Measuring at the
+Farrow output puts the NCO,
 the Farrow and the estimator in series, so the span ends at bit 88. Measuring
 at the interpolator input without the delay line ends it at bit 152. The
 table compares the three cases at 23.6 dB over 100 trials each.
@@ -210,9 +295,12 @@ SNR     Locked    RMS (T)     90th        Largest
 =============
 
 The lock target is not met at 23.6 dB. Against the 99 of 100 trials
-required, the model locks 92 at +1,000 ppm and 97 at -1,000 ppm, and 93 and 91
-on the check seeds. The jitter target is met by the locked trials with 1.9 %
-of T against 3 %, so its margin is about 1.1 % of T.
+required, the model with the settings of section 1.6 locks 76 at
++1,000 ppm and 82 at -1,000 ppm on the check seeds (``make test-acq``).
+With the earlier settings (tracking KI 12, one gain switch) the counts were
+92 and 97 on seeds 1 to 100 and 93 and 91 on the check seeds, at the cost of
+far more slips (section 8). The jitter target is met by the locked trials
+with 2.6 % of T against 3 %.
 
 The limit is the frequency measured on 240 preamble samples. Its error is
 about 200 ppm RMS at this SNR whatever the true offset, which is why 0 ppm
@@ -223,7 +311,7 @@ Failing trials either stay near 0.1 to 0.2 T while the slow tracking
 integrator removes the residual frequency or slip in the data field.
 
 The following runs show what closes the target. Each ran 100 trials at
-+1,000 and at -1,000 ppm with the settings of section 1.5.
++1,000 and at -1,000 ppm with the earlier settings.
 
 =====================================  ===========  ===========  ==============
 Change                                 +1,000 ppm   -1,000 ppm   Jitter mean
@@ -239,4 +327,102 @@ The runs were ``acquisition.py --snr 26 --ppm 1000,-1000``, the same with
 ``--snr 28``, and ``acquisition.py --preamble 512 --dft 16,512 --track 1280
 --ppm 1000,-1000``. The target is therefore met at 26 dB, 2.4 dB above the
 operating point, or with a 512-bit preamble at 23.6 dB. SNRs between 23.6 and
-26 dB and a shorter loop latency were not run.
+26 dB were not run.
+
+Two changes were tried at 23.6 dB. The first concerns the extrapolation of
+the jump. The phase of the fitted line is most precise at the span's centre,
+and the jump is taken d = 112 samples later, at the last word of the span.
+The first correction of the loop arrives T = 160 bits after the jump. Until
+then the phase error is c + s·(d + t), with c the error of the centre phase
+(0.015 T RMS) and s the slope error (214 ppm RMS), so the slope term reaches
+0.058 T RMS at the first correction. The least-squares line is the
+minimum-variance estimate of the phase at any point, and evaluating it at
+another point only adds a known offset that does not depend on s, so the
+extrapolation cannot be improved. The timing unit extrapolates over
+8K + 1 - P samples from the centre, and its unit testbench finds the phase
+after the jump within 0.003 T without noise at ±1,000 ppm, so it has no
+error of its own.
+
+The second shortens the delay to the first correction. A preamble phase
+detector on the interpolator output would skip the 5 clocks of the
+equalizer and 3 of the detector, but the jump lands on word 31 of the
+256-bit preamble, so no preamble is left for such a detector to act on.
+As an upper bound for any shorter path, the model was run with a loop
+latency of 10 clocks and no blanking after the jump (``acquisition.py --seed
+5001 --trials 100 --ppm 1000,-1000 --latency 10 --blank 0``). It locked
+89 and 90 of 100. Even that path misses 99, so no detector change was carried into the RTL,
+and ``make test-acq`` stays an expected failure.
+
+8. Slips
+========
+
+8.1 Maximum run
+---------------
+
+The format carries no run-length code of its own. This note assumes that
+the data field never holds more than 16 equal bits in a row, which the
+encoder ahead of the channel must ensure. The maximum-run pattern fills the
+4,096-bit data field with alternating runs of 16 ones and 16 zeros
+(``acquisition.py --data maxrun``). A run gives the detector no timing
+information, so this pattern leaves the loop with the lowest detector gain
+that the format allows.
+
+8.2 Slips at ±1,000 ppm
+-----------------------
+
+A read slips when any interpolant from preamble bit 256 to the end of the
+data field lands on another bit than the one it belongs to. The table gives
+the reads that slipped out of 200 per offset with the maximum-run pattern
+and the settings of section 1.6 (``acquisition.py --snr 23.6 --trials 200
+--ppm 1000,-1000 --data maxrun`` and the same at 30 dB).
+
+======  ==========  =============  =============  =================
+SNR     Offset      Slipped        Locked         Preset error RMS
+(dB)    (ppm)       (of 200)       (of 200)       (ppm)
+======  ==========  =============  =============  =================
+23.6    +1,000      30             140            236
+23.6    -1,000      15             145            213
+30.0    +1,000      0              195            137
+30.0    -1,000      0              198            115
+======  ==========  =============  =============  =================
+
+The requirement of no slip is met at 30 dB and missed at the operating
+point. A run of 16 bits carries no timing information, and at 23.6 dB the
+detector slope is already half of that at 30 dB, so a residual frequency
+error from the preset drifts the phase through the runs until it passes
+the peak of the S-curve. With the earlier settings (KP 6, KI 8 to KP 7,
+KI 12 in one switch at 1,024 bits) the maximum-run pattern slipped 58 and 45
+reads of 200 at 23.6 dB.
+
+8.3 Pull-in
+-----------
+
+The loop must pull in, without a slip, a preset error of four times the RMS
+error of the estimate at the operating point, that is about 900 ppm. The
+table gives the slips out of 40 reads at +1,000 ppm, 20 at each sign, when
+the preset is forced off the true ω by the given error (``acquisition.py
+--snr 23.6 --trials 20 --ppm 1000 --preset-error E`` with E of either sign,
+and the same at 30 dB), with random data and the settings of section 1.6.
+
+======  =============  =============  =============  =============
+SNR     ±250 ppm       ±500 ppm       ±750 ppm       ±1,000 ppm
+(dB)
+======  =============  =============  =============  =============
+23.6    0/40           2/40           39/40          40/40
+30.0    0/40           0/40           0/40           14/40
+======  =============  =============  =============  =============
+
+The requirement is met at 30 dB, where four times the RMS error is about
+500 ppm, and missed at the operating point, where the loop pulls in about
+500 ppm but not 750 ppm. The first correction arrives 160 bits after the
+jump, and a 750 ppm error has then moved the phase by 0.12 T, while the
+detector slope at 23.6 dB is half of that at 30 dB. A loop that pulls in
+900 ppm at the operating point needs a shorter path to its first correction
+or a steeper detector. Neither the preamble detector (section 7) nor faster
+gains (section 1.5) got there in the model.
+
+The RTL unit testbench (``make unit-timing``) forces the frequency preset
+±750 ppm off the true ω without noise, at P = 8 and P = 4. No instant slips,
+the phase error peaks at 0.14 T and is within 0.03 T from 400 clocks after
+the jump, and ``lock_o`` is set at the end of the fragment.
+

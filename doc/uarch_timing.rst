@@ -221,8 +221,9 @@ and the slope is ``ρ = 2N · 6 / (16·K·(K² - 1))`` UI per sample.
 The constants 1/K, 96/(K(K² - 1)) and 96(8K + 1 - P)/(K(K² - 1)) (the
 last two in 2^-24 UI) are held in a table indexed by K as a 10-bit mantissa
 and a right shift, which limits their relative error to 2^-10. A product of
-a 32-bit value and a mantissa is formed as three 10-bit chunk products in
-one clock and summed in the next. The solve steps are listed in the
+a 30-bit value and a mantissa is formed as three 10-bit chunk products in
+one clock and summed in the next. Every unwrap step is below half a bit, so
+abs(2N) stays below 2^29, which an assertion checks. The solve steps are listed in the
 following table, in clocks after the last word of the window was on
 ``data_i``.
 
@@ -333,6 +334,9 @@ Rate error at ω 0.998                           one pulse in the fragment
 ZPS at ω = 1, 8 initial phases                  error after the jump below 0.015 T
 ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.003 T
 ZPS frequency preset, every closed-loop run     within 20 ppm of ω (largest 12.4 ppm)
+Slips after the jump, every closed-loop run     none, each instant samples the next bit
+Pull-in of a preset forced ±750 ppm off         no slip, peak 0.14 T, within 0.03 T from
+                                                400 clocks after the jump, ``lock_o`` set
 Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
 Gear steps, every closed-loop run               gains of every used word, acquisition,
                                                 intermediate and tracking gains used

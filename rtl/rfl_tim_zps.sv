@@ -57,7 +57,7 @@ module rfl_tim_zps
   localparam int unsigned RampWidth = 30;
   localparam int unsigned MantWidth = 10;
   localparam int unsigned ChunkWidth = 10;
-  localparam int unsigned SlopeWidth = 32;
+  localparam int unsigned SlopeWidth = 30;
 
   // Solve steps, in cycles after the last word of the window is seen
   localparam int unsigned StepTarget = 3;
@@ -108,15 +108,18 @@ module rfl_tim_zps
   // (8S + 1 - P) times that, with 2N = sum (2i - S + 1) phi_i. The mean is
   // 1 / S.
   function automatic scale_t scale_of(scale_e kind, int subs);
-    real value;
+    real    count;
+    real    spread;
+    real    value;
     scale_t result;
-    int shift;
+    int     shift;
     if (subs < 2) return '0;
+    count  = real'(subs);
+    spread = count * (count * count - 1.0);
     unique case (kind)
-      ScaleSlope:  value = 96.0 / (real'(subs) * (real'(subs) * real'(subs) - 1.0));
-      ScaleExtrap: value = 96.0 * (8.0 * real'(subs) + 1.0 - real'(Lanes))
-                           / (real'(subs) * (real'(subs) * real'(subs) - 1.0));
-      default:     value = 1.0 / real'(subs);
+      ScaleSlope:  value = 96.0 / spread;
+      ScaleExtrap: value = 96.0 * (8.0 * count + 1.0 - real'(Lanes)) / spread;
+      default:     value = 1.0 / count;
     endcase
     shift = 0;
     while (value * real'(1 << shift) < real'(1 << (MantWidth - 1))) shift++;
@@ -467,37 +470,42 @@ module rfl_tim_zps
   // Least-squares line through the S sub-window phases. The centre phase is
   // at sample 8S - 1/2 of the window. All later terms are in 2^-24 UI and
   // only their value modulo one bit is used.
-  logic   [  SubWidth-1:0]                 moment_subs_q;
-  logic signed [SumWidth-13+SubWidth:0]    moment_hi_q;
-  logic signed [13+SubWidth:0]             moment_lo_q;
-  logic signed [RampWidth:0]               ramp_twice_q;
-  sum_t                                    mean_sum_q;
-  slope_t                                  moment_q;
-  parts_t [2:0]                            parts_q;
-  longint                                  scaled_q           [3];
-  phase_t                                  centre_q;
-  phase_t                                  expect_q;
-  int                                      rho_q;
-  logic   [FracWidth-1:0]                  term_slope_q;
-  logic   [FracWidth-1:0]                  term_phase_q;
-  logic   [FracWidth-1:0]                  term_nco_q;
-  logic   [FracWidth-1:0]                  offset_q;
-  logic                                    fire_q;
+  logic        [          SubWidth-1:0] moment_subs_q;
+  logic signed [SumWidth-13+SubWidth:0] moment_hi_q;
+  logic signed [         13+SubWidth:0] moment_lo_q;
+  logic signed [           RampWidth:0] ramp_twice_q;
+  sum_t                                 mean_sum_q;
+  slope_t                               moment_q;
+  parts_t      [                   2:0] parts_q;
+  longint                               scaled_q      [3];
+  phase_t                               centre_q;
+  phase_t                               expect_q;
+  int                                   rho_q;
+  logic        [         FracWidth-1:0] term_slope_q;
+  logic        [         FracWidth-1:0] term_phase_q;
+  logic        [         FracWidth-1:0] term_nco_q;
+  logic        [         FracWidth-1:0] offset_q;
+  logic                                 fire_q;
+  longint                               moment_full;
+
+  // Each unwrap step is below half a bit, so abs(2N) stays below 2^29 and
+  // the top chunk of the moment is a signed 10-bit value
+  assign moment_full = (longint'(moment_hi_q) <<< 13) + longint'(moment_lo_q)
+                       - longint'(ramp_twice_q);
 
   always_ff @(posedge clk_i) begin
     // 2N = (S - 1) sum - 2 ramp, the product split at bit 13
     if (state_q == ZpsSolve && step_q == StepWidth'(StepSolve)) begin
       moment_subs_q <= subs_q;
-      moment_hi_q   <= $signed(sum_q[SumWidth-1:13]) * $signed({1'b0, sub_count});
-      moment_lo_q   <= $signed({1'b0, sum_q[12:0]}) * $signed({1'b0, sub_count});
-      ramp_twice_q  <= $signed({ramp_q, 1'b0});
-      mean_sum_q    <= sum_q;
+      moment_hi_q <= $signed(sum_q[SumWidth-1:13]) * $signed({1'b0, sub_count});
+      moment_lo_q <= $signed({1'b0, sum_q[12:0]}) * $signed({1'b0, sub_count});
+      ramp_twice_q <= $signed({ramp_q, 1'b0});
+      mean_sum_q <= sum_q;
       // u_exp = -1/4 turn' + 4 (arg G - arg H) + trim
       expect_q <= phase_t'(16'h8000 + ((target_angle_q - angle) << 2) + (phase_t'(trim_i) << 8));
     end
     if (state_q == ZpsSolve && step_q == StepWidth'(StepMoment)) begin
-      moment_q <= slope_t'((longint'(moment_hi_q) <<< 13) + longint'(moment_lo_q)
-                           - longint'(ramp_twice_q));
+      moment_q <= slope_t'(moment_full);
     end
 
     // Constants of S as mantissa products, then their sums and shifts
@@ -580,6 +588,14 @@ module rfl_tim_zps
   endproperty
   a_jump_range :
   assert property (p_jump_range);
+
+  property p_moment_range;
+    @(posedge clk_i) disable iff (!rst_ni)
+    state_q == ZpsSolve && step_q == StepWidth'(StepMoment) |->
+        moment_full < (64'sd1 <<< (SlopeWidth - 1)) && moment_full >= -(64'sd1 <<< (SlopeWidth - 1));
+  endproperty
+  a_moment_range :
+  assert property (p_moment_range);
 `endif
 
 endmodule

@@ -86,18 +86,18 @@ module rfl_timing
   // bit count of the next step. Counting stops once the tracking gains are
   // reached, so neither counter wraps. The gear is held from reset to the
   // first rise, where the acquisition gains are loaded.
-  logic [BitCountWidth:0]   gear_bits_q;
-  logic [BitCountWidth:0]   gear_next_q;
-  logic [    GearWidth-1:0] gear_step_q;
-  logic                     gear_track_q;
-  logic [    ShiftWidth-1:0] gear_kp_q;
-  logic [    ShiftWidth-1:0] gear_ki_q;
-  logic                     gear_due;
-  logic [    GearWidth-1:0] gear_step_next;
-  logic [    GearWidth-1:0] gear_kp_sum;
-  logic [    GearWidth-1:0] gear_ki_sum;
-  logic [    ShiftWidth-1:0] gear_kp;
-  logic [    ShiftWidth-1:0] gear_ki;
+  logic [BitCountWidth:0] gear_bits_q;
+  logic [BitCountWidth:0] gear_next_q;
+  logic [  GearWidth-1:0] gear_step_q;
+  logic                   gear_track_q;
+  logic [ ShiftWidth-1:0] gear_kp_q;
+  logic [ ShiftWidth-1:0] gear_ki_q;
+  logic                   gear_due;
+  logic [  GearWidth-1:0] gear_step_next;
+  logic [  GearWidth-1:0] gear_kp_sum;
+  logic [  GearWidth-1:0] gear_ki_sum;
+  logic [ ShiftWidth-1:0] gear_kp;
+  logic [ ShiftWidth-1:0] gear_ki;
 
   assign gear_due       = gear_bits_q >= gear_next_q;
   assign gear_step_next = gear_step_q + GearWidth'(gear_due);

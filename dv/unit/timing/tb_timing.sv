@@ -22,6 +22,7 @@ module tb_timing;
   localparam real JumpTolerance = 0.04;
   localparam real HoldTolerance = 0.06;
   localparam real PresetTolerance = 20.0;
+  localparam real PullTolerance = 0.3;
   localparam int GearStepBits = 256;
   localparam int SettleCycles = 150;
 
@@ -241,8 +242,8 @@ module tb_timing;
 
   int     cycle = 0;
   int     nco_words = 0;
-  int     jump_cycles         [$];
-  int     omega_changes       [$];
+  int     jump_cycles                  [$];
+  int     omega_changes                [$];
   longint last_omega = -1;
   real    offset_now = 0.0;
   real    omega_now = 1.0;
@@ -255,6 +256,12 @@ module tb_timing;
   int     hold_from = -1;
   int     checked = 0;
   int     mismatches = 0;
+  int     slips = 0;
+  longint last_bit = 0;
+  bit     last_bit_known = 0;
+  real    preset_offset = 0.0;
+  int     settle_cycles = SettleCycles;
+  real    max_err_pull = 0.0;
   int     rate_errs = 0;
   bit     overflowed = 0;
   int     gear_word = -1;
@@ -289,14 +296,25 @@ module tb_timing;
           end
           expected.push_back(model_at(pos, cycle));
           err = phase_error(pos);
+
+          // After the jump every instant must sample the next bit
+          if (jump_cycles.size() > 0 && cycle > jump_cycles[0]) begin
+            automatic real    t = (real'(pos) / real'(One) - offset_now) / omega_now;
+            automatic longint bit_index = longint'($floor(t + 0.5));
+            if (last_bit_known && bit_index != last_bit + 1) slips++;
+            last_bit       = bit_index;
+            last_bit_known = 1;
+          end
           if ((err < 0 ? -err : err) > worst) worst = err < 0 ? -err : err;
         end
         if (u_dut.u_nco.step_jump_q) begin
           jump_cycles.push_back(cycle);
           jump_err  = worst;
-          hold_from = cycle + SettleCycles;
+          hold_from = cycle + settle_cycles;
         end
         if (hold_from >= 0 && cycle >= hold_from && worst > max_err_after) max_err_after = worst;
+        if (hold_from >= 0 && cycle < hold_from && !u_dut.u_nco.step_jump_q && worst > max_err_pull)
+          max_err_pull = worst;
         nco_words++;
       end
       if (longint'(u_dut.u_nco.nco_omega_q) != last_omega) begin
@@ -328,8 +346,13 @@ module tb_timing;
             && (int'(u_dut.u_loop.kp_i) != want_kp || int'(u_dut.u_loop.ki_i) != want_ki)) begin
           gear_errors++;
           if (gear_errors < 4) begin
-            fail($sformatf("gains KP %0d KI %0d, expected %0d %0d", u_dut.u_loop.kp_i,
-                           u_dut.u_loop.ki_i, want_kp, want_ki));
+            fail($sformatf(
+                 "gains KP %0d KI %0d, expected %0d %0d",
+                 u_dut.u_loop.kp_i,
+                 u_dut.u_loop.ki_i,
+                 want_kp,
+                 want_ki
+                 ));
           end
         end
         if (u_dut.u_loop.err_valid_i) begin
@@ -456,6 +479,9 @@ module tb_timing;
     max_err_after  = 0.0;
     jump_err       = 1.0;
     preset_ppm     = 1.0e6;
+    slips          = 0;
+    last_bit_known = 0;
+    max_err_pull   = 0.0;
     hold_from      = -1;
     checked        = 0;
     mismatches     = 0;
@@ -552,6 +578,13 @@ module tb_timing;
     for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
     gear_word = rise_word + int'(cfg.acq_gear) / Lanes;
 
+    // A forced preset error replaces the measured preset by the true
+    // frequency offset moved by preset_offset ppm
+    if (preset_offset != 0.0) begin
+      force
+          u_dut.zps_freq = 24'($rtoi((omega * (1.0 + preset_offset * 1.0e-6) - 1.0) * real'(One)));
+    end
+
     if (measure_latency) begin
       // Zero PD output after lock, then one word with an error
       wait (lock === 1'b1 && jump_cycles.size() > 0);
@@ -561,12 +594,18 @@ module tb_timing;
       marked_word = out_count + 4;
     end
     run_until_drained(40);
+    release u_dut.zps_freq;
 
     $display(
-        "zps offset %f omega %f: jump at cycle %p, error after jump %f T, preset %0.1f ppm off, worst hold error %f T, lock %0d",
-        offset, omega, jump_cycles, jump_err, preset_ppm, max_err_after, lock);
-    if (preset_ppm > PresetTolerance || preset_ppm < -PresetTolerance) begin
+        "zps offset %f omega %f: jump at cycle %p, error after jump %f T, preset %0.1f ppm off, peak before hold %f T, worst hold error %f T, lock %0d",
+        offset, omega, jump_cycles, jump_err, preset_ppm, max_err_pull, max_err_after, lock);
+    if (preset_offset == 0.0 && (preset_ppm > PresetTolerance || preset_ppm < -PresetTolerance))
+    begin
       fail($sformatf("frequency preset %0.1f ppm off", preset_ppm));
+    end
+    if (slips != 0) fail($sformatf("%0d slips after the jump", slips));
+    if (max_err_pull > PullTolerance) begin
+      fail($sformatf("phase error %f T while pulling in", max_err_pull));
     end
     if (jump_cycles.size() != 1) fail($sformatf("%0d jumps, expected 1", jump_cycles.size()));
     if (jump_err > JumpTolerance) fail($sformatf("phase error %f T after the jump", jump_err));
@@ -626,6 +665,16 @@ module tb_timing;
     test_zps(0.8, 0.999, 320, 1600, 0);
     test_zps(0.55, 1.001, 320, 1600, 0);
     test_zps(0.05, 0.999, 320, 1600, 0);
+
+    // Pull-in of a forced preset error of +-750 ppm, held from 400 clocks
+    // after the jump
+    settle_cycles = 400;
+    preset_offset = 750.0;
+    test_zps(0.3, 1.001, 320, 4000, 0);
+    preset_offset = -750.0;
+    test_zps(0.8, 0.999, 320, 4000, 0);
+    preset_offset = 0.0;
+    settle_cycles = SettleCycles;
 
     if (errors != 0) $fatal(1, "tb_timing: %0d errors", errors);
     $display("tb_timing: PASS");
