@@ -52,10 +52,11 @@ the samples has the variance σ² = amp²·10^(-SNR/10), to which the 6-bit ADC
 adds 1/12 LSB². With η = A²/(2σ²) per sample, the Cramér-Rao bound for the
 frequency of a real tone from N samples is var(ω) = 12/(η·N³) in
 (rad per sample)², and the relative error of ω is its square root divided by
-π/2. A least-squares phase slope over sub-windows reaches the bound at these
-SNRs. A fit of two half sums has 2/√3 times its RMS error. The bound at
-amp = 20 LSB is given in the following table, next to the preset error
-measured by the model (``acquisition.py``, seeds 1 to 200, maximum-run data).
+π/2. A least-squares phase slope over the sub-windows comes within about
+15 % of the bound in the model, and a fit of two half sums has 2/√3 times
+the error of the least-squares fit. The bound at amp = 20 LSB is given in
+the following table, next to the preset error measured by the model in the
+runs of section 8.2.
 
 ======  =============  ==========================  ==========================  ===============
 SNR     η              Bound, N = 240              Bound, N = 128              Model, N = 240
@@ -177,22 +178,22 @@ per point (``floatmodel.py --snr 22.5:25:0.5``) and at 23.56 dB with
 
 Each trial is one fragment with a 256-bit preamble, the 16-bit mark 0xA1B7
 and 4,096 data bits, random unless the maximum-run pattern of section 8 is
-named. The sampling phase, the lead, the data and the
-noise are drawn from the trial's seed. The NCO runs at ω_nom = 1.0012 and the
+named. The sampling phase, the lead, the data and the noise are drawn from
+the trial's seed. The NCO runs at ω_nom = 1.0012 and the
 medium at ω_nom(1 + ppm · 10^-6). The tables of sections 5 and 6 use
 seeds 1 to 100, and ``acq_check.py`` uses seeds 5001 to 5100.
 
 The following are modelled exactly: the clock of every NCO decision, the
 18-clock loop latency as a delay of 18 words, the repacking into words of P
-interpolants, blanking, the gain switch by the word's bit count and the
+interpolants, blanking, the gear steps by the word's bit count and the
 cubic Lagrange Farrow. The frontend is ideal (trained gain, no DC), the FIR
 is fixed with LMS off, and the NCO, Farrow, FIR and loop filter are in
 floating point. The CORDIC and the 8-bit frontend output are modelled only
 with ``--cordic 12``, which leaves the lock counts within one trial.
 
-Sections 4 to 7 were measured with the earlier 13-clock estimator and a
-tracking KI of 12. They were not run again with the settings above, except
-for the check seeds of ``acq_check.py``.
+Sections 4 to 6 and the first table of section 7 were measured with the
+earlier 13-clock estimator, one gain switch at 1,024 bits and a tracking KI
+of 12. They were not run again with the settings above.
 
 The phase error of a bit is the time of its interpolant less the bit's true
 instant. The static offset is the mean error over the data field of the
@@ -303,8 +304,9 @@ far more slips (section 8). The jitter target is met by the locked trials
 with 2.6 % of T against 3 %.
 
 The limit is the frequency measured on 240 preamble samples. Its error is
-about 200 ppm RMS at this SNR whatever the true offset, which is why 0 ppm
-fails too. The first correction from the loop lands 144 bits after the jump,
+about 225 ppm RMS at this SNR whatever the true offset (section 1.3), which
+is why 0 ppm fails too. The first correction from the loop lands 160 bits
+after the jump, counting the blanked words,
 and until then the phase drifts with the frequency error. A trial with a
 frequency error near 450 ppm passes 0.10 T before the loop has pulled it in.
 Failing trials either stay near 0.1 to 0.2 T while the slow tracking
@@ -320,7 +322,7 @@ none (23.6 dB, 256-bit preamble)       92/100       97/100       0.027, 0.020 T
 SNR 26 dB                              100/100      100/100      0.015 T
 SNR 28 dB                              100/100      100/100      0.013 T
 512-bit preamble, DFT 16 to 512,       100/100      100/100      0.017 T
-ACQ_TRACK 1,280, lock from bit 512
+ACQ_GEAR 1,280, lock from bit 512
 =====================================  ===========  ===========  ==============
 
 The runs were ``acquisition.py --snr 26 --ppm 1000,-1000``, the same with
