@@ -71,11 +71,13 @@ A preset error of 900 ppm at 30 dB is eight times the RMS error of a
 the RMS error of a 128-sample fit of two half sums (327 ppm). The timing unit
 used to fit two half sums over the largest power of two of sub-windows, so a
 240-bit span was cut to 128 samples, and the reset DFT window was bits 64 to
-192. The presets of the reads that slipped in the top-level cases rst_chan
-(-902 ppm) and no_desc at P = 4 (-778 ppm) agree within 20 ppm with the
-same fit made offline on the ADC samples of those reads, and a 240-sample
+192. In the top-level cases rst_chan and no_desc at P = 4, the reads that
+slipped had presets of -902 and -778 ppm. The same fit computed in Python
+on the ADC samples of those reads agrees within 20 ppm, and a 240-sample
 fit on the same samples gives -56 and -11 ppm. The error was therefore the
-noise of the short fit and not a bias of the datapath. The unit now fits a
+noise of the short fit and not a bias of the datapath. These four figures
+come from a one-off debug simulation that prints the preset, and no make
+target reproduces them. The unit now fits a
 least-squares line through every whole sub-window of the span, and the reset
 window is bits 16 to 256.
 
