@@ -6,6 +6,7 @@ SHELL          := /bin/bash
 .SHELLFLAGS    := -o pipefail -c
 BUILD          ?= build
 JOBS           ?= $(shell nproc)
+FLOW_JOBS      ?= 4
 export TMPDIR  := /tmp
 
 RTL_F          := rtl/rfl_rdc.f
@@ -111,13 +112,37 @@ RECURSIONS    := nco u_timing/u_nco/*/D \
 synth:
 	mkdir -p $(SYNTH_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(JOBS) SYNTH_HIERARCHICAL=1 synth
+	  WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(FLOW_JOBS) SYNTH_HIERARCHICAL=1 synth
 	sed -n '/=== design hierarchy ===/,$$p' $(SYNTH_REPORTS)/synth_stat.txt | \
 	  grep -v -e '^ *$$' -e 'rfl_rf_ram\|fakeram\|fakeregfile' | head -40 | tee $(SYNTH_DIR)/cells.txt
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RFL_SYNTH_RESULTS=$(SYNTH_RESULTS) \
 	  RFL_RECURSIONS='$(RECURSIONS)' sta -no_init -exit syn/sta.tcl | \
 	  grep -v 'Warning 1212' | tee $(SYNTH_DIR)/sta.log
-	! grep -q 'setup slack is negative\|no register matches' $(SYNTH_DIR)/sta.log
+	grep -q '^clock gate hold  BC' $(SYNTH_DIR)/sta.log
+	grep -q '^crossing pclk to clk' $(SYNTH_DIR)/sta.log
+	! grep -q '^FAIL' $(SYNTH_DIR)/sta.log
+
+# =============================================================================
+# Layout, one unit at a time (outside CI)
+# =============================================================================
+
+# The equalizer (75k cells) and the timing unit (64k) need more memory for
+# layout than the build machine has, so they are not among the units
+PNR_UNITS     := rfl_frontend rfl_framer rfl_outbuf rfl_regs rfl_sequencer rfl_sova_engine
+UNIT          ?= rfl_frontend
+PNR_DIR       := $(abspath $(BUILD))/pnr
+PNR_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                 RFL_UNIT=$(UNIT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(FLOW_JOBS)
+
+.PHONY: pnr
+pnr:
+	@echo ' $(PNR_UNITS) ' | grep -q ' $(UNIT) ' || \
+	  { echo "UNIT must be one of: $(PNR_UNITS)"; exit 1; }
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=7_check
+	! grep -q '^FAIL' $(PNR_DIR)/logs/asap7/$(UNIT)/base/7_check.log
+	grep -q '^layout checks passed' $(PNR_DIR)/logs/asap7/$(UNIT)/base/7_check.log
 
 # =============================================================================
 # Formal

@@ -2,8 +2,10 @@
 # config.mk : OpenROAD flow configuration for ASAP7
 # =============================================================================
 
-export DESIGN_NAME          = rfl_rdc
-export DESIGN_NICKNAME      = rfl_rdc
+# The whole block for synthesis, one unit (RFL_UNIT) for layout
+RFL_UNIT                   ?= rfl_rdc
+export DESIGN_NAME          = $(RFL_UNIT)
+export DESIGN_NICKNAME      = $(RFL_UNIT)
 export PLATFORM             = asap7
 
 RFL_ROOT                   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -12,7 +14,8 @@ export VERILOG_FILES        = $(addprefix $(RFL_ROOT)/,$(shell grep -v '^\s*\(#\
 export SDC_FILE             = $(RFL_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
-export VERILOG_DEFINES      = -D SYNTHESIS
+# The clock gate wrapper instantiates the library ICG under RFL_ASAP7_CELLS
+export VERILOG_DEFINES      = -D SYNTHESIS -D RFL_ASAP7_CELLS
 
 # Output-buffer data RAM and SOVA register files
 RFL_MACROS                 := fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64

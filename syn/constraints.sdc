@@ -1,34 +1,67 @@
 # =============================================================================
-# constraints.sdc : clocks and port delays of rfl_rdc
+# constraints.sdc : clocks, crossings and port delays
 # =============================================================================
 
 # Clocks, picoseconds
 set clk_period   2500
 set pclk_period  5000
 
-create_clock -name clk  -period $clk_period  [get_ports clk_i]
-create_clock -name pclk -period $pclk_period [get_ports pclk_i]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 
-# Every path between the two clocks passes a synchronizer, a Gray-coded FIFO
-# pointer, a toggle handshake or configuration bits held stable by the lock,
-# so the clocks are timed as asynchronous groups.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+set clocks [list clk]
+if {[llength [get_ports -quiet pclk_i]] > 0} {
+  create_clock -name pclk -period $pclk_period [get_ports pclk_i]
+  lappend clocks pclk
+}
 
-# Channel ports
-set clk_inputs [list rd_gate_i]
-foreach port [get_ports adc_i*]      { lappend clk_inputs $port }
-foreach port [get_ports axis_rsp_i*] { lappend clk_inputs $port }
+# =============================================================================
+# Clock crossings
+# =============================================================================
 
-set_input_delay  -clock clk -max [expr {0.30 * $clk_period}] $clk_inputs
-set_input_delay  -clock clk -min [expr {0.05 * $clk_period}] $clk_inputs
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [get_ports axis_req_o*]
-set_output_delay -clock clk -min [expr {0.05 * $clk_period}] [get_ports axis_req_o*]
+# Bound every clk to pclk path by one clk period, clock latency excluded, so
+# the bits of a Gray pointer or of a handshake bus arrive within one sample
+# of each other at the synchronizer
+set crossing_delay $clk_period
 
-# APB ports
-set_input_delay  -clock pclk -max [expr {0.30 * $pclk_period}] [get_ports apb_req_i*]
-set_input_delay  -clock pclk -min [expr {0.05 * $pclk_period}] [get_ports apb_req_i*]
-set_output_delay -clock pclk -max [expr {0.30 * $pclk_period}] [get_ports {apb_rsp_o* irq_o}]
-set_output_delay -clock pclk -min [expr {0.05 * $pclk_period}] [get_ports {apb_rsp_o* irq_o}]
+if {[llength $clocks] == 2} {
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $crossing_delay
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $crossing_delay
 
-# Resets are asserted asynchronously and released through synchronizers
-set_false_path -from [get_ports {rst_ni presetn_ni}]
+  # The clocks share no edge, so a hold check across them has no meaning
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+}
+
+# =============================================================================
+# Port delays
+# =============================================================================
+
+# APB side ports belong to pclk, every other port to clk
+set pclk_pattern {^(apb_|irq_o|prst_ni|presetn_ni)}
+set clock_ports  {clk_i pclk_i}
+
+foreach direction {input output} {
+  foreach port [all_${direction}s] {
+    set name [get_name $port]
+    regsub {\[.*$} $name {} base
+    if {[lsearch -exact $clock_ports $base] >= 0} {
+      continue
+    }
+    if {[regexp $pclk_pattern $base] && [lsearch -exact $clocks pclk] >= 0} {
+      set clock pclk
+      set period $pclk_period
+    } else {
+      set clock clk
+      set period $clk_period
+    }
+    set_${direction}_delay -clock $clock -max [expr {0.30 * $period}] $port
+    set_${direction}_delay -clock $clock -min [expr {0.05 * $period}] $port
+  }
+}
+
+# The top's reset ports are asserted asynchronously and released through its
+# own synchronizers. A unit's reset comes from such a synchronizer and is
+# timed like its other inputs.
+if {[llength [get_ports -quiet presetn_ni]] > 0} {
+  set_false_path -from [get_ports {rst_ni presetn_ni}]
+}

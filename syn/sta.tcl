@@ -1,17 +1,35 @@
 # =============================================================================
-# sta.tcl : slow-corner timing of the synthesized netlist
+# sta.tcl : timing of the synthesized netlist at both corners
 # =============================================================================
 
 set platform $::env(PLATFORM_DIR)
 set results  $::env(RFL_SYNTH_RESULTS)
 set macros   {fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64}
+set failures {}
 
-# Slow corner libraries
-foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
-  read_liberty $lib
+proc fail {message} {
+  global failures
+  puts "FAIL: $message"
+  lappend failures $message
 }
-foreach macro $macros {
-  read_liberty $platform/lib/NLDM/$macro.lib
+
+# Slow (WC) and fast (BC) corner libraries, the releases the flow reads
+set libraries {
+  AO_RVT_%s_nldm_211120.lib.gz
+  INVBUF_RVT_%s_nldm_220122.lib.gz
+  OA_RVT_%s_nldm_211120.lib.gz
+  SEQ_RVT_%s_nldm_220123.lib
+  SIMPLE_RVT_%s_nldm_211120.lib.gz
+}
+
+define_corners WC BC
+foreach {corner tag} {WC SS BC FF} {
+  foreach library $libraries {
+    read_liberty -corner $corner $platform/lib/NLDM/asap7sc7p5t_[format $library $tag]
+  }
+  foreach macro $macros {
+    read_liberty -corner $corner $platform/lib/NLDM/$macro.lib
+  }
 }
 
 read_verilog $results/1_2_yosys.v
@@ -22,17 +40,25 @@ read_sdc $results/1_2_yosys.sdc
 # are timed only after placement, when the flow has built their trees
 set_false_path -from [get_cells *reset_sync*]
 
+proc path_slack {path} {
+  if {$path eq ""} {
+    return ""
+  }
+  return [format "%.1f" [get_property $path slack]]
+}
+
 # =============================================================================
 # Summary
 # =============================================================================
 
-report_wns
-report_tns
-report_checks -path_delay max -format end -group_path_count 5
+puts "worst setup slack, slow corner"
+report_worst_slack -max
+report_tns -max
+report_checks -path_delay max -scenes WC -format end -group_path_count 5
 
 # Worst setup slack per unit
-set paths [find_timing_paths -path_delay max -group_path_count 50000 -endpoint_path_count 1 \
-  -sort_by_slack]
+set paths [find_timing_paths -path_delay max -scenes WC -group_path_count 50000 \
+  -endpoint_path_count 1 -sort_by_slack]
 array set worst {}
 foreach path $paths {
   set name [get_full_name [get_property $path endpoint]]
@@ -50,24 +76,88 @@ puts "worst slack per unit (ps)"
 foreach unit [lsort [array names worst]] {
   puts [format "  %-16s %8.1f  %s" $unit $worst($unit) $where($unit)]
 }
+report_checks -path_delay max -scenes WC -format full -fields {fanout capacitance}
 
 # =============================================================================
 # Recursions: the loops that must close in one clock
 # =============================================================================
 
 foreach {label pattern} $::env(RFL_RECURSIONS) {
-  set pins [get_pins $pattern]
+  set pins [get_pins -quiet $pattern]
   if {[llength $pins] == 0} {
-    puts "recursion $label: no register matches $pattern"
-    exit 1
+    fail "recursion $label: no register matches $pattern"
+    continue
   }
-  set path [lindex [find_timing_paths -path_delay max -to $pins -group_path_count 1] 0]
-  puts [format "recursion %-22s slack %8.1f ps  to %s" $label [get_property $path slack] \
+  set path [lindex [find_timing_paths -path_delay max -scenes WC -to $pins \
+    -group_path_count 1] 0]
+  puts [format "recursion %-22s slack %8s ps  to %s" $label [path_slack $path] \
     [get_full_name [get_property $path endpoint]]]
 }
 
-# The run fails on any negative setup slack
-if {[worst_slack -max] < 0} {
-  puts "setup slack is negative"
+# =============================================================================
+# Clock gates
+# =============================================================================
+
+# Every gated clock must come from the library's integrated clock gate, with
+# no latch anywhere in the netlist
+set gates   [get_cells -hierarchical -quiet -filter "ref_name =~ ICG*"]
+set latches [all_registers -level_sensitive -cells]
+set latches [lsearch -all -inline -not -glob [get_full_name $latches] *u_icg*]
+puts "clock gates: [llength $gates] ICG cells, [llength $latches] latches"
+if {[llength $gates] == 0} {
+  fail "no ICG cell in the netlist"
+}
+if {[llength $latches] > 0} {
+  fail "latches in the netlist: [lrange $latches 0 9]"
+}
+
+set enables [get_pins -quiet -of_objects $gates -filter "direction == input && name == ENA"]
+foreach {check delay} {setup max hold min} {
+  foreach corner {WC BC} {
+    set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -to $enables \
+      -group_path_count 1] 0]
+    if {$path eq ""} {
+      fail "no $check check to the ICG enables at $corner"
+      continue
+    }
+    set slack [path_slack $path]
+    puts [format "clock gate %-5s %s  slack %8s ps  to %s" $check $corner $slack \
+      [get_full_name [get_property $path endpoint]]]
+    if {$slack < 0} {
+      fail "clock gate $check slack negative at $corner"
+    }
+  }
+}
+report_checks -path_delay max -scenes WC -to $enables -format full
+report_checks -path_delay min -scenes BC -to $enables -format full
+
+# =============================================================================
+# Clock crossings
+# =============================================================================
+
+foreach {from to} {clk pclk pclk clk} {
+  set path [lindex [find_timing_paths -path_delay max -scenes WC -from [get_clocks $from] \
+    -to [get_clocks $to] -group_path_count 1] 0]
+  if {$path eq ""} {
+    fail "no crossing path from $from to $to"
+    continue
+  }
+  puts [format "crossing %-4s to %-4s slack %8s ps  to %s" $from $to [path_slack $path] \
+    [get_full_name [get_property $path endpoint]]]
+  report_checks -path_delay max -scenes WC -from [get_clocks $from] -to [get_clocks $to] \
+    -format full
+}
+
+# =============================================================================
+# Result
+# =============================================================================
+
+# Setup is judged at the slow corner. Hold is left to the layout, where the
+# clock trees exist.
+set worst_setup [sta::worst_slack_cmd max]
+if {$worst_setup < 0} {
+  fail "setup slack is negative"
+}
+if {[llength $failures] > 0} {
   exit 1
 }
