@@ -95,19 +95,19 @@ module rfl_sova
   // Dispatcher
   // ===========================================================================
 
-  logic [     TickWidth-1:0]                    tick;
-  logic [       Engines-1:0]                    start;
-  logic [ RingAddrWidth-1:0]                    start_fetch;
-  logic [ CollAddrWidth-1:0]                    start_base;
-  logic [     SlotWidth-1:0]                    start_slot;
+  logic [    TickWidth-1:0]                     tick;
+  logic [      Engines-1:0]                     start;
+  logic [RingAddrWidth-1:0]                     start_fetch;
+  logic [CollAddrWidth-1:0]                     start_base;
+  logic [    SlotWidth-1:0]                     start_slot;
   logic                                         start_zero;
-  logic [       Engines-1:0]                    slot;
-  logic [       Engines-1:0]                    fetch;
-  logic [       Engines-1:0][RingAddrWidth-1:0] fetch_addr;
-  y_t   [    EntryLanes-1:0]                    ring_data;
-  y_t   [               1:0]                    history;
-  logic [DelayAddrWidth-1:0]                    delay_waddr;
-  logic [DelayAddrWidth-1:0]                    delay_raddr;
+  logic [      Engines-1:0]                     slot;
+  logic [      Engines-1:0]                     fetch;
+  logic [      Engines-1:0][ RingAddrWidth-1:0] fetch_addr;
+  y_t   [   EntryLanes-1:0]                     ring_data;
+  y_t   [              1:0]                     history;
+  logic [      Engines-1:0][DelayAddrWidth-1:0] delay_waddr;
+  logic [      Engines-1:0][DelayAddrWidth-1:0] delay_raddr;
 
   rfl_sova_dispatch #(
       .Cfg(Cfg)
@@ -158,8 +158,8 @@ module rfl_sova
         .fetch_addr_o (fetch_addr[e]),
         .ring_data_i  (ring_data),
         .history_i    (history),
-        .delay_waddr_i(delay_waddr),
-        .delay_raddr_i(delay_raddr),
+        .delay_waddr_i(delay_waddr[e]),
+        .delay_raddr_i(delay_raddr[e]),
         .write_o      (write[e]),
         .write_addr_o (write_addr[e]),
         .write_data_o (write_data[e])

@@ -17,23 +17,23 @@ module rfl_sova_dispatch
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
-    input  y_t   [         Lanes-1:0]                    y_i,
-    output logic [     TickWidth-1:0]                    tick_o,
+    input  y_t   [        Lanes-1:0]                     y_i,
+    output logic [    TickWidth-1:0]                     tick_o,
     // Window starts
-    output logic [       Engines-1:0]                    start_o,
-    output logic [ RingAddrWidth-1:0]                    start_fetch_o,
-    output logic [ CollAddrWidth-1:0]                    start_base_o,
-    output logic [     SlotWidth-1:0]                    start_slot_o,
+    output logic [      Engines-1:0]                     start_o,
+    output logic [RingAddrWidth-1:0]                     start_fetch_o,
+    output logic [CollAddrWidth-1:0]                     start_base_o,
+    output logic [    SlotWidth-1:0]                     start_slot_o,
     output logic                                         start_zero_o,
     // Ring reads
-    output logic [       Engines-1:0]                    slot_o,
-    input  logic [       Engines-1:0]                    fetch_i,
-    input  logic [       Engines-1:0][RingAddrWidth-1:0] fetch_addr_i,
-    output y_t   [    EntryLanes-1:0]                    ring_data_o,
-    output y_t   [               1:0]                    history_o,
-    // Engine delay RAM addresses
-    output logic [DelayAddrWidth-1:0]                    delay_waddr_o,
-    output logic [DelayAddrWidth-1:0]                    delay_raddr_o
+    output logic [      Engines-1:0]                     slot_o,
+    input  logic [      Engines-1:0]                     fetch_i,
+    input  logic [      Engines-1:0][ RingAddrWidth-1:0] fetch_addr_i,
+    output y_t   [   EntryLanes-1:0]                     ring_data_o,
+    output y_t   [              1:0]                     history_o,
+    // Engine delay RAM addresses, one pair per engine
+    output logic [      Engines-1:0][DelayAddrWidth-1:0] delay_waddr_o,
+    output logic [      Engines-1:0][DelayAddrWidth-1:0] delay_raddr_o
 );
 
   localparam int unsigned Warmup = Cfg.sova_warmup;
@@ -43,6 +43,9 @@ module rfl_sova_dispatch
   localparam int unsigned EngineWidth = $clog2(Engines);
   localparam int unsigned WarmupWords = Warmup / Lanes;
   localparam int unsigned DelaySteps = Cfg.sova_depth - 2;
+  localparam logic [DelayAddrWidth-1:0] DelayReadReset = DelayAddrWidth'(
+      (1 << DelayAddrWidth) - DelaySteps
+  );
 
   // Tick at which block k's history word arrives, and at which its engine
   // takes the first step, both relative to the block's first core word
@@ -165,14 +168,34 @@ module rfl_sova_dispatch
     end
   end
 
-  assign history_o     = history_q[first_step_tick[BlockWidth]];
+  assign history_o = history_q[first_step_tick[BlockWidth]];
 
   // ===========================================================================
   // Engine delay RAM addresses
   // ===========================================================================
 
-  assign delay_waddr_o = tick_q[DelayAddrWidth-1:0];
-  assign delay_raddr_o = DelayAddrWidth'(tick_q - TickWidth'(DelaySteps));
+  // Every engine gets its own pair of address counters, so no single net
+  // drives the address pins of all N_E delay RAMs. Each copy counts from its
+  // own state, which keeps synthesis from merging the copies into one.
+  logic [Engines-1:0][DelayAddrWidth-1:0] delay_waddr_q;
+  logic [Engines-1:0][DelayAddrWidth-1:0] delay_raddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < Engines; e++) begin
+        delay_waddr_q[e] <= '0;
+        delay_raddr_q[e] <= DelayReadReset;
+      end
+    end else begin
+      for (int unsigned e = 0; e < Engines; e++) begin
+        delay_waddr_q[e] <= delay_waddr_q[e] + 1'b1;
+        delay_raddr_q[e] <= delay_raddr_q[e] + 1'b1;
+      end
+    end
+  end
+
+  assign delay_waddr_o = delay_waddr_q;
+  assign delay_raddr_o = delay_raddr_q;
 
   // ===========================================================================
   // Assertions
@@ -193,6 +216,26 @@ module rfl_sova_dispatch
   a_fetch_in_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_i & ~slot_o) == '0)
   else $error("ring read outside the engine's slot");
+
+  // Every copy of the delay RAM addresses against the tick
+  logic [DelayAddrWidth-1:0] delay_waddr_tick;
+  logic [DelayAddrWidth-1:0] delay_raddr_tick;
+  logic                      delay_addr_match;
+
+  assign delay_waddr_tick = tick_q[DelayAddrWidth-1:0];
+  assign delay_raddr_tick = DelayAddrWidth'(tick_q - TickWidth'(DelaySteps));
+
+  always_comb begin
+    delay_addr_match = 1'b1;
+    for (int unsigned e = 0; e < Engines; e++) begin
+      delay_addr_match &= delay_waddr_q[e] == delay_waddr_tick;
+      delay_addr_match &= delay_raddr_q[e] == delay_raddr_tick;
+    end
+  end
+
+  a_delay_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) delay_addr_match)
+  else $error("delay RAM address copy off the tick");
 `endif
 
 endmodule
