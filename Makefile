@@ -113,8 +113,8 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(FLOW_JOBS) SYNTH_HIERARCHICAL=1 synth
-	sed -n '/=== design hierarchy ===/,$$p' $(SYNTH_REPORTS)/synth_stat.txt | \
-	  grep -v -e '^ *$$' -e 'rfl_rf_ram\|fakeram\|fakeregfile' | head -40 | tee $(SYNTH_DIR)/cells.txt
+	awk -f syn/cells.awk $(SYNTH_REPORTS)/synth_stat.txt | tee $(SYNTH_DIR)/cells.txt
+	grep -q '^  u_sova ' $(SYNTH_DIR)/cells.txt
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RFL_SYNTH_RESULTS=$(SYNTH_RESULTS) \
 	  RFL_RECURSIONS='$(RECURSIONS)' sta -no_init -exit syn/sta.tcl | \
 	  grep -v 'Warning 1212' | tee $(SYNTH_DIR)/sta.log
