@@ -117,7 +117,7 @@ synth:
 	grep -q '^  u_sova ' $(SYNTH_DIR)/cells.txt
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RFL_SYNTH_RESULTS=$(SYNTH_RESULTS) \
 	  RFL_RECURSIONS='$(RECURSIONS)' sta -no_init -exit syn/sta.tcl | \
-	  grep -v 'Warning 1212' | tee $(SYNTH_DIR)/sta.log
+	  grep -v 'Warning 1212\|Warning 1111' | tee $(SYNTH_DIR)/sta.log
 	grep -q '^clock gate hold  BC' $(SYNTH_DIR)/sta.log
 	grep -q '^crossing pclk to clk' $(SYNTH_DIR)/sta.log
 	! grep -q '^FAIL' $(SYNTH_DIR)/sta.log

@@ -42,7 +42,7 @@ check [expr {$drc_errors eq "0"}] "router DRC violations: $drc_errors"
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
     set path [lindex [find_timing_paths -path_delay $delay -scenes $corner \
-      -group_path_count 1] 0]
+      -group_path_count 1 -sort_by_slack] 0]
     if {$path eq ""} {
       check 0 "$check at $corner: no constrained path"
       continue

@@ -89,7 +89,11 @@ foreach {label pattern} $::env(RFL_RECURSIONS) {
     continue
   }
   set path [lindex [find_timing_paths -path_delay max -scenes WC -to $pins \
-    -group_path_count 1] 0]
+    -group_path_count 1 -sort_by_slack] 0]
+  if {$path eq ""} {
+    fail "recursion $label: no timed path to $pattern"
+    continue
+  }
   puts [format "recursion %-22s slack %8s ps  to %s" $label [path_slack $path] \
     [get_full_name [get_property $path endpoint]]]
 }
@@ -101,8 +105,12 @@ foreach {label pattern} $::env(RFL_RECURSIONS) {
 # Every gated clock must come from the library's integrated clock gate, with
 # no latch anywhere in the netlist
 set gates   [get_cells -hierarchical -quiet -filter "ref_name =~ ICG*"]
-set latches [all_registers -level_sensitive -cells]
-set latches [lsearch -all -inline -not -glob [get_full_name $latches] *u_icg*]
+set latches {}
+foreach cell [all_registers -level_sensitive -cells] {
+  if {![string match ICG* [get_property $cell ref_name]]} {
+    lappend latches [get_full_name $cell]
+  }
+}
 puts "clock gates: [llength $gates] ICG cells, [llength $latches] latches"
 if {[llength $gates] == 0} {
   fail "no ICG cell in the netlist"
@@ -115,7 +123,7 @@ set enables [get_pins -quiet -of_objects $gates -filter "direction == input && n
 foreach {check delay} {setup max hold min} {
   foreach corner {WC BC} {
     set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -to $enables \
-      -group_path_count 1] 0]
+      -group_path_count 1 -sort_by_slack] 0]
     if {$path eq ""} {
       fail "no $check check to the ICG enables at $corner"
       continue
@@ -137,7 +145,7 @@ report_checks -path_delay min -scenes BC -to $enables -format full
 
 foreach {from to} {clk pclk pclk clk} {
   set path [lindex [find_timing_paths -path_delay max -scenes WC -from [get_clocks $from] \
-    -to [get_clocks $to] -group_path_count 1] 0]
+    -to [get_clocks $to] -group_path_count 1 -sort_by_slack] 0]
   if {$path eq ""} {
     fail "no crossing path from $from to $to"
     continue
