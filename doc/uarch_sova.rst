@@ -366,8 +366,14 @@ its low 8 bits and an overflow flag are kept. The WADD term is the kept value
 shifted right by one, since s_t >> (WSHIFT_c + 1) equals (s_t >> WSHIFT_c) >> 1.
 
 The delay RAM of each engine holds dec and delta of the last D - 2 steps
-(96 bits per step). It is written and read at every tick with addresses taken
-from the tick count, which all engines share.
+(96 bits per step). It is written at every tick at the tick count and read
+D - 2 ticks behind it, both modulo the RAM depth. The dispatcher keeps a
+separate pair of address counters for each engine. A single tick bit that
+drives the address pins of all N_E delay RAMs and also the ring read slots
+takes 2,460 ps before placement at the slow corner, which leaves the ring read
+address 1,178 ps short of the clock. Each counter steps from its own value,
+so synthesis cannot merge the copies, and assertion ``a_delay_addr`` checks
+every copy against the tick.
 
 4.5 Collector
 -------------
@@ -472,6 +478,8 @@ Assertion                    Module        Property
                                            last step or an idle engine
 ``a_one_fetch``              dispatch      at most one ring read per tick
 ``a_fetch_in_slot``          dispatch      every ring read in its engine's slot
+``a_delay_addr``             dispatch      every engine's delay RAM addresses equal the
+                                           tick and the tick minus D - 2
 ``a_one_writer``             collect       at most one collector write per tick
 ``a_written_once``           collect       every word written once before it is read
 ``a_no_underflow``           side_fifo     no pop before the sideband's entry is complete
