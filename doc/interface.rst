@@ -508,20 +508,20 @@ the OpenROAD flow at the slow corner (make synth), macros not counted.
 Unit             Budget    Estimate  make      Main items
                                      synth
 ===============  ========  ========  ========  ==============================================
-frontend         5k        5k        16.2k     multiplies for gain and power, loops, TA
-timing           20k       18k       64.4k     9 Farrow outputs with 3 multiplies each,
+frontend         5k        5k        15.8k     multiplies for gain and power, loops, TA
+timing           20k       18k       64.7k     9 Farrow outputs with 3 multiplies each,
                                                repacker, NCO candidates, DFT, CORDIC,
                                                11-word delay line
-equalizer        35k       33k       75.3k     96 multiplies 10x8, 8 adder trees, LMS
-SOVA             140k      135k      343.9k    12 engines of branch metrics (16.6k each),
+equalizer        35k       33k       76.1k     96 multiplies 10x8, 8 adder trees, LMS
+SOVA             140k      135k      344.4k    12 engines of branch metrics (16.6k each),
                                                ACS (5.7k), register exchange and
                                                reliability (5.0k), plus 41 fakeregfile
 framer           5k        3k        4.3k      8 Hamming distances of 32 bits, aligner
-outbuf           5k        4k        8.0k      staging, sector queue, plus 9 fakeram7_2048x39
+outbuf           5k        4k        7.9k      staging, sector queue, plus 9 fakeram7_2048x39
 regs             12k       10k       11.5k     about 1,000 configuration bits, snapshot,
                                                counters
-sequencer        3k        3k        5.7k      captured configuration (about 1,000 bits)
-total            240k      211k      530.6k
+sequencer        3k        3k        5.6k      captured configuration (about 1,000 bits)
+total            240k      211k      531.8k
 ===============  ========  ========  ========  ==============================================
 
 10. Signal processing rules
