@@ -39,6 +39,11 @@ rounds half up and saturates to -32..31.
 Thermal asperity. The baseline pulse starts at the start of its first bit,
 rises linearly over 4 T to its amplitude and then decays exponentially, down
 to 5 % of the amplitude at the end of its length.
+
+Amplitude drift. A gain event (start in T, length in T, dB) scales the head
+signal, not the noise or a thermal asperity, by a gain that moves linearly in
+dB from 0 at its start to its full value at its end and holds it after. An
+event of length 0 is a step. The gains of all events multiply.
 """
 
 import math
@@ -173,6 +178,18 @@ def _ta_baseline(events, j_lo, j_hi):
     return out
 
 
+def _gain(events, j_lo, j_hi):
+    """Signal gain at grid points j_lo .. j_hi-1."""
+    t = np.arange(j_lo, j_hi) / GRID
+    level_db = np.zeros(j_hi - j_lo)
+    for start, length, db in events:
+        if length > 0:
+            level_db += db * np.clip((t - start) / length, 0.0, 1.0)
+        else:
+            level_db += np.where(t >= start, db, 0.0)
+    return 10.0 ** (level_db / 20.0)
+
+
 def _cubic(values, position):
     """4-point Lagrange interpolation of values at fractional indices."""
     base = np.floor(position).astype(np.int64)
@@ -189,12 +206,13 @@ def _cubic(values, position):
 # Synthesis
 # =============================================================================
 
-def synthesize(channel, a, first_bit, times, ta_events=(), seed=0):
+def synthesize(channel, a, first_bit, times, ta_events=(), seed=0, gain_events=()):
     """Analog readback at the sample times (in T), before DC offset and ADC.
 
     a holds +-1 for bits first_bit .. first_bit + len(a) - 1 and must cover
     bit_span(channel, times[0], times[-1]). ta_events are (start time in T,
-    length in T, amplitude in ADC LSB).
+    length in T, amplitude in ADC LSB), gain_events (start time in T, length
+    in T, gain in dB).
     """
     jitter_seed, noise_seed = seed_sequence(seed).spawn(2)
     a = np.asarray(a, dtype=np.int8)
@@ -232,6 +250,8 @@ def synthesize(channel, a, first_bit, times, ta_events=(), seed=0):
         # head output
         m = _magnetization(a, first_bit, edges, j_lo - half, j_hi + half)
         v = channel.amp * signal.oaconvolve(m, kernel, mode="valid")
+        if gain_events:
+            v *= _gain(gain_events, j_lo, j_hi)
         v += _ta_baseline(ta_events, j_lo, j_hi)
 
         # band-limited AWGN

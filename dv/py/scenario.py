@@ -10,7 +10,8 @@ sample nearest to the end of the last pad bit. Each fragment's first bit is
 placed so that the gate rises exactly `lead` words into the file, or exactly
 `gap_clocks_after` words after the previous fall. Lead, gap and pad bits are
 random. The file ends 4,000 words after the last fall, and the last
-fragment's gap is not used.
+fragment's gap is not used. The `ta`, `amp_ramp` and `amp_step` lines of a
+fragment count bits from its first preamble bit.
 """
 
 import math
@@ -36,6 +37,7 @@ class Fragment:
     gap: int
     data: np.ndarray = None
     ta: list = field(default_factory=list)
+    gain: list = field(default_factory=list)
 
     def bits(self):
         preamble = np.resize(np.array([1, 1, 0, 0], dtype=np.int8), self.preamble)
@@ -98,6 +100,10 @@ def read_scenario(path):
                     fragment.data = hex_bits(args[0], fragment.data_bits)
                 elif key == "ta":
                     fragment.ta.append((int(args[0]), int(args[1]), float(args[2])))
+                elif key == "amp_ramp":
+                    fragment.gain.append((int(args[0]), int(args[1]), float(args[2])))
+                elif key == "amp_step":
+                    fragment.gain.append((int(args[0]), 0, float(args[1])))
                 elif key == "target":
                     scn.target = tuple(int(v) for v in args)
                 elif key in ("lanes", "taps", "agc_target", "noise_seed", "lead"):
@@ -127,6 +133,7 @@ class Layout:
     a: np.ndarray
     starts: list
     ta_events: list
+    gain_events: list = field(default_factory=list)
 
 
 def nearest_sample(scn, t):
@@ -169,9 +176,12 @@ def lay_out(scn, seed):
     lo, hi = bit_span(scn.channel(), times[0], times[-1])
     bits = np.random.default_rng(seed).integers(0, 2, hi - lo, dtype=np.int8)
     ta_events = []
+    gain_events = []
     for k0, fragment in zip(placed, scn.fragments):
         written = fragment.bits()
         bits[k0 - lo:k0 - lo + len(written)] = written
         for start, length, level in fragment.ta:
             ta_events.append((k0 + start - 0.5, float(length), level))
-    return Layout(words, gate, times, lo, 2 * bits - 1, placed, ta_events)
+        for start, length, db in fragment.gain:
+            gain_events.append((k0 + start - 0.5, float(length), db))
+    return Layout(words, gate, times, lo, 2 * bits - 1, placed, ta_events, gain_events)

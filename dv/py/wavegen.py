@@ -24,7 +24,7 @@ def generate(scn_path, wave_path, regs_path):
 
     layout = lay_out(scn, bits_seed)
     analog = synthesize(scn.channel(), layout.a, layout.first_bit, layout.times,
-                        layout.ta_events, wave_seed)
+                        layout.ta_events, wave_seed, layout.gain_events)
     write_wave(wave_path, layout.gate, adc(analog, scn.dc), scn.lanes)
 
     training = Training(scn, train_seed)

@@ -87,7 +87,8 @@ class rfl_tb_env;
   // ===========================================================================
 
   function void make_scenario();
-    int value;
+    int  value;
+    real level;
     sc = new(kind, lanes, taps, depth, seed);
     if ($value$plusargs("sector_bits=%d", value)) sc.fix_sector_bits = value;
     if ($value$plusargs("sectors=%d", value)) sc.fix_sectors = value;
@@ -101,6 +102,8 @@ class rfl_tb_env;
     if ($value$plusargs("mark_errors=%d", value)) sc.mark_errors = value;
     if ($value$plusargs("ppm=%d", value)) sc.ppm = value;
     if ($value$plusargs("omega_nom_ppm=%d", value)) sc.omega_nom_ppm = value;
+    if ($value$plusargs("amp_ramp_db=%f", level)) sc.amp_ramp_db = level;
+    if ($value$plusargs("amp_step_db=%f", level)) sc.amp_step_db = level;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();

@@ -31,6 +31,10 @@ class rfl_tb_frag;
   int unsigned ta_len[$];
   int unsigned ta_amp[$];
 
+  // Amplitude drift over the data field, in dB
+  real         ramp_db = 0.0;
+  real         step_db = 0.0;
+
   // Sync outcome: found, absent (SYNC_TIMEOUT) or decided by the design
   rfl_tb_sync_e sync_state = SyncFound;
   bit           rate_err   = 0;
@@ -116,6 +120,8 @@ class rfl_tb_scenario;
   int unsigned  mark_errors;
   int           ppm;
   int           omega_nom_ppm;
+  real          amp_ramp_db;
+  real          amp_step_db;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -210,6 +216,8 @@ class rfl_tb_scenario;
     this.mark_errors     = 3;
     this.ppm             = 0;
     this.omega_nom_ppm   = 0;
+    this.amp_ramp_db     = 0.0;
+    this.amp_step_db     = 0.0;
     this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -267,6 +275,11 @@ class rfl_tb_scenario;
       KindDropPush:    build_drop_push();
       default:         ;
     endcase
+
+    foreach (frags[k]) begin
+      frags[k].ramp_db = amp_ramp_db;
+      frags[k].step_db = amp_step_db;
+    end
 
     foreach (frags[k]) begin
       if (frags[k].sync_state == SyncAbsent) begin
@@ -745,6 +758,12 @@ class rfl_tb_scenario;
       $fwrite(fd, "\n");
       foreach (frag.ta_start[t])
         $fdisplay(fd, "ta %0d %0d %0d", frag.ta_start[t], frag.ta_len[t], frag.ta_amp[t]);
+      if (frag.ramp_db != 0.0)
+        $fdisplay(fd, "amp_ramp %0d %0d %0.3f", frag.preamble_bits + frag.sync_len,
+                  frag.data_bits, frag.ramp_db);
+      if (frag.step_db != 0.0)
+        $fdisplay(fd, "amp_step %0d %0.3f", frag.preamble_bits + frag.sync_len + frag.data_bits / 2,
+                  frag.step_db);
     end
     $fclose(fd);
   endfunction
