@@ -77,6 +77,7 @@ class rfl_tb_env;
       "format":   return KindFormat;
       "abort_push": return KindAbortPush;
       "drop_push": return KindDropPush;
+      "reads":    return KindReads;
       default:    $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -93,7 +94,7 @@ class rfl_tb_env;
     if ($value$plusargs("sector_bits=%d", value)) sc.fix_sector_bits = value;
     if ($value$plusargs("sectors=%d", value)) sc.fix_sectors = value;
     if ($value$plusargs("bp=%d", value)) sc.fix_bp_percent = value;
-    if ($value$plusargs("snr_db=%d", value)) sc.snr_db = value;
+    if ($value$plusargs("snr_db=%f", level)) sc.snr_db = level;
     if ($value$plusargs("ta_erase=%d", value)) sc.ta_erase = value != 0;
     if ($value$plusargs("lms_mu=%d", value)) sc.lms_mu = value;
     if ($value$plusargs("acq_lms=%d", value)) sc.acq_lms = value;
@@ -104,6 +105,9 @@ class rfl_tb_env;
     if ($value$plusargs("omega_nom_ppm=%d", value)) sc.omega_nom_ppm = value;
     if ($value$plusargs("amp_ramp_db=%f", level)) sc.amp_ramp_db = level;
     if ($value$plusargs("amp_step_db=%f", level)) sc.amp_step_db = level;
+    if ($value$plusargs("reads=%d", value)) sc.read_count = value;
+    if ($value$plusargs("max_run=%d", value)) sc.max_run = value;
+    if ($test$plusargs("run_mix")) sc.run_mix = 1;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -192,6 +196,11 @@ class rfl_tb_env;
 
     firmware();
     end_checks();
+    if (rfl_tb_timing_check::wanted()) begin
+      rfl_tb_timing_check timing;
+      timing = new(sc);
+      timing.check();
+    end
     cov.sample_scenario(sc, model.sync_errs);
     report();
   endtask

@@ -138,7 +138,8 @@ package rfl_tb_pkg;
     KindLockFlush,
     KindFormat,
     KindAbortPush,
-    KindDropPush
+    KindDropPush,
+    KindReads
   } rfl_tb_kind_e;
 
   typedef enum int {
@@ -171,6 +172,7 @@ package rfl_tb_pkg;
   `include "rfl_tb_axis_agent.svh"
   `include "rfl_tb_coverage.svh"
   `include "rfl_tb_scoreboard.svh"
+  `include "rfl_tb_timing_check.svh"
   `include "rfl_tb_env.svh"
 
 endpackage

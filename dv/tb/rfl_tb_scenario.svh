@@ -106,7 +106,7 @@ class rfl_tb_scenario;
   int unsigned  taps;
   int unsigned  depth;
   int unsigned  seed;
-  int unsigned  snr_db;
+  real          snr_db;
 
   // Figures fixed by the case list, zero when free
   int unsigned  fix_sector_bits;
@@ -122,6 +122,9 @@ class rfl_tb_scenario;
   int           omega_nom_ppm;
   real          amp_ramp_db;
   real          amp_step_db;
+  int unsigned  read_count;
+  int unsigned  max_run;
+  bit           run_mix;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -218,6 +221,9 @@ class rfl_tb_scenario;
     this.omega_nom_ppm   = 0;
     this.amp_ramp_db     = 0.0;
     this.amp_step_db     = 0.0;
+    this.read_count      = 0;
+    this.max_run         = 0;
+    this.run_mix         = 0;
     this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -273,6 +279,7 @@ class rfl_tb_scenario;
       KindFormat:      build_format();
       KindAbortPush:   build_abort_push();
       KindDropPush:    build_drop_push();
+      KindReads:       build_reads();
       default:         ;
     endcase
 
@@ -669,6 +676,49 @@ class rfl_tb_scenario;
     push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
   endfunction
 
+  // Back-to-back one-sector reads, each with its own acquisition
+  function void build_reads();
+    int unsigned longest;
+    longest = 0;
+    for (int r = 0; r < int'(read_count); r++) begin
+      rfl_tb_frag frag;
+      rfl_tb_desc desc;
+      frag            = new_frag(sector_bits);
+      frag.gap_clocks = rng.range(64, 256);
+      if (max_run > 0) write_runs(frag);
+      else if (longest_run(frag) > longest) longest = longest_run(frag);
+      desc = new_desc(sector_bits, 1, 1, 0);
+      if (r < 6) push_at(desc, AnchorStart, 0, 0);
+      else push_at(desc, AnchorFall, r - 6, 16);
+    end
+    if (max_run == 0)
+      rfl_tb_log::info($sformatf("longest run in the random data fields: %0d bits", longest));
+  endfunction
+
+  // Runs of max_run bits of alternating sign, over the whole field or, with
+  // run_mix, as one pair at the start of every 128 random bits
+  function void write_runs(rfl_tb_frag frag);
+    bit level;
+    level = rng.coin();
+    foreach (frag.bits[i]) begin
+      int place;
+      place = run_mix ? i % 128 : i % (2 * int'(max_run));
+      if (place < 2 * int'(max_run)) frag.bits[i] = (place < int'(max_run)) ? level : !level;
+    end
+  endfunction
+
+  function int unsigned longest_run(rfl_tb_frag frag);
+    int unsigned run;
+    int unsigned longest;
+    run     = 0;
+    longest = 0;
+    foreach (frag.bits[i]) begin
+      run = (i > 0 && frag.bits[i] == frag.bits[i-1]) ? run + 1 : 1;
+      if (run > longest) longest = run;
+    end
+    return longest;
+  endfunction
+
   // ===========================================================================
   // Sync mark search on the written bits
   // ===========================================================================
@@ -736,7 +786,7 @@ class rfl_tb_scenario;
     $fdisplay(fd, "omega %0.9f", omega);
     $fdisplay(fd, "phase %0.3f", real'(phase_milli) / 1000.0);
     $fdisplay(fd, "pw50 %0.3f", pw50);
-    $fdisplay(fd, "snr_db %0.1f", real'(snr_db));
+    $fdisplay(fd, "snr_db %0.2f", snr_db);
     $fdisplay(fd, "jitter 0.0");
     $fdisplay(fd, "ctf 0.0");
     $fdisplay(fd, "ac 0.0");

@@ -14,6 +14,8 @@ class rfl_tb_scoreboard;
   int             counted_sectors;
   int             counted_overflow;
   int             bit_errors;
+  // Bit errors counted for a BER figure instead of failing the test
+  bit             count_errors;
   int             checked_bits;
   int             dump_fd;
   int             latency_max;
@@ -39,6 +41,7 @@ class rfl_tb_scoreboard;
     this.counted_sectors  = 0;
     this.counted_overflow = 0;
     this.bit_errors       = 0;
+    this.count_errors     = $test$plusargs("count_errors");
     this.checked_bits     = 0;
     this.dump_fd          = 0;
     this.latency_max      = 0;
@@ -231,7 +234,7 @@ class rfl_tb_scoreboard;
       end
     end
     bit_errors += errors;
-    if (errors != 0 || erasures != 0 || missed != 0)
+    if ((errors != 0 && !count_errors) || erasures != 0 || missed != 0)
       rfl_tb_log::error($sformatf(
           "%s: %0d bit errors, %0d erasures, %0d LLRs not erased under TA in %0d bits, first at bit %0d",
           exp.image(), errors, erasures, missed, count, first_error));

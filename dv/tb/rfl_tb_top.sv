@@ -177,3 +177,15 @@ bind rfl_rdc rfl_tb_port_sva #(
   .pslverr   (apb_rsp_o.pslverr),
   .irq       (irq_o)
 );
+
+bind rfl_timing rfl_tb_timing_probe #(
+  .Lanes(Cfg.lanes)
+) u_timing_probe (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .word_valid(word_valid),
+  .word_side (word_side),
+  .inst_valid(inst_valid),
+  .inst_base (inst_base),
+  .inst_mu   (inst_mu)
+);

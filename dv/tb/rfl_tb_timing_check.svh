@@ -1,0 +1,235 @@
+// =============================================================================
+// rfl_tb_timing_check.svh : sampling phase against the true bit instants
+// =============================================================================
+
+// Interpolant positions from the timing probe, in ADC samples after the first
+// sample of the fragment's rise word, in output bit order
+class rfl_tb_timing_log;
+  static real position[$];
+  static int  start[$];
+
+  static function void start_fragment();
+    start.push_back(position.size());
+  endfunction
+
+  static function void add(real value);
+    if (start.size() > 0) position.push_back(value);
+  endfunction
+endclass
+
+// =============================================================================
+// Per-read figures and the target checks
+// =============================================================================
+
+class rfl_tb_timing_read;
+  int  frag;
+  bit  complete;
+  bit  slipped;
+  int  slips;
+  real offset;
+  real peak;
+  int  peak_bit;
+  real jitter;
+  real jump_error;
+  real sum_square;
+  int  data_count;
+endclass
+
+class rfl_tb_timing_check;
+  // Lock window and jitter limit in T, first checked preamble bit
+  localparam real LockWindow = 0.10;
+  localparam real JitterMax  = 0.03;
+  localparam int  LockBit    = 256;
+
+  rfl_tb_scenario    sc;
+  real               omega;
+  real               phase;
+  rfl_tb_timing_read reads[$];
+
+  function new(rfl_tb_scenario sc);
+    string text;
+    this.sc = sc;
+    // the generator reads omega and phase back from the scenario file
+    text = $sformatf("%0.9f", sc.omega);
+    void'($sscanf(text, "%f", omega));
+    text = $sformatf("%0.3f", real'(sc.phase_milli) / 1000.0);
+    void'($sscanf(text, "%f", phase));
+  endfunction
+
+  static function bit wanted();
+    return $test$plusargs("check_lock") || $test$plusargs("check_jitter") ||
+           $test$plusargs("check_slips") || $test$plusargs("timing_report");
+  endfunction
+
+  // Sample nearest to time t, and the first preamble bit of a fragment whose
+  // gate rises on word rise, both by the waveform generator's placement rule
+  function longint nearest_sample(real t);
+    return longint'($floor((t - phase) * omega + 0.5));
+  endfunction
+
+  function longint first_bit(int rise);
+    longint k;
+    k = longint'($ceil((real'(rise * sc.lanes) - 0.5) / omega + phase + 0.5)) - 4;
+    while (nearest_sample(real'(k) - 0.5) < longint'(rise * sc.lanes)) k++;
+    return k;
+  endfunction
+
+  // ===========================================================================
+  // Figures
+  // ===========================================================================
+
+  function rfl_tb_timing_read measure(int f);
+    rfl_tb_frag        frag;
+    rfl_tb_timing_read read;
+    longint            k0;
+    int                lo;
+    int                hi;
+    int                data_lo;
+    int                data_hi;
+    real               time_of[$];
+    real               guess;
+    int                count;
+    longint            last;
+    bit                first;
+
+    frag      = sc.frags[f];
+    read      = new();
+    read.frag = f;
+    k0        = first_bit(frag.rise_clock);
+    if (nearest_sample(real'(k0) - 0.5) / sc.lanes != frag.rise_clock)
+      rfl_tb_log::error($sformatf("timing: fragment %0d, no first bit found for the rise at %0d",
+                                  f, frag.rise_clock));
+    lo = rfl_tb_timing_log::start[f];
+    hi = f + 1 < rfl_tb_timing_log::start.size() ? rfl_tb_timing_log::start[f+1] :
+         rfl_tb_timing_log::position.size();
+    data_lo = int'(frag.preamble_bits + frag.sync_len);
+    data_hi = data_lo + int'(frag.data_bits);
+
+    // time of every interpolant in T after the fragment's first preamble bit
+    for (int n = lo; n < hi; n++)
+      time_of.push_back((real'(frag.rise_clock * sc.lanes) + rfl_tb_timing_log::position[n]) /
+                        omega + phase - real'(k0));
+
+    // centre the rounding on a first estimate of the static offset, so that an
+    // offset near half a bit does not count as slips
+    guess = 0.0;
+    count = 0;
+    foreach (time_of[n]) begin
+      longint bit_index;
+      bit_index = longint'($floor(time_of[n] + 0.5));
+      if (bit_index >= data_lo && bit_index < data_hi) begin
+        guess += time_of[n] - real'(bit_index);
+        count++;
+      end
+    end
+    if (count == 0) begin
+      rfl_tb_log::error($sformatf("timing: fragment %0d has no interpolant in its data field", f));
+      return read;
+    end
+    guess /= real'(count);
+
+    read.offset = 0.0;
+    count       = 0;
+    foreach (time_of[n]) begin
+      longint bit_index;
+      bit_index = longint'($floor(time_of[n] - guess + 0.5));
+      if (bit_index >= data_lo && bit_index < data_hi) begin
+        read.offset += time_of[n] - real'(bit_index);
+        count++;
+      end
+    end
+    read.offset /= real'(count);
+
+    // from the lock bit to the end of the data field
+    read.peak       = 0.0;
+    read.peak_bit   = -1;
+    read.sum_square = 0.0;
+    read.data_count = 0;
+    read.slips      = 0;
+    first           = 1;
+    foreach (time_of[n]) begin
+      longint bit_index;
+      real    error;
+      bit_index = longint'($floor(time_of[n] - guess + 0.5));
+      if (time_of[n] - guess <= real'(LockBit) - 0.5 || bit_index >= data_hi) continue;
+      error = time_of[n] - real'(bit_index) - read.offset;
+      if (first) begin
+        if (bit_index != LockBit) read.slips++;
+        read.jump_error = error;
+      end else if (bit_index != last + 1) begin
+        read.slips++;
+      end
+      first = 0;
+      last  = bit_index;
+      if ((error < 0.0 ? -error : error) > read.peak) begin
+        read.peak     = (error < 0.0 ? -error : error);
+        read.peak_bit = int'(bit_index);
+      end
+      if (bit_index >= data_lo) begin
+        read.sum_square += error * error;
+        read.data_count++;
+      end
+    end
+    read.complete = !first && last == data_hi - 1;
+    read.slipped  = read.slips > 0 || !read.complete;
+    read.jitter   = read.data_count > 0 ? $sqrt(read.sum_square / real'(read.data_count)) : 1.0;
+    return read;
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  function void check();
+    int  locked;
+    int  slips;
+    int  required;
+    int  pooled_count;
+    real pooled_square;
+    real worst_jitter;
+    real jitter;
+
+    if (rfl_tb_timing_log::start.size() != sc.frags.size()) begin
+      rfl_tb_log::error($sformatf("timing probe saw %0d fragment starts, the waveform has %0d",
+                                  rfl_tb_timing_log::start.size(), sc.frags.size()));
+      return;
+    end
+
+    locked        = 0;
+    slips         = 0;
+    pooled_count  = 0;
+    pooled_square = 0.0;
+    worst_jitter  = 0.0;
+    foreach (sc.frags[f]) begin
+      rfl_tb_timing_read read;
+      read = measure(f);
+      reads.push_back(read);
+      if (!read.slipped && read.peak <= LockWindow) locked++;
+      slips         += read.slips;
+      pooled_square += read.sum_square;
+      pooled_count  += read.data_count;
+      if (read.jitter > worst_jitter) worst_jitter = read.jitter;
+      rfl_tb_log::info($sformatf(
+          "timing read %0d: offset %0.4f T, peak %0.4f T at bit %0d, jitter %0.4f T, %0d slips",
+          f, read.offset, read.peak, read.peak_bit, read.jitter, read.slips));
+    end
+    jitter   = pooled_count > 0 ? $sqrt(pooled_square / real'(pooled_count)) : 1.0;
+    required = sc.frags.size() - sc.frags.size() / 100;
+
+    rfl_tb_log::info($sformatf("TIMING locked %0d of %0d, %0d required", locked, sc.frags.size(),
+                               required));
+    rfl_tb_log::info($sformatf("TIMING jitter %0.4f T over %0d data bits, worst read %0.4f T",
+                               jitter, pooled_count, worst_jitter));
+    rfl_tb_log::info($sformatf("TIMING slips %0d", slips));
+
+    if ($test$plusargs("check_lock"))
+      rfl_tb_log::check(locked >= required, $sformatf(
+                        "lock target missed: %0d of %0d reads within %0.2f T from bit %0d",
+                        locked, sc.frags.size(), LockWindow, LockBit));
+    if ($test$plusargs("check_jitter"))
+      rfl_tb_log::check(jitter < JitterMax, $sformatf("jitter target missed: %0.4f T RMS",
+                                                       jitter));
+    if ($test$plusargs("check_slips"))
+      rfl_tb_log::check(slips == 0, $sformatf("%0d slips", slips));
+  endfunction
+endclass
