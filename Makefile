@@ -59,6 +59,7 @@ TESTS :=
 -include dv/py/py.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
+-include dv/targets.mk
 -include dv/formal/outbuf/formal.mk
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk

@@ -21,6 +21,7 @@ class rfl_tb_env;
   rfl_tb_axis_agent      axis;
   rfl_tb_scoreboard      sb;
   rfl_tb_coverage        cov;
+  rfl_tb_tap_watch       tap_watch;
 
   bit [11:0]             reg_addr[$];
   bit [31:0]             reg_data[$];
@@ -108,6 +109,7 @@ class rfl_tb_env;
     if ($value$plusargs("reads=%d", value)) sc.read_count = value;
     if ($value$plusargs("max_run=%d", value)) sc.max_run = value;
     if ($test$plusargs("run_mix")) sc.run_mix = 1;
+    if ($test$plusargs("sync_either")) sc.sync_either = 1;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -194,8 +196,16 @@ class rfl_tb_env;
       end
     join_none
 
+    if ($test$plusargs("tap_watch")) begin
+      tap_watch = new(apb, afe, sc, taps);
+      fork
+        tap_watch.run();
+      join_none
+    end
+
     firmware();
     end_checks();
+    if (tap_watch != null) tap_watch.check();
     if (rfl_tb_timing_check::wanted()) begin
       rfl_tb_timing_check timing;
       timing = new(sc);

@@ -125,6 +125,7 @@ class rfl_tb_scenario;
   int unsigned  read_count;
   int unsigned  max_run;
   bit           run_mix;
+  bit           sync_either;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -224,6 +225,7 @@ class rfl_tb_scenario;
     this.read_count      = 0;
     this.max_run         = 0;
     this.run_mix         = 0;
+    this.sync_either     = 0;
     this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -676,7 +678,9 @@ class rfl_tb_scenario;
     push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
   endfunction
 
-  // Back-to-back one-sector reads, each with its own acquisition
+  // Back-to-back one-sector reads, each with its own acquisition. Every
+  // descriptor carries restart and is pushed in the gap before its read, so
+  // a read that loses its mark at low SNR aborts only itself.
   function void build_reads();
     int unsigned longest;
     longest = 0;
@@ -684,12 +688,20 @@ class rfl_tb_scenario;
       rfl_tb_frag frag;
       rfl_tb_desc desc;
       frag            = new_frag(sector_bits);
-      frag.gap_clocks = rng.range(64, 256);
+      // a sector must leave before the next rise to settle an open mark
+      frag.gap_clocks = sync_either ? rng.range(LatencyMax + 32, LatencyMax + 192) :
+                        rng.range(96, 256);
       if (max_run > 0) write_runs(frag);
-      else if (longest_run(frag) > longest) longest = longest_run(frag);
-      desc = new_desc(sector_bits, 1, 1, 0);
-      if (r < 6) push_at(desc, AnchorStart, 0, 0);
-      else push_at(desc, AnchorFall, r - 6, 16);
+      if (sync_either) begin
+        frag.sync_state = SyncEither;
+        for (int attempt = 0; attempt < 1024 && !sync_alone(frag); attempt++)
+          foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+        if (!sync_alone(frag)) $fatal(1, "scenario: no data without a second match in the window");
+      end
+      if (max_run == 0 && longest_run(frag) > longest) longest = longest_run(frag);
+      desc = new_desc(sector_bits, 1, 1, 1);
+      if (r == 0) push_at(desc, AnchorStart, 0, 0);
+      else push_at(desc, AnchorFall, r - 1, 8);
     end
     if (max_run == 0)
       rfl_tb_log::info($sformatf("longest run in the random data fields: %0d bits", longest));

@@ -113,14 +113,14 @@ class rfl_tb_scoreboard;
   endfunction
 
   // A fragment whose mark the design may or may not find is settled by the
-  // first sector seen: one that ends before the next gate rise belongs to it.
-  // The model is then replayed with the mark found.
+  // sectors seen: one that ends after its gate rise and before the next one
+  // belongs to it. The model is then replayed with the mark found.
   function void decide_sync(rfl_tb_obs_sector obs);
     foreach (model.sc.frags[k]) begin
       if (model.sc.frags[k].sync_state != SyncEither || model.either_found.exists(k)) continue;
-      if (k + 1 >= model.sc.frags.size()) continue;
-      if (obs_sectors == 1 && obs.end_clock < model.sc.frags[k+1].rise_clock) begin
-        rfl_tb_log::info($sformatf("fragment %0d: mark found under the asperity", k));
+      if (obs.end_clock > model.sc.frags[k].rise_clock &&
+          (k + 1 >= model.sc.frags.size() || obs.end_clock < model.sc.frags[k+1].rise_clock)) begin
+        rfl_tb_log::info($sformatf("fragment %0d: mark found", k));
         model.either_found[k] = 1;
         model.predict();
       end

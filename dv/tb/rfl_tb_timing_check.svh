@@ -33,6 +33,9 @@ class rfl_tb_timing_read;
   real jump_error;
   real sum_square;
   int  data_count;
+  // mean error over the last and the first DriftBits of the data field
+  real drift;
+  real data_peak;
 endclass
 
 class rfl_tb_timing_check;
@@ -40,6 +43,7 @@ class rfl_tb_timing_check;
   localparam real LockWindow = 0.10;
   localparam real JitterMax  = 0.03;
   localparam int  LockBit    = 256;
+  localparam int  DriftBits  = 2048;
 
   rfl_tb_scenario    sc;
   real               omega;
@@ -58,7 +62,8 @@ class rfl_tb_timing_check;
 
   static function bit wanted();
     return $test$plusargs("check_lock") || $test$plusargs("check_jitter") ||
-           $test$plusargs("check_slips") || $test$plusargs("timing_report");
+           $test$plusargs("check_slips") || $test$plusargs("timing_report") ||
+           $test$plusargs("phase_drift_max") || $test$plusargs("phase_window");
   endfunction
 
   // Sample nearest to time t, and the first preamble bit of a fragment whose
@@ -146,6 +151,8 @@ class rfl_tb_timing_check;
     read.sum_square = 0.0;
     read.data_count = 0;
     read.slips      = 0;
+    read.drift      = 0.0;
+    read.data_peak  = 0.0;
     first           = 1;
     foreach (time_of[n]) begin
       longint bit_index;
@@ -168,7 +175,12 @@ class rfl_tb_timing_check;
       if (bit_index >= data_lo) begin
         read.sum_square += error * error;
         read.data_count++;
+        if ((error < 0.0 ? -error : error) > read.data_peak)
+          read.data_peak = error < 0.0 ? -error : error;
       end
+      if (bit_index >= data_lo && bit_index < data_lo + DriftBits)
+        read.drift -= error / real'(DriftBits);
+      if (bit_index >= data_hi - DriftBits) read.drift += error / real'(DriftBits);
     end
     read.complete = !first && last == data_hi - 1;
     read.slipped  = read.slips > 0 || !read.complete;
@@ -185,9 +197,17 @@ class rfl_tb_timing_check;
     int  slips;
     int  required;
     int  pooled_count;
+    int  slipped;
     real pooled_square;
+    real all_square;
     real worst_jitter;
+    real worst_drift;
+    real worst_data_peak;
+    int  window;
     real jitter;
+    real all_jitter;
+    int  all_count;
+    int  drift_bound;
 
     if (rfl_tb_timing_log::start.size() != sc.frags.size()) begin
       rfl_tb_log::error($sformatf("timing probe saw %0d fragment starts, the waveform has %0d",
@@ -199,36 +219,65 @@ class rfl_tb_timing_check;
     slips         = 0;
     pooled_count  = 0;
     pooled_square = 0.0;
+    all_square    = 0.0;
+    all_count     = 0;
+    slipped       = 0;
     worst_jitter  = 0.0;
+    worst_drift   = 0.0;
+    worst_data_peak = 0.0;
     foreach (sc.frags[f]) begin
       rfl_tb_timing_read read;
       read = measure(f);
       reads.push_back(read);
       if (!read.slipped && read.peak <= LockWindow) locked++;
-      slips         += read.slips;
-      pooled_square += read.sum_square;
-      pooled_count  += read.data_count;
-      if (read.jitter > worst_jitter) worst_jitter = read.jitter;
-      rfl_tb_log::info($sformatf(
-          "timing read %0d: offset %0.4f T, peak %0.4f T at bit %0d, jitter %0.4f T, %0d slips",
-          f, read.offset, read.peak, read.peak_bit, read.jitter, read.slips));
+      slips      += read.slips;
+      all_square += read.sum_square;
+      all_count  += read.data_count;
+      if (read.slipped) begin
+        slipped++;
+      end else begin
+        pooled_square += read.sum_square;
+        pooled_count  += read.data_count;
+        if (read.jitter > worst_jitter) worst_jitter = read.jitter;
+        if (read.data_peak > worst_data_peak) worst_data_peak = read.data_peak;
+        if ((read.drift < 0.0 ? -read.drift : read.drift) > worst_drift)
+          worst_drift = read.drift < 0.0 ? -read.drift : read.drift;
+      end
+      rfl_tb_log::info($sformatf({"timing read %0d: offset %0.4f T, peak %0.4f T at bit %0d, ",
+                                  "jitter %0.4f T, drift %0.4f T, %0d slips"},
+                                 f, read.offset, read.peak, read.peak_bit, read.jitter,
+                                 read.drift, read.slips));
     end
-    jitter   = pooled_count > 0 ? $sqrt(pooled_square / real'(pooled_count)) : 1.0;
+    jitter     = pooled_count > 0 ? $sqrt(pooled_square / real'(pooled_count)) : 1.0;
+    all_jitter = all_count > 0 ? $sqrt(all_square / real'(all_count)) : 1.0;
     required = sc.frags.size() - sc.frags.size() / 100;
 
     rfl_tb_log::info($sformatf("TIMING locked %0d of %0d, %0d required", locked, sc.frags.size(),
                                required));
-    rfl_tb_log::info($sformatf("TIMING jitter %0.4f T over %0d data bits, worst read %0.4f T",
-                               jitter, pooled_count, worst_jitter));
-    rfl_tb_log::info($sformatf("TIMING slips %0d", slips));
+    rfl_tb_log::info($sformatf(
+        "TIMING jitter %0.4f T over %0d reads without slip, worst read %0.4f T, %0.4f T over all",
+        jitter, sc.frags.size() - slipped, worst_jitter, all_jitter));
+    rfl_tb_log::info($sformatf("TIMING slips %0d in %0d reads", slips, slipped));
+    rfl_tb_log::info($sformatf("TIMING drift over the data field at most %0.4f T, peak %0.4f T",
+                               worst_drift, worst_data_peak));
 
     if ($test$plusargs("check_lock"))
       rfl_tb_log::check(locked >= required, $sformatf(
                         "lock target missed: %0d of %0d reads within %0.2f T from bit %0d",
                         locked, sc.frags.size(), LockWindow, LockBit));
-    if ($test$plusargs("check_jitter"))
+    if ($test$plusargs("check_jitter")) begin
+      rfl_tb_log::check(pooled_count > 0, "jitter: every read slipped");
       rfl_tb_log::check(jitter < JitterMax, $sformatf("jitter target missed: %0.4f T RMS",
                                                        jitter));
+    end
+    if ($value$plusargs("phase_window=%d", window))
+      rfl_tb_log::check(worst_data_peak <= real'(window) / 1000.0 && slipped == 0,
+                        $sformatf("phase error over the data field %0.4f T, bound %0.3f T, %0d reads slipped",
+                                  worst_data_peak, real'(window) / 1000.0, slipped));
+    if ($value$plusargs("phase_drift_max=%d", drift_bound))
+      rfl_tb_log::check(worst_drift <= real'(drift_bound) / 1000.0 && slipped == 0,
+                        $sformatf("phase drift %0.4f T, bound %0.3f T, %0d reads slipped",
+                                  worst_drift, real'(drift_bound) / 1000.0, slipped));
     if ($test$plusargs("check_slips"))
       rfl_tb_log::check(slips == 0, $sformatf("%0d slips", slips));
   endfunction

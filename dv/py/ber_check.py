@@ -1,0 +1,72 @@
+#!/usr/bin/env python3
+# =============================================================================
+# ber_check.py : RTL BER curve against the floating-point model
+# =============================================================================
+"""Usage: ber_check.py case_dir ...
+
+Each case directory holds the scenario (case.scn) and the run log (run.log) of
+one RTL point. The floating-point chain runs the same channel at the same SNR
+with at least as many bits. Both curves are interpolated at BER 1e-3, and the
+RTL may need at most 0.25 dB more SNR than the model.
+"""
+
+import os
+import re
+import sys
+
+from floatmodel import BER_POINT, chain, crossing
+from scenario import read_scenario
+
+MARGIN_DB = 0.25
+FLOAT_SEED = 3
+COUNTS = re.compile(r"(\d+) bits checked, (\d+) bit errors")
+
+
+def rtl_point(case_dir):
+    scn = read_scenario(os.path.join(case_dir, "case.scn"))
+    with open(os.path.join(case_dir, "run.log")) as handle:
+        found = COUNTS.findall(handle.read())
+    if not found:
+        raise ValueError(f"{case_dir}: no bit count in run.log")
+    bits, errors = (int(v) for v in found[-1])
+    if bits == 0:
+        raise ValueError(f"{case_dir}: no bit checked")
+    return scn, bits, errors
+
+
+def main(argv):
+    if len(argv) < 3:
+        sys.stderr.write(__doc__ + "\n")
+        return 2
+    try:
+        points = sorted((rtl_point(d) for d in argv[1:]), key=lambda p: p[0].snr_db)
+    except (OSError, ValueError) as error:
+        print(f"FAIL  ber: {error}")
+        return 1
+
+    rtl = []
+    model = []
+    print(f"{'snr_db':>7s} {'rtl bits':>9s} {'errors':>7s} {'rtl ber':>10s} "
+          f"{'model bits':>10s} {'errors':>7s} {'model ber':>10s}")
+    for index, (scn, bits, errors) in enumerate(points):
+        model_errors, model_bits = chain(scn, [FLOAT_SEED, index], bits)
+        rtl.append((scn.snr_db, errors / bits))
+        model.append((scn.snr_db, model_errors / model_bits))
+        print(f"{scn.snr_db:7.2f} {bits:9d} {errors:7d} {errors / bits:10.3e} "
+              f"{model_bits:10d} {model_errors:7d} {model_errors / model_bits:10.3e}")
+
+    rtl_snr = crossing(rtl)
+    model_snr = crossing(model)
+    if rtl_snr is None or model_snr is None:
+        which = "RTL" if rtl_snr is None else "model"
+        print(f"FAIL  ber: the {which} curve does not cross {BER_POINT:g} in the range")
+        return 1
+    gap = rtl_snr - model_snr
+    verdict = "pass" if gap <= MARGIN_DB else "FAIL"
+    print(f"{verdict}  ber: BER {BER_POINT:g} at {rtl_snr:.2f} dB (RTL) and {model_snr:.2f} dB "
+          f"(model), RTL {gap:+.2f} dB, limit {MARGIN_DB} dB")
+    return 0 if gap <= MARGIN_DB else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,71 @@
+# =============================================================================
+# targets.mk : measured targets of the read channel
+# =============================================================================
+
+TGT_CASES ?= dv/tests/cases/targets.cases
+TGT_DIR   := $(BUILD)/targets
+
+# Case lines without comments, and the names, lanes and checks of one set
+tgt_lines  = grep -v '^[[:space:]]*\#' $(TGT_CASES) | sed 's/\#.*//' | awk 'NF && $$4 == "$(1)"'
+tgt_names  = $(shell $(call tgt_lines,$(1)) | awk '$$5 != "-" {print $$1}')
+tgt_checks = $(shell $(call tgt_lines,$(1)) | awk '$$5 == "-" {print $$1}')
+tgt_lanes  = $(shell $(call tgt_lines,$(1)) | awk '$$5 != "-" {print $$5}' | sort -u)
+
+TESTS += test-targets
+
+.PHONY: test-targets test-targets-long tgt-run
+
+test-targets:
+	@$(MAKE) --no-print-directory tgt-run TGT_SET=short
+
+test-targets-long:
+	@$(MAKE) --no-print-directory tgt-run TGT_SET=long
+
+# The simulations of a set run in parallel, then the checks that read their
+# logs. An xfail case that fails is reported and does not fail the target.
+tgt-run:
+	@test -n "$(call tgt_names,$(TGT_SET))$(call tgt_checks,$(TGT_SET))" || \
+	  { echo "$(TGT_SET): no case in $(TGT_CASES)"; exit 1; }
+	@$(foreach l,$(call tgt_lanes,$(TGT_SET)),$(MAKE) --no-print-directory tb-build LANES=$(l) &&) true
+	@rm -rf $(foreach n,$(call tgt_names,$(TGT_SET)) $(call tgt_checks,$(TGT_SET)),$(TGT_DIR)/$(n))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(foreach n,$(call tgt_names,$(TGT_SET)),$(TGT_DIR)/$(n)/result) || true
+	@$(MAKE) --no-print-directory -k \
+	  $(foreach n,$(call tgt_checks,$(TGT_SET)),$(TGT_DIR)/$(n)/result) || true
+	@fail=0; \
+	for n in $(call tgt_names,$(TGT_SET)) $(call tgt_checks,$(TGT_SET)); do \
+	  if [ -f $(TGT_DIR)/$$n/result ]; then cat $(TGT_DIR)/$$n/result; \
+	  else printf '%-6s %s\n' FAIL $$n; fi; \
+	  grep -q '^\(PASS\|XFAIL\)' $(TGT_DIR)/$$n/result 2>/dev/null || fail=1; \
+	done | tee $(TGT_DIR)/$(TGT_SET).txt; \
+	grep -q '^\(FAIL\|XPASS\)' $(TGT_DIR)/$(TGT_SET).txt && \
+	  { echo "test-targets $(TGT_SET): failing cases, logs in $(TGT_DIR)"; exit 1; } || true
+
+# One simulation: plan, waveform and trained registers, run and check
+$(TGT_DIR)/%/result:
+	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "$*"'); \
+	name=$$1; seed=$$2; expect=$$3; lanes=$$5; shift 5; \
+	bin=$(BUILD)/tb/p$${lanes}_t$(TAPS)_d$(DEPTH)/obj/rfl_tb; dir=$(@D); \
+	mkdir -p $$dir; \
+	if $$bin +plan=$$dir/case.scn +seed=$$seed "$$@" > $$dir/plan.log 2>&1 && \
+	   $(TB_WAVEGEN) $$dir/case.scn $$dir/case.wave $$dir/case.regs > $$dir/wavegen.log 2>&1 && \
+	   $$bin +run=$$dir/case +seed=$$seed "$$@" +verilator+rand+reset+2 +verilator+seed+$$seed \
+	     +verilator+coverage+file+$$dir/coverage.dat > $$dir/run.log 2>&1 && \
+	   grep -q '^TEST PASSED' $$dir/run.log; then result=PASS; else result=FAIL; fi; \
+	if [ "$$expect" = xfail ]; then \
+	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
+	fi; \
+	summary=$$(grep -h 'TIMING\|bits checked' $$dir/run.log | sed 's/^[0-9]* INFO  //' | paste -sd ';'); \
+	printf '%-6s %-16s seed %-6s %s\n' $$result $$name $$seed "$$summary" > $@
+
+# The BER check over the simulations named in its line
+$(TGT_DIR)/ber/result:
+	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "ber"'); \
+	expect=$$3; shift 5; mkdir -p $(@D); \
+	points=; for c in "$$@"; do points="$$points $(abspath $(TGT_DIR))/$$c"; done; \
+	if (cd dv/py && $(TB_PYTHON) ber_check.py $$points) > $(@D)/ber.log 2>&1; \
+	then result=PASS; else result=FAIL; fi; \
+	if [ "$$expect" = xfail ]; then \
+	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
+	fi; \
+	printf '%-6s %-16s %s\n' $$result ber "$$(tail -1 $(@D)/ber.log)" > $@

@@ -1,0 +1,81 @@
+// =============================================================================
+// rfl_tb_tap_watch.svh : adapted equalizer taps read during a sector
+// =============================================================================
+
+class rfl_tb_tap_watch;
+  // Clocks between readouts, and bits after the data start left for the LMS
+  // to settle before the first readout
+  localparam int Period      = 512;
+  localparam int SettleBits  = 4096;
+
+  rfl_tb_apb_agent  apb;
+  rfl_tb_afe_driver afe;
+  rfl_tb_scenario   sc;
+  int unsigned      taps;
+
+  int               low[];
+  int               high[];
+  int               readouts;
+
+  function new(rfl_tb_apb_agent apb, rfl_tb_afe_driver afe, rfl_tb_scenario sc,
+               int unsigned taps);
+    this.apb      = apb;
+    this.afe      = afe;
+    this.sc       = sc;
+    this.taps     = taps;
+    this.low      = new[taps];
+    this.high     = new[taps];
+    this.readouts = 0;
+  endfunction
+
+  // The firmware makes no APB access between its pushes and the end of the
+  // data, so the readouts cannot meet one of its own
+  task run();
+    rfl_tb_frag frag;
+    int         first_clock;
+    int         last_clock;
+    if (sc.actions.size() != 0 || sc.frags.size() != 1)
+      $fatal(1, "tap watch needs one fragment and no timed action");
+    wait (afe.started);
+    frag        = sc.frags[0];
+    first_clock = frag.rise_clock +
+                  int'((frag.preamble_bits + frag.sync_len + SettleBits) / sc.lanes);
+    last_clock  = frag.fall_clock - Period;
+    afe.wait_clock(first_clock);
+    while (afe.clock < last_clock) begin
+      for (int i = 0; i < int'(taps); i++) begin
+        bit [31:0] data;
+        int        value;
+        apb.read(RegFirAdapt + 12'(4 * i), data);
+        value = int'($signed(data[9:0]));
+        if (readouts == 0 || value < low[i]) low[i] = value;
+        if (readouts == 0 || value > high[i]) high[i] = value;
+      end
+      readouts++;
+      afe.wait_clock(afe.clock + Period);
+    end
+  endtask
+
+  function void check();
+    int drift;
+    int worst;
+    int bound;
+    worst = 0;
+    drift = 0;
+    foreach (low[i]) begin
+      rfl_tb_log::info($sformatf("TAP %0d from %0d to %0d", i, low[i], high[i]));
+      if (high[i] - low[i] > drift) begin
+        drift = high[i] - low[i];
+        worst = i;
+      end
+    end
+    rfl_tb_log::info($sformatf("TAPS drift %0d LSB at tap %0d over %0d readouts", drift, worst,
+                               readouts));
+    rfl_tb_log::check(readouts >= 2, "tap watch: fewer than two readouts in the data field");
+    if (!$value$plusargs("tap_drift_max=%d", bound))
+      rfl_tb_log::error("tap watch: no drift bound given");
+    else
+      rfl_tb_log::check(drift <= bound, $sformatf("tap %0d drifted by %0d LSB, bound %0d", worst,
+                                                   drift, bound));
+  endfunction
+endclass
