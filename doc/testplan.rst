@@ -431,12 +431,12 @@ Plusarg                 Meaning
 ======================  ==============================================================
 ``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
                         rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
-                        rst_rise, dc, ta_sync, lock_flush, format, abort_push or
-                        drop_push
+                        rst_rise, dc, ta_sync, lock_flush, format, abort_push,
+                        drop_push or reads (section 7.2)
 ``+sector_bits=<n>``    SECTOR_BITS of every read
 ``+sectors=<n>``        sectors of the main read
 ``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
-``+snr_db=<n>``         SNR written to the scenario file
+``+snr_db=<x>``         SNR in dB written to the scenario file
 ``+ta_erase=1``         TA_ERASE set
 ``+lms_mu=<n>``         LMS_MU written after the register file
 ``+acq_lms=<n>``        ACQ_LMS written after the register file
@@ -453,3 +453,124 @@ The build is selected with ``LANES``, ``TAPS`` and ``DEPTH``, for example
 ``make test-top LANES=4 TAPS=8 DEPTH=16``. ``TB_ONLY`` limits the run to the
 named cases. A case marked ``xfail`` that fails is reported as XFAIL and does
 not fail the target. Any other failing case fails it.
+
+7. Target measurements
+======================
+
+7.1 Timing probe
+----------------
+
+The module ``rfl_tb_timing_probe`` is bound to ``rfl_timing`` and follows the
+signals that the interface datasheet lists for the timing probe. For every
+fragment it records the sampling position of each interpolant, in ADC
+samples after the first sample of the rise word, in the order of the
+fragment's output bits. The checker turns each position into a time with the
+waveform's sample times t = n/ω + phase, using ω and the phase as the
+generator reads them from the scenario file. The first preamble bit of each
+fragment is placed by the generator's own rule (the bit whose start is
+nearest to the first sample of the rise word), and a fragment for which that
+rule does not give the observed rise fails the run.
+
+The phase error of a bit is the time of its interpolant less the bit's true
+instant, in T. Each interpolant is assigned to the nearest bit after a first
+estimate of the static offset has been removed, and the static offset is
+the mean error over the data field of the read. The figures of a read are
+given in the following table.
+
+=============  =================================================================
+Figure         Definition
+=============  =================================================================
+peak           largest error from preamble bit 256 to the last data bit,
+               static offset removed
+slips          breaks in the bit sequence of the interpolants over that span
+locked         no slip and a peak of at most 0.10 T
+jitter         RMS error over the data field, static offset removed
+drift          mean error over the last 2,048 data bits less that over data
+               bits 4,096 to 6,143 (data fields of 8,192 bits and more)
+=============  =================================================================
+
+Jitter is pooled over the reads that did not slip. A jitter figure only
+stands when at most one read in a hundred slipped, so the jitter check also
+fails when more reads slipped.
+
+7.2 Cases
+---------
+
+The cases are listed in ``dv/tests/cases/targets.cases``, with a column that
+puts each in the short set (``make test-targets``, part of ``make test``) or
+the long set (``make test-targets-long``), and a column for the lane count of
+the build. The kind ``reads`` plays one-sector reads back to back, each with
+its own acquisition and a descriptor with ``restart`` pushed after the
+previous fragment. With ``+sync_either`` each read may find or miss its
+mark, and the gap after it is long enough for its sector to leave before the
+next rise, which the scoreboard uses to settle the outcome. The cases are
+described in the following table.
+
+=================  ===============================================================
+Case               Scenario and check
+=================  ===============================================================
+lock_plus,         100 reads of 4,096 bits, 256-bit preamble, ω_nom 1.0012, medium
+lock_minus         at ±1,000 ppm, 23.6 dB: at least 99 reads locked
+jitter_zero,       30 such reads at 0 and ±1,000 ppm: jitter below 0.03 T
+jitter_plus,
+jitter_minus
+slip_plus,         40 reads at ±1,000 ppm and 30 dB whose random data carries a
+slip_minus         pair of 18-bit runs every 128 bits: no slip, every bit right
+maxrun_plus,       two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
+maxrun_minus       only: every read locked, no slip, every bit right
+ber_225 to         one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
+ber_255            to 25.5 dB in steps of 0.5 dB, bit errors counted
+ber                the RTL curve against the floating-point model (below)
+lock_plus_p4,      the lock cases on the 4-lane build, in the long set because
+lock_minus_p4      each runs for about five minutes
+throughput_p4      64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
+                   on the 4-lane build
+agc_ramp_up,       one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
+agc_ramp_down,     across the data field, or a 0.5 dB step at its middle: no bit
+agc_step           error, every adapted tap within 12 LSB of its value at the end
+                   of the preamble, phase drift at most 0.04 T
+=================  ===============================================================
+
+The interface datasheet states no run-length limit for the data. The
+maximum-run cases use 18 bits, the longest run found in one 4,096-bit field
+of the random data of lock_plus.
+
+The BER check (``dv/py/ber_check.py``) takes the bit count and the error
+count of each BER case and runs the floating-point chain of
+``floatmodel.py`` with the same channel and SNR on at least as many bits.
+The model samples at the true bit instants with ideal gain and trains its
+own floating-point FIR and predictors, so it does not see the same waveform
+as the RTL. Each curve is interpolated on log BER at 1e-3, and the RTL may
+need at most 0.25 dB more SNR. The check also fails when a BER case did not
+pass, because bits of an aborted read are not counted.
+
+The adapted taps are read over APB from FIR_ADAPT every 512 clocks, from
+the end of the preamble to the end of the data field (``+tap_watch``). The
+gain bounds of the interface datasheet need a probe on the frontend gain and
+are not checked here.
+
+The plusargs that the target cases add to those of section 6 are given in
+the following table.
+
+==========================  ==========================================================
+Plusarg                     Meaning
+==========================  ==========================================================
+``+reads=<n>``              reads of the kind ``reads``
+``+max_run=<n>``            data made of runs of n bits of alternating sign
+``+run_mix``                only one pair of such runs at the start of every 128 bits
+``+sync_either``            every read of the kind ``reads`` may miss its mark
+``+count_errors``           bit errors are counted and do not fail the run
+``+amp_ramp_db=<x>``        amplitude ramp in dB across the data field of every
+                            fragment
+``+amp_step_db=<x>``        amplitude step in dB at the middle of every data field
+``+acq_dft=<hex>``          ACQ_DFT written after the register file
+``+loop_gains=<hex>``       LOOP_GAINS written after the register file
+``+check_lock``             lock count of section 7.1
+``+check_jitter``           jitter of section 7.1
+``+check_slips``            no slip in any read
+``+phase_window=<mT>``      largest error over every data field, in 1/1000 T
+``+phase_drift_max=<mT>``   largest drift, in 1/1000 T
+``+timing_report``          timing figures without a check
+``+tap_watch``              FIR_ADAPT readouts
+``+tap_drift_max=<n>``      largest tap change from the end of the preamble, in LSB
+==========================  ==========================================================

@@ -7,7 +7,9 @@
 Each case directory holds the scenario (case.scn) and the run log (run.log) of
 one RTL point. The floating-point chain runs the same channel at the same SNR
 with at least as many bits. Both curves are interpolated at BER 1e-3, and the
-RTL may need at most 0.25 dB more SNR than the model.
+RTL may need at most 0.25 dB more SNR than the model. A point whose run did
+not pass (a read aborted or cut short) still gives its count, but the check
+fails, because bits that never left the design are not counted.
 """
 
 import os
@@ -25,13 +27,15 @@ COUNTS = re.compile(r"(\d+) bits checked, (\d+) bit errors")
 def rtl_point(case_dir):
     scn = read_scenario(os.path.join(case_dir, "case.scn"))
     with open(os.path.join(case_dir, "run.log")) as handle:
-        found = COUNTS.findall(handle.read())
+        text = handle.read()
+    found = COUNTS.findall(text)
     if not found:
         raise ValueError(f"{case_dir}: no bit count in run.log")
     bits, errors = (int(v) for v in found[-1])
     if bits == 0:
         raise ValueError(f"{case_dir}: no bit checked")
-    return scn, bits, errors
+    clean = "TEST PASSED" in text
+    return scn, bits, errors, clean
 
 
 def main(argv):
@@ -46,9 +50,12 @@ def main(argv):
 
     rtl = []
     model = []
+    unclean = []
     print(f"{'snr_db':>7s} {'rtl bits':>9s} {'errors':>7s} {'rtl ber':>10s} "
           f"{'model bits':>10s} {'errors':>7s} {'model ber':>10s}")
-    for index, (scn, bits, errors) in enumerate(points):
+    for index, (scn, bits, errors, clean) in enumerate(points):
+        if not clean:
+            unclean.append(f"{scn.snr_db:.2f}")
         model_errors, model_bits = chain(scn, [FLOAT_SEED, index], bits)
         rtl.append((scn.snr_db, errors / bits))
         model.append((scn.snr_db, model_errors / model_bits))
@@ -62,10 +69,11 @@ def main(argv):
         print(f"FAIL  ber: the {which} curve does not cross {BER_POINT:g} in the range")
         return 1
     gap = rtl_snr - model_snr
-    verdict = "pass" if gap <= MARGIN_DB else "FAIL"
-    print(f"{verdict}  ber: BER {BER_POINT:g} at {rtl_snr:.2f} dB (RTL) and {model_snr:.2f} dB "
-          f"(model), RTL {gap:+.2f} dB, limit {MARGIN_DB} dB")
-    return 0 if gap <= MARGIN_DB else 1
+    passed = gap <= MARGIN_DB and not unclean
+    note = f", runs not clean at {' '.join(unclean)} dB" if unclean else ""
+    print(f"{'pass' if passed else 'FAIL'}  ber: BER {BER_POINT:g} at {rtl_snr:.2f} dB (RTL) and "
+          f"{model_snr:.2f} dB (model), RTL {gap:+.2f} dB, limit {MARGIN_DB} dB{note}")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

@@ -278,6 +278,7 @@ class rfl_tb_env;
   // ===========================================================================
 
   task configure();
+    bit [31:0] value;
     apb.write_check(RegSectorBits, sc.sector_bits, taps);
     apb.write_check(RegSyncPattern, sc.sync_pattern, taps);
     apb.write_check(RegSyncCtrl, (sc.sync_tol << 8) | sc.sync_len, taps);
@@ -293,6 +294,8 @@ class rfl_tb_env;
     foreach (reg_addr[i]) apb.write_check(reg_addr[i], reg_data[i], taps);
     if (sc.lms_mu >= 0) apb.write_check(RegLmsMu, sc.lms_mu, taps);
     if (sc.acq_lms >= 0) apb.write_check(RegAcqLms, sc.acq_lms, taps);
+    if ($value$plusargs("acq_dft=%h", value)) apb.write_check(RegAcqDft, value, taps);
+    if ($value$plusargs("loop_gains=%h", value)) apb.write_check(RegLoopGains, value, taps);
     apb.write_check(RegIrqEnable, EvAll, taps);
     apb.write_check(RegCtrl, CtrlEnable, taps);
   endtask

@@ -3,16 +3,15 @@
 // =============================================================================
 
 class rfl_tb_tap_watch;
-  // Clocks between readouts, and bits after the data start left for the LMS
-  // to settle before the first readout
-  localparam int Period      = 512;
-  localparam int SettleBits  = 4096;
+  // Clocks between readouts
+  localparam int Period = 512;
 
   rfl_tb_apb_agent  apb;
   rfl_tb_afe_driver afe;
   rfl_tb_scenario   sc;
   int unsigned      taps;
 
+  int               start[];
   int               low[];
   int               high[];
   int               readouts;
@@ -23,13 +22,15 @@ class rfl_tb_tap_watch;
     this.afe      = afe;
     this.sc       = sc;
     this.taps     = taps;
+    this.start    = new[taps];
     this.low      = new[taps];
     this.high     = new[taps];
     this.readouts = 0;
   endfunction
 
-  // The firmware makes no APB access between its pushes and the end of the
-  // data, so the readouts cannot meet one of its own
+  // The first readout is taken at the end of the preamble, the last before
+  // the end of the data. The firmware makes no APB access between its pushes
+  // and the end of the data, so the readouts cannot meet one of its own.
   task run();
     rfl_tb_frag frag;
     int         first_clock;
@@ -38,8 +39,7 @@ class rfl_tb_tap_watch;
       $fatal(1, "tap watch needs one fragment and no timed action");
     wait (afe.started);
     frag        = sc.frags[0];
-    first_clock = frag.rise_clock +
-                  int'((frag.preamble_bits + frag.sync_len + SettleBits) / sc.lanes);
+    first_clock = frag.rise_clock + int'(frag.preamble_bits / sc.lanes);
     last_clock  = frag.fall_clock - Period;
     afe.wait_clock(first_clock);
     while (afe.clock < last_clock) begin
@@ -48,6 +48,7 @@ class rfl_tb_tap_watch;
         int        value;
         apb.read(RegFirAdapt + 12'(4 * i), data);
         value = int'($signed(data[9:0]));
+        if (readouts == 0) start[i] = value;
         if (readouts == 0 || value < low[i]) low[i] = value;
         if (readouts == 0 || value > high[i]) high[i] = value;
       end
@@ -63,9 +64,12 @@ class rfl_tb_tap_watch;
     worst = 0;
     drift = 0;
     foreach (low[i]) begin
-      rfl_tb_log::info($sformatf("TAP %0d from %0d to %0d", i, low[i], high[i]));
-      if (high[i] - low[i] > drift) begin
-        drift = high[i] - low[i];
+      int away;
+      rfl_tb_log::info($sformatf("TAP %0d starts at %0d, stays within %0d to %0d", i, start[i],
+                                 low[i], high[i]));
+      away = high[i] - start[i] > start[i] - low[i] ? high[i] - start[i] : start[i] - low[i];
+      if (away > drift) begin
+        drift = away;
         worst = i;
       end
     end

@@ -33,7 +33,8 @@ class rfl_tb_timing_read;
   real jump_error;
   real sum_square;
   int  data_count;
-  // mean error over the last and the first DriftBits of the data field
+  // mean error over the last DriftBits of the data field less that from
+  // data bit DriftStart on
   real drift;
   real data_peak;
 endclass
@@ -44,6 +45,7 @@ class rfl_tb_timing_check;
   localparam real JitterMax  = 0.03;
   localparam int  LockBit    = 256;
   localparam int  DriftBits  = 2048;
+  localparam int  DriftStart = 4096;
 
   rfl_tb_scenario    sc;
   real               omega;
@@ -178,9 +180,11 @@ class rfl_tb_timing_check;
         if ((error < 0.0 ? -error : error) > read.data_peak)
           read.data_peak = error < 0.0 ? -error : error;
       end
-      if (bit_index >= data_lo && bit_index < data_lo + DriftBits)
-        read.drift -= error / real'(DriftBits);
-      if (bit_index >= data_hi - DriftBits) read.drift += error / real'(DriftBits);
+      if (frag.data_bits >= DriftStart + 2 * DriftBits) begin
+        if (bit_index >= data_lo + DriftStart && bit_index < data_lo + DriftStart + DriftBits)
+          read.drift -= error / real'(DriftBits);
+        if (bit_index >= data_hi - DriftBits) read.drift += error / real'(DriftBits);
+      end
     end
     read.complete = !first && last == data_hi - 1;
     read.slipped  = read.slips > 0 || !read.complete;
@@ -265,8 +269,12 @@ class rfl_tb_timing_check;
       rfl_tb_log::check(locked >= required, $sformatf(
                         "lock target missed: %0d of %0d reads within %0.2f T from bit %0d",
                         locked, sc.frags.size(), LockWindow, LockBit));
+    // Jitter is taken over the reads that kept their bit mapping. It stands
+    // for the loop only while slips are as rare as the lock target allows.
     if ($test$plusargs("check_jitter")) begin
-      rfl_tb_log::check(pooled_count > 0, "jitter: every read slipped");
+      rfl_tb_log::check(slipped <= sc.frags.size() / 100, $sformatf(
+                        "jitter: %0d of %0d reads slipped, so the figure does not stand", slipped,
+                        sc.frags.size()));
       rfl_tb_log::check(jitter < JitterMax, $sformatf("jitter target missed: %0.4f T RMS",
                                                        jitter));
     end
