@@ -544,7 +544,7 @@ as the RTL. Each curve is interpolated on log BER at 1e-3, and the RTL may
 need at most 0.25 dB more SNR. The check also fails when a BER case did not
 pass, because bits of an aborted read are not counted.
 
-The adapted taps are read over APB from FIR_ADAPT every 512 clocks, from
+The adapted taps are read over APB from FIR_ADAPT 64 clocks apart, from
 the end of the preamble to the end of the data field (``+tap_watch``). The
 gain bounds of the interface datasheet need a probe on the frontend gain and
 are not checked here.
@@ -565,6 +565,7 @@ Plusarg                     Meaning
 ``+amp_step_db=<x>``        amplitude step in dB at the middle of every data field
 ``+acq_dft=<hex>``          ACQ_DFT written after the register file
 ``+loop_gains=<hex>``       LOOP_GAINS written after the register file
+``+ta_thresh=<n>``          TA_THRESH of the scenario and the model
 ``+check_lock``             lock count of section 7.1
 ``+check_jitter``           jitter of section 7.1
 ``+check_slips``            no slip in any read

@@ -12,6 +12,7 @@ not pass (a read aborted or cut short) still gives its count, but the check
 fails, because bits that never left the design are not counted.
 """
 
+import math
 import os
 import re
 import sys
@@ -20,6 +21,7 @@ from floatmodel import BER_POINT, chain, crossing
 from scenario import read_scenario
 
 MARGIN_DB = 0.25
+MODEL_BITS = 200000
 FLOAT_SEED = 3
 COUNTS = re.compile(r"(\d+) bits checked, (\d+) bit errors")
 
@@ -32,10 +34,17 @@ def rtl_point(case_dir):
     if not found:
         raise ValueError(f"{case_dir}: no bit count in run.log")
     bits, errors = (int(v) for v in found[-1])
-    if bits == 0:
-        raise ValueError(f"{case_dir}: no bit checked")
     clean = "TEST PASSED" in text
     return scn, bits, errors, clean
+
+
+def snr_at(curve, ber):
+    """SNR where a falling curve reaches ber, by interpolation of log BER."""
+    for (snr0, ber0), (snr1, ber1) in zip(curve, curve[1:]):
+        if ber0 >= ber > ber1 > 0:
+            fraction = math.log(ber0 / ber) / math.log(ber0 / ber1)
+            return snr0 + fraction * (snr1 - snr0)
+    return None
 
 
 def main(argv):
@@ -56,11 +65,22 @@ def main(argv):
     for index, (scn, bits, errors, clean) in enumerate(points):
         if not clean:
             unclean.append(f"{scn.snr_db:.2f}")
-        model_errors, model_bits = chain(scn, [FLOAT_SEED, index], bits)
-        rtl.append((scn.snr_db, errors / bits))
+        model_errors, model_bits = chain(scn, [FLOAT_SEED, index], max(bits, MODEL_BITS))
         model.append((scn.snr_db, model_errors / model_bits))
-        print(f"{scn.snr_db:7.2f} {bits:9d} {errors:7d} {errors / bits:10.3e} "
+        if bits > 0:
+            rtl.append((scn.snr_db, errors / bits))
+        rtl_ber = f"{errors / bits:10.3e}" if bits > 0 else f"{'none':>10s}"
+        print(f"{scn.snr_db:7.2f} {bits:9d} {errors:7d} {rtl_ber} "
               f"{model_bits:10d} {model_errors:7d} {model_errors / model_bits:10.3e}")
+
+    # SNR the model needs for the BER of each clean RTL point, for reading
+    # the detector apart from the timing loop
+    for (scn, bits, errors, clean) in points:
+        if clean and errors > 0:
+            needed = snr_at(model, errors / bits)
+            if needed is not None:
+                print(f"clean point at {scn.snr_db:.2f} dB: the model reaches its BER at "
+                      f"{needed:.2f} dB, {scn.snr_db - needed:+.2f} dB")
 
     rtl_snr = crossing(rtl)
     model_snr = crossing(model)

@@ -114,6 +114,7 @@ class rfl_tb_env;
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
     if ($test$plusargs("ready")) sc.stall_budget = 0;
+    if ($value$plusargs("ta_thresh=%d", value)) sc.ta_thresh = value;
   endfunction
 
   task plan(string path);

@@ -3,8 +3,10 @@
 // =============================================================================
 
 class rfl_tb_tap_watch;
-  // Clocks between readouts
-  localparam int Period = 512;
+  // Clocks between the end of one readout and the start of the next, and
+  // clocks that a readout of every tap can take
+  localparam int Period  = 64;
+  localparam int Readout = 256;
 
   rfl_tb_apb_agent  apb;
   rfl_tb_afe_driver afe;
@@ -40,7 +42,7 @@ class rfl_tb_tap_watch;
     wait (afe.started);
     frag        = sc.frags[0];
     first_clock = frag.rise_clock + int'(frag.preamble_bits / sc.lanes);
-    last_clock  = frag.fall_clock - Period;
+    last_clock  = frag.fall_clock - Readout;
     afe.wait_clock(first_clock);
     while (afe.clock < last_clock) begin
       for (int i = 0; i < int'(taps); i++) begin
