@@ -5,8 +5,10 @@
 TGT_CASES ?= dv/tests/cases/targets.cases
 TGT_DIR   := $(BUILD)/targets
 
-# Case lines without comments, and the names, lanes and checks of one set
+# Case lines without comments, the reason after a case, and the names, lanes
+# and checks of one set
 tgt_lines  = grep -v '^[[:space:]]*\#' $(TGT_CASES) | sed 's/\#.*//' | awk 'NF && $$4 == "$(1)"'
+tgt_reason = grep '^$(1)[[:space:]]' $(TGT_CASES) | sed -n 's/^[^\#]*\#[[:space:]]*//p'
 tgt_names  = $(shell $(call tgt_lines,$(1)) | awk '$$5 != "-" {print $$1}')
 tgt_checks = $(shell $(call tgt_lines,$(1)) | awk '$$5 == "-" {print $$1}')
 tgt_lanes  = $(shell $(call tgt_lines,$(1)) | awk '$$5 != "-" {print $$5}' | sort -u)
@@ -28,18 +30,18 @@ tgt-run:
 	  { echo "$(TGT_SET): no case in $(TGT_CASES)"; exit 1; }
 	@$(foreach l,$(call tgt_lanes,$(TGT_SET)),$(MAKE) --no-print-directory tb-build LANES=$(l) &&) true
 	@rm -rf $(foreach n,$(call tgt_names,$(TGT_SET)) $(call tgt_checks,$(TGT_SET)),$(TGT_DIR)/$(n))
-	@$(MAKE) --no-print-directory -k -j$(JOBS) \
-	  $(foreach n,$(call tgt_names,$(TGT_SET)),$(TGT_DIR)/$(n)/result) || true
-	@$(MAKE) --no-print-directory -k \
-	  $(foreach n,$(call tgt_checks,$(TGT_SET)),$(TGT_DIR)/$(n)/result) || true
-	@fail=0; \
-	for n in $(call tgt_names,$(TGT_SET)) $(call tgt_checks,$(TGT_SET)); do \
+	@$(if $(call tgt_names,$(TGT_SET)),$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(foreach n,$(call tgt_names,$(TGT_SET)),$(TGT_DIR)/$(n)/result) || true)
+	@$(if $(call tgt_checks,$(TGT_SET)),$(MAKE) --no-print-directory -k \
+	  $(foreach n,$(call tgt_checks,$(TGT_SET)),$(TGT_DIR)/$(n)/result) || true)
+	@for n in $(call tgt_names,$(TGT_SET)) $(call tgt_checks,$(TGT_SET)); do \
 	  if [ -f $(TGT_DIR)/$$n/result ]; then cat $(TGT_DIR)/$$n/result; \
 	  else printf '%-6s %s\n' FAIL $$n; fi; \
-	  grep -q '^\(PASS\|XFAIL\)' $(TGT_DIR)/$$n/result 2>/dev/null || fail=1; \
 	done | tee $(TGT_DIR)/$(TGT_SET).txt; \
-	grep -q '^\(FAIL\|XPASS\)' $(TGT_DIR)/$(TGT_SET).txt && \
-	  { echo "test-targets $(TGT_SET): failing cases, logs in $(TGT_DIR)"; exit 1; } || true
+	if grep -q '^FAIL' $(TGT_DIR)/$(TGT_SET).txt; then \
+	  echo "test-targets $(TGT_SET): failing cases, logs in $(TGT_DIR)"; exit 1; fi; \
+	if grep -q '^XPASS' $(TGT_DIR)/$(TGT_SET).txt; then \
+	  echo "test-targets $(TGT_SET): a case marked xfail passes, remove its mark"; exit 1; fi
 
 # One simulation: plan, waveform and trained registers, run and check
 $(TGT_DIR)/%/result:
@@ -56,6 +58,7 @@ $(TGT_DIR)/%/result:
 	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
 	fi; \
 	summary=$$(grep -h 'TIMING\|bits checked' $$dir/run.log | sed 's/^[0-9]* INFO  //' | paste -sd ';'); \
+	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,$*))"; \
 	printf '%-6s %-16s seed %-6s %s\n' $$result $$name $$seed "$$summary" > $@
 
 # The BER check over the simulations named in its line
@@ -68,4 +71,6 @@ $(TGT_DIR)/ber/result:
 	if [ "$$expect" = xfail ]; then \
 	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
 	fi; \
-	printf '%-6s %-16s %s\n' $$result ber "$$(tail -1 $(@D)/ber.log)" > $@
+	summary="$$(tail -1 $(@D)/ber.log)"; \
+	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,ber))"; \
+	printf '%-6s %-16s %s\n' $$result ber "$$summary" > $@
