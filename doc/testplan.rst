@@ -655,7 +655,7 @@ ber                the RTL curve against the floating-point model (below)
 lock_plus_p4,      the lock cases on the 4-lane build, in the long set because
 lock_minus_p4      each runs for about five minutes
 throughput_p4      64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
-                   on the 4-lane build
+                   on the 4-lane build with TA_THRESH 24 (below)
 agc_ramp_up,       one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,     across the data field, or a 0.5 dB step at its middle: no bit
 agc_step           error, every adapted tap within 12 LSB of its value at the end
@@ -665,6 +665,11 @@ agc_step           error, every adapted tap within 12 LSB of its value at the en
 The interface datasheet states no run-length limit for the data. The
 maximum-run cases use 18 bits, the longest run found in one 4,096-bit field
 of the random data of lock_plus.
+
+At P = 4 the four words of TA_ASSERT span only 16 bits. A run of that length
+in random data brings the word mean close to the reset TA_THRESH of 16 LSB,
+where the model cannot tell whether ``ta`` is set, and 64 sectors of random
+data always hold such runs. throughput_p4 therefore sets TA_THRESH to 24.
 
 The BER check (``dv/py/ber_check.py``) takes the bit count and the error
 count of each BER case and runs the floating-point chain of
