@@ -723,20 +723,20 @@ read counts as locked as defined in section 7.1.
 ====================  =====================================================  ========
 Case                  Figure                                                 Target
 ====================  =====================================================  ========
-lock_plus             36 of 100 locked, 50 reads slipped                     missed
-lock_minus            32 of 100 locked, 48 reads slipped                     missed
-jitter_zero           0.028 T over the 11 reads that kept lock, 19 slipped   missed
-jitter_plus           0.050 T over 13 reads, 17 slipped                      missed
-jitter_minus          0.043 T over 9 reads, 21 slipped                       missed
-slip_plus             one read of 40 slipped (5 breaks), 1,305 bit errors    missed
-slip_minus            one read of 40 slipped (1 break), 977 bit errors       missed
-maxrun_plus           one of 2 reads slipped, 18,138 bit errors              missed
-maxrun_minus          one of 2 reads slipped, 10,946 bit errors              missed
+lock_plus             40 of 100 locked, 48 reads slipped                     missed
+lock_minus            29 of 100 locked, 51 reads slipped                     missed
+jitter_zero           0.026 T over the 11 reads that kept lock, 19 slipped   missed
+jitter_plus           0.055 T over 13 reads, 17 slipped                      missed
+jitter_minus          0.039 T over 9 reads, 21 slipped                       missed
+slip_plus             one read of 40 slipped (7 breaks), 1,302 bit errors    missed
+slip_minus            one read of 40 slipped (1 break), 1,022 bit errors     missed
+maxrun_plus           one of 2 reads slipped, 18,248 bit errors              missed
+maxrun_minus          one of 2 reads slipped, 10,899 bit errors              missed
 ber                   reads lost lock at 23.0, 23.5, 24.0 and 25.5 dB        missed
 throughput_p4         64 sectors, no idle clock, latency at most 225 clocks  met
-agc_ramp_up           phase drift 0.045 T, taps within 9 LSB, no bit error   missed
-agc_ramp_down         phase drift 0.054 T, taps within 12 LSB, no bit error  missed
-agc_step              phase drift 0.009 T, taps within 5 LSB, no bit error   met
+agc_ramp_up           phase drift 0.002 T, taps within 3 LSB, no bit error   met
+agc_ramp_down         phase drift 0.004 T, taps within 3 LSB, no bit error   met
+agc_step              phase drift 0.017 T, taps within 6 LSB, no bit error   met
 lock_plus_p4          25 of 100 locked                                       missed
 lock_minus_p4         31 of 100 locked                                       missed
 ====================  =====================================================  ========
@@ -749,13 +749,14 @@ the model reaches the same BER, interpolated between its points.
 SNR     RTL bits    RTL BER     Model BER   Loss (dB)
 (dB)
 ======  ==========  ==========  ==========  ============
-22.5    327,680     5.0e-3      3.9e-3      out of range
-24.5    655,360     4.4e-4      3.4e-4      0.17
-25.0    655,360     2.7e-4      2.0e-4      0.26
+22.5    327,680     5.2e-3      3.9e-3      out of range
+24.5    655,360     4.1e-4      3.4e-4      0.12
+25.0    655,360     3.1e-4      2.0e-4      0.41
 ======  ==========  ==========  ==========  ============
 
 The following diagnostic runs of 30 reads at +1,000 ppm were made outside
-the case list with the same plusargs as lock_plus. They lock 23 of 30 at
+the case list with the same plusargs as lock_plus, on the design before its
+data-mode AGC was set running through the data field. They lock 23 of 30 at
 26 dB, 29 of 30 at 28 dB and 30 of 30 at 30 dB. At ω = 1 and 23.6 dB they
 lock 12 of 30, so the slips do not come from the frequency offset. Writing
 ACQ_DFT = 0x01000010 and LOOP_GAINS = 0xC786, the settings of the timing
