@@ -737,8 +737,8 @@ throughput_p4         64 sectors, no idle clock, latency at most 225 clocks  met
 agc_ramp_up           phase drift 0.002 T, taps within 3 LSB, no bit error   met
 agc_ramp_down         phase drift 0.004 T, taps within 3 LSB, no bit error   met
 agc_step              phase drift 0.017 T, taps within 6 LSB, no bit error   met
-lock_plus_p4          25 of 100 locked                                       missed
-lock_minus_p4         31 of 100 locked                                       missed
+lock_plus_p4          26 of 100 locked, 56 reads slipped                     missed
+lock_minus_p4         27 of 100 locked, 55 reads slipped                     missed
 ====================  =====================================================  ========
 
 The BER points that kept lock give the detector's own loss against the
