@@ -3,10 +3,13 @@
 # run.sh : run the mutant table against the active tests
 # =============================================================================
 #
-# Usage: dv/mutants/run.sh test...
+# Usage: dv/mutants/run.sh target...
 #
-# Rows whose test is not named are pending. MUTANTS_RECORD=1 writes the
-# status of every row back into the table.
+# A row's test is a make target, optionally narrowed to some of its cases as
+# target:case+case, which runs the target with TB_ONLY set to those cases.
+# Rows whose target is not named are pending, and so are rows left out of
+# MUTANTS_ONLY when it lists row ids or units. MUTANTS_RECORD=1 writes the status of
+# every row back into the table.
 
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -21,6 +24,10 @@ moved_to() {
   grep -nxF -- "$(field "$1" 6)" "$root/$(field "$1" 4)" | cut -d : -f 1 | tr '\n' ' '
 }
 
+# Make target and cases of a test
+test_target() { echo "${1%%:*}"; }
+test_cases() { case $1 in *:*) echo "${1#*:}" | tr '+' ' ' ;; esac; }
+
 copy_tree() {
   rm -rf "$1" && mkdir -p "$1" && cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/Makefile" "$1/"
 }
@@ -31,12 +38,15 @@ copy_tree() {
 # cycle watchdog, all of which end in %Error, %Fatal or a FAIL line.
 run_test() {
   local dir=$1 test=$2 log=$3 limit=$4 rc target
-  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" "$test" > "$log" 2>&1
+  local only=()
+  [ -n "$(test_cases "$test")" ] && only=(TB_ONLY="$(test_cases "$test")")
+  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" "$(test_target "$test")" \
+    "${only[@]}" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then echo passed; return; fi
   if [ $rc -eq 124 ]; then echo timeout; return; fi
   target=$(grep -o '\*\*\* \[[^]]*\] Error' "$log" | tail -n 1 | sed 's/.*: \(.*\)\] Error/\1/')
-  if [ "$target" != "$test" ]; then echo no-build; return; fi
+  if [ "$target" != "$(test_target "$test")" ]; then echo no-build; return; fi
   if grep -q -E '^%(Error|Fatal)|FAIL' "$log"; then echo killed; else echo crashed; fi
 }
 
@@ -81,17 +91,19 @@ EOF
 # One baseline or one mutant, called back through xargs
 # =============================================================================
 
-# The unmutated tree must pass first. A mutant gets four times the baseline
-# wall-clock time plus two minutes, and a time-out is reported, not counted
-# as a kill.
+# The unmutated tree must pass first. Rows of one target share a baseline
+# that runs every case their tests name. A mutant gets four times the
+# baseline wall-clock time plus two minutes, and a time-out is reported, not
+# counted as a kill.
 if [ "${1:-}" = --baseline ]; then
   test=$2
+  base=$work/base-$(test_target "$test")
   start=$SECONDS
-  copy_tree "$work/base-$test"
-  status=$(run_test "$work/base-$test" "$test" "$work/base-$test.log" 3600)
-  rm -rf "$work/base-$test"
-  echo "$status" > "$work/base-$test.status"
-  echo $((4 * (SECONDS - start) + 120)) > "$work/base-$test.limit"
+  copy_tree "$base"
+  status=$(run_test "$base" "$test" "$base.log" 3600)
+  rm -rf "$base"
+  echo "$status" > "$base.status"
+  echo $((4 * (SECONDS - start) + 120)) > "$base.limit"
   echo "baseline $test $status $((SECONDS - start)) s"
   exit 0
 fi
@@ -113,7 +125,7 @@ if [ "${1:-}" = --mutant ]; then
     if [ "$test" = equiv ]; then
       status=$(run_equiv "$dir" "$file" "$work/$id.log" 900)
     else
-      status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$test.limit")")
+      status=$(run_test "$dir" "$test" "$work/$id.log" "$(cat "$work/base-$(test_target "$test").limit")")
       [ "$status" = passed ] && status=survived
     fi
   fi
@@ -130,25 +142,38 @@ fi
 active=" $* "
 rows=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
 run_ids=""
-tests=""
+declare -A cases
 for id in $rows; do
   test=$(field "$id" 8)
-  case $active in
-    *" $test "*)
-      run_ids="$run_ids $id"
-      case " $tests equiv " in *" $test "*) ;; *) tests="$tests $test" ;; esac
-      ;;
-  esac
+  target=$(test_target "$test")
+  [ -z "${MUTANTS_ONLY:-}" ] || case " $MUTANTS_ONLY " in *" $id "* | *" $(field "$id" 2) "*) ;; *) continue ;; esac
+  case $active in *" $target "*) ;; *) continue ;; esac
+  run_ids="$run_ids $id"
+  [ "$test" != equiv ] || continue
+  if [ "$test" = "$target" ]; then
+    cases[$target]=all
+  elif [ "${cases[$target]:-}" != all ]; then
+    cases[$target]="${cases[$target]:-} $(test_cases "$test")"
+  fi
 done
 [ -n "$run_ids" ] || { echo "mutants: no active row"; exit 1; }
+
+tests=""
+for target in "${!cases[@]}"; do
+  if [ "${cases[$target]}" = all ]; then
+    tests="$tests $target"
+  else
+    tests="$tests $target:$(printf '%s\n' ${cases[$target]} | sort -u | paste -s -d +)"
+  fi
+done
 
 rm -f "$work"/base-*.status "$work"/m*.result
 printf '%s\n' $tests | xargs -r -P 2 -n 1 "$0" --baseline
 
 failed=0
 for test in $tests; do
-  if [ "$(cat "$work/base-$test.status" 2> /dev/null)" != passed ]; then
-    echo "mutants: $test fails on the unmutated tree, log in $work/base-$test.log"
+  if [ "$(cat "$work/base-$(test_target "$test").status" 2> /dev/null)" != passed ]; then
+    echo "mutants: $test fails on the unmutated tree, log in $work/base-$(test_target "$test").log"
     failed=1
   fi
 done
@@ -158,7 +183,11 @@ done
 # Mutants and verdict
 # =============================================================================
 
-printf '%s\n' $run_ids | xargs -P 2 -n 1 "$0" --mutant
+# Longest rows first, so that the two slots end close together
+for id in $run_ids; do
+  test=$(field "$id" 8)
+  if [ "$test" = equiv ]; then echo "900 $id"; else echo "$(cat "$work/base-$(test_target "$test").limit") $id"; fi
+done | sort -k 1,1 -n -r -s | cut -d ' ' -f 2 | xargs -P 2 -n 1 "$0" --mutant
 
 waivers=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ && $10 != ""' "$table" | wc -l)
 if [ "$waivers" -gt 2 ]; then
