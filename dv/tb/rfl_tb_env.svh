@@ -21,6 +21,7 @@ class rfl_tb_env;
   rfl_tb_axis_agent      axis;
   rfl_tb_scoreboard      sb;
   rfl_tb_coverage        cov;
+  rfl_tb_tap_watch       tap_watch;
 
   bit [11:0]             reg_addr[$];
   bit [31:0]             reg_data[$];
@@ -82,6 +83,7 @@ class rfl_tb_env;
       "format":   return KindFormat;
       "abort_push": return KindAbortPush;
       "drop_push": return KindDropPush;
+      "reads":    return KindReads;
       "rst_drain": return KindRstDrain;
       "apb_edge": return KindApbEdge;
       "chan_edge": return KindChanEdge;
@@ -97,12 +99,13 @@ class rfl_tb_env;
   // ===========================================================================
 
   function void make_scenario();
-    int value;
+    int  value;
+    real level;
     sc = new(kind, lanes, taps, depth, seed);
     if ($value$plusargs("sector_bits=%d", value)) sc.fix_sector_bits = value;
     if ($value$plusargs("sectors=%d", value)) sc.fix_sectors = value;
     if ($value$plusargs("bp=%d", value)) sc.fix_bp_percent = value;
-    if ($value$plusargs("snr_db=%d", value)) sc.snr_db = value;
+    if ($value$plusargs("snr_db=%f", level)) sc.snr_db = level;
     if ($value$plusargs("ta_erase=%d", value)) sc.ta_erase = value != 0;
     if ($value$plusargs("lms_mu=%d", value)) sc.lms_mu = value;
     if ($value$plusargs("acq_lms=%d", value)) sc.acq_lms = value;
@@ -111,6 +114,12 @@ class rfl_tb_env;
     if ($value$plusargs("mark_errors=%d", value)) sc.mark_errors = value;
     if ($value$plusargs("ppm=%d", value)) sc.ppm = value;
     if ($value$plusargs("omega_nom_ppm=%d", value)) sc.omega_nom_ppm = value;
+    if ($value$plusargs("amp_ramp_db=%f", level)) sc.amp_ramp_db = level;
+    if ($value$plusargs("amp_step_db=%f", level)) sc.amp_step_db = level;
+    if ($value$plusargs("reads=%d", value)) sc.read_count = value;
+    if ($value$plusargs("max_run=%d", value)) sc.max_run = value;
+    if ($test$plusargs("run_mix")) sc.run_mix = 1;
+    if ($test$plusargs("sync_either")) sc.sync_either = 1;
     if ($value$plusargs("phase=%d", value)) sc.fix_phase_milli = value;
     if ($value$plusargs("gain_init=%d", value)) sc.gain_init_percent = value;
     if ($value$plusargs("stall_bits=%d", value)) sc.fix_stall_bits = value;
@@ -132,6 +141,7 @@ class rfl_tb_env;
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
     if ($test$plusargs("ready")) sc.stall_budget = 0;
+    if ($value$plusargs("ta_thresh=%d", value)) sc.ta_thresh = value;
   endfunction
 
   task plan(string path);
@@ -214,8 +224,21 @@ class rfl_tb_env;
       end
     join_none
 
+    if ($test$plusargs("tap_watch")) begin
+      tap_watch = new(apb, afe, sc, taps);
+      fork
+        tap_watch.run();
+      join_none
+    end
+
     firmware();
     end_checks();
+    if (tap_watch != null) tap_watch.check();
+    if (rfl_tb_timing_check::wanted()) begin
+      rfl_tb_timing_check timing;
+      timing = new(sc);
+      timing.check();
+    end
     cov.sample_scenario(sc, model.sync_errs);
     report();
   endtask
@@ -288,6 +311,7 @@ class rfl_tb_env;
   // ===========================================================================
 
   task configure();
+    bit [31:0] value;
     apb.write_check(RegSectorBits, sc.sector_bits, taps);
     apb.write_check(RegSyncPattern, sc.sync_pattern, taps);
     apb.write_check(RegSyncCtrl, (sc.sync_tol << 8) | sc.sync_len, taps);
@@ -304,6 +328,8 @@ class rfl_tb_env;
     if (sc.gain_init_percent != 0) apb.write_check(RegAgcCtrl, scaled_gain(), taps);
     if (sc.lms_mu >= 0) apb.write_check(RegLmsMu, sc.lms_mu, taps);
     if (sc.acq_lms >= 0) apb.write_check(RegAcqLms, sc.acq_lms, taps);
+    if ($value$plusargs("acq_dft=%h", value)) apb.write_check(RegAcqDft, value, taps);
+    if ($value$plusargs("loop_gains=%h", value)) apb.write_check(RegLoopGains, value, taps);
     apb.write_check(RegIrqEnable, EvAll, taps);
     apb.write_check(RegCtrl, CtrlEnable, taps);
   endtask

@@ -148,7 +148,8 @@ package rfl_tb_pkg;
     KindApbEdge,
     KindChanEdge,
     KindFifoFull,
-    KindChanDrain
+    KindChanDrain,
+    KindReads
   } rfl_tb_kind_e;
 
   typedef enum int {
@@ -182,6 +183,8 @@ package rfl_tb_pkg;
   `include "rfl_tb_axis_agent.svh"
   `include "rfl_tb_coverage.svh"
   `include "rfl_tb_scoreboard.svh"
+  `include "rfl_tb_timing_check.svh"
+  `include "rfl_tb_tap_watch.svh"
   `include "rfl_tb_env.svh"
 
 endpackage

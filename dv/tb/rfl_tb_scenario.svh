@@ -31,6 +31,10 @@ class rfl_tb_frag;
   int unsigned ta_len[$];
   int unsigned ta_amp[$];
 
+  // Amplitude drift over the data field, in dB
+  real         ramp_db = 0.0;
+  real         step_db = 0.0;
+
   // Sync outcome: found, absent (SYNC_TIMEOUT) or decided by the design
   rfl_tb_sync_e sync_state = SyncFound;
   bit           rate_err   = 0;
@@ -105,7 +109,7 @@ class rfl_tb_scenario;
   int unsigned  taps;
   int unsigned  depth;
   int unsigned  seed;
-  int unsigned  snr_db;
+  real          snr_db;
 
   // Figures fixed by the case list, zero when free
   int unsigned  fix_sector_bits;
@@ -119,6 +123,12 @@ class rfl_tb_scenario;
   int unsigned  mark_errors;
   int           ppm;
   int           omega_nom_ppm;
+  real          amp_ramp_db;
+  real          amp_step_db;
+  int unsigned  read_count;
+  int unsigned  max_run;
+  bit           run_mix;
+  bit           sync_either;
   int           fix_phase_milli;
   int unsigned  gain_init_percent;
   int unsigned  fix_stall_bits;
@@ -230,6 +240,12 @@ class rfl_tb_scenario;
     this.mark_errors     = 3;
     this.ppm             = 0;
     this.omega_nom_ppm   = 0;
+    this.amp_ramp_db     = 0.0;
+    this.amp_step_db     = 0.0;
+    this.read_count      = 0;
+    this.max_run         = 0;
+    this.run_mix         = 0;
+    this.sync_either     = 0;
     this.fix_phase_milli = -1;
     this.gain_init_percent = 0;
     this.fix_stall_bits  = 0;
@@ -302,6 +318,7 @@ class rfl_tb_scenario;
       KindFormat:      build_format();
       KindAbortPush:   build_abort_push();
       KindDropPush:    build_drop_push();
+      KindReads:       build_reads();
       KindRstDrain:    build_rst_drain();
       KindApbEdge:     build_reset_edge(ActRstApb);
       KindChanEdge:    build_reset_edge(ActRstChan);
@@ -309,6 +326,11 @@ class rfl_tb_scenario;
       KindChanDrain:   build_chan_drain();
       default:         ;
     endcase
+
+    foreach (frags[k]) begin
+      frags[k].ramp_db = amp_ramp_db;
+      frags[k].step_db = amp_step_db;
+    end
 
     foreach (frags[k]) begin
       if (frags[k].sync_state == SyncAbsent) begin
@@ -725,6 +747,59 @@ class rfl_tb_scenario;
     push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
   endfunction
 
+  // Back-to-back one-sector reads, each with its own acquisition. Every
+  // descriptor carries restart and is pushed in the gap before its read, so
+  // a read that loses its mark at low SNR aborts only itself.
+  function void build_reads();
+    int unsigned longest;
+    longest = 0;
+    for (int r = 0; r < int'(read_count); r++) begin
+      rfl_tb_frag frag;
+      rfl_tb_desc desc;
+      frag            = new_frag(sector_bits);
+      // a sector must leave before the next rise to settle an open mark
+      frag.gap_clocks = sync_either ? rng.range(LatencyMax + 32, LatencyMax + 192) :
+                        rng.range(96, 256);
+      if (max_run > 0) write_runs(frag);
+      if (sync_either) begin
+        frag.sync_state = SyncEither;
+        for (int attempt = 0; attempt < 1024 && !sync_alone(frag); attempt++)
+          foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+        if (!sync_alone(frag)) $fatal(1, "scenario: no data without a second match in the window");
+      end
+      if (max_run == 0 && longest_run(frag) > longest) longest = longest_run(frag);
+      desc = new_desc(sector_bits, 1, 1, 1);
+      if (r == 0) push_at(desc, AnchorStart, 0, 0);
+      else push_at(desc, AnchorFall, r - 1, 8);
+    end
+    if (max_run == 0)
+      rfl_tb_log::info($sformatf("longest run in the random data fields: %0d bits", longest));
+  endfunction
+
+  // Runs of max_run bits of alternating sign, over the whole field or, with
+  // run_mix, as one pair at the start of every 128 random bits
+  function void write_runs(rfl_tb_frag frag);
+    bit level;
+    level = rng.coin();
+    foreach (frag.bits[i]) begin
+      int place;
+      place = run_mix ? i % 128 : i % (2 * int'(max_run));
+      if (place < 2 * int'(max_run)) frag.bits[i] = (place < int'(max_run)) ? level : !level;
+    end
+  endfunction
+
+  function int unsigned longest_run(rfl_tb_frag frag);
+    int unsigned run;
+    int unsigned longest;
+    run     = 0;
+    longest = 0;
+    foreach (frag.bits[i]) begin
+      run = (i > 0 && frag.bits[i] == frag.bits[i-1]) ? run + 1 : 1;
+      if (run > longest) longest = run;
+    end
+    return longest;
+  endfunction
+
   // Read A stalls in the buffer after its last framed bit while presetn_ni
   // alone is pulsed. Read B is pushed after the reset, before A's sectors
   // leave, so A's finish must not open the lock that B holds.
@@ -869,7 +944,7 @@ class rfl_tb_scenario;
     $fdisplay(fd, "omega %0.9f", omega);
     $fdisplay(fd, "phase %0.3f", real'(phase_milli) / 1000.0);
     $fdisplay(fd, "pw50 %0.3f", pw50);
-    $fdisplay(fd, "snr_db %0.1f", real'(snr_db));
+    $fdisplay(fd, "snr_db %0.2f", snr_db);
     $fdisplay(fd, "jitter 0.0");
     $fdisplay(fd, "ctf 0.0");
     $fdisplay(fd, "ac 0.0");
@@ -892,6 +967,12 @@ class rfl_tb_scenario;
       $fwrite(fd, "\n");
       foreach (frag.ta_start[t])
         $fdisplay(fd, "ta %0d %0d %0d", frag.ta_start[t], frag.ta_len[t], frag.ta_amp[t]);
+      if (frag.ramp_db != 0.0)
+        $fdisplay(fd, "amp_ramp %0d %0d %0.3f", frag.preamble_bits + frag.sync_len,
+                  frag.data_bits, frag.ramp_db);
+      if (frag.step_db != 0.0)
+        $fdisplay(fd, "amp_step %0d %0.3f", frag.preamble_bits + frag.sync_len + frag.data_bits / 2,
+                  frag.step_db);
     end
     $fclose(fd);
   endfunction

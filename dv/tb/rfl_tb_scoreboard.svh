@@ -14,6 +14,8 @@ class rfl_tb_scoreboard;
   int             counted_sectors;
   int             counted_overflow;
   int             bit_errors;
+  // Bit errors counted for a BER figure instead of failing the test
+  bit             count_errors;
   int             checked_bits;
   int             dump_fd;
   int             latency_max;
@@ -39,6 +41,7 @@ class rfl_tb_scoreboard;
     this.counted_sectors  = 0;
     this.counted_overflow = 0;
     this.bit_errors       = 0;
+    this.count_errors     = $test$plusargs("count_errors");
     this.checked_bits     = 0;
     this.dump_fd          = 0;
     this.latency_max      = 0;
@@ -110,14 +113,14 @@ class rfl_tb_scoreboard;
   endfunction
 
   // A fragment whose mark the design may or may not find is settled by the
-  // first sector seen: one that ends before the next gate rise belongs to it.
-  // The model is then replayed with the mark found.
+  // sectors seen: one that ends after its gate rise and before the next one
+  // belongs to it. The model is then replayed with the mark found.
   function void decide_sync(rfl_tb_obs_sector obs);
     foreach (model.sc.frags[k]) begin
       if (model.sc.frags[k].sync_state != SyncEither || model.either_found.exists(k)) continue;
-      if (k + 1 >= model.sc.frags.size()) continue;
-      if (obs_sectors == 1 && obs.end_clock < model.sc.frags[k+1].rise_clock) begin
-        rfl_tb_log::info($sformatf("fragment %0d: mark found under the asperity", k));
+      if (obs.end_clock > model.sc.frags[k].rise_clock &&
+          (k + 1 >= model.sc.frags.size() || obs.end_clock < model.sc.frags[k+1].rise_clock)) begin
+        rfl_tb_log::info($sformatf("fragment %0d: mark found", k));
         model.either_found[k] = 1;
         model.predict();
       end
@@ -235,7 +238,7 @@ class rfl_tb_scoreboard;
       end
     end
     bit_errors += errors;
-    if (errors != 0 || erasures != 0 || missed != 0)
+    if ((errors != 0 && !count_errors) || erasures != 0 || missed != 0)
       rfl_tb_log::error($sformatf(
           "%s: %0d bit errors, %0d erasures, %0d LLRs not erased under TA in %0d bits, first at bit %0d",
           exp.image(), errors, erasures, missed, count, first_error));
