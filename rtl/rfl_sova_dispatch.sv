@@ -43,9 +43,6 @@ module rfl_sova_dispatch
   localparam int unsigned EngineWidth = $clog2(Engines);
   localparam int unsigned WarmupWords = Warmup / Lanes;
   localparam int unsigned DelaySteps = Cfg.sova_depth - 2;
-  localparam logic [DelayAddrWidth-1:0] DelayReadReset = DelayAddrWidth'(
-      (1 << DelayAddrWidth) - DelaySteps
-  );
 
   // Tick at which block k's history word arrives, and at which its engine
   // takes the first step, both relative to the block's first core word
@@ -174,28 +171,30 @@ module rfl_sova_dispatch
   // Engine delay RAM addresses
   // ===========================================================================
 
-  // Every engine gets its own pair of address counters, so no single net
-  // drives the address pins of all N_E delay RAMs. Each copy counts from its
-  // own state, which keeps synthesis from merging the copies into one.
+  // Every engine gets its own write address counter, so no single net drives
+  // the address pins of all N_E delay RAMs. Each copy counts from its own
+  // state, which keeps synthesis from merging the copies into one. The read
+  // address is taken from the same copy, so the two can never meet, not even
+  // in the first clock from a random power-up state.
   logic [Engines-1:0][DelayAddrWidth-1:0] delay_waddr_q;
-  logic [Engines-1:0][DelayAddrWidth-1:0] delay_raddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned e = 0; e < Engines; e++) begin
-        delay_waddr_q[e] <= '0;
-        delay_raddr_q[e] <= DelayReadReset;
-      end
+      delay_waddr_q <= '0;
     end else begin
       for (int unsigned e = 0; e < Engines; e++) begin
         delay_waddr_q[e] <= delay_waddr_q[e] + 1'b1;
-        delay_raddr_q[e] <= delay_raddr_q[e] + 1'b1;
       end
     end
   end
 
+  always_comb begin
+    for (int unsigned e = 0; e < Engines; e++) begin
+      delay_raddr_o[e] = delay_waddr_q[e] - DelayAddrWidth'(DelaySteps);
+    end
+  end
+
   assign delay_waddr_o = delay_waddr_q;
-  assign delay_raddr_o = delay_raddr_q;
 
   // ===========================================================================
   // Assertions
@@ -229,7 +228,7 @@ module rfl_sova_dispatch
     delay_addr_match = 1'b1;
     for (int unsigned e = 0; e < Engines; e++) begin
       delay_addr_match &= delay_waddr_q[e] == delay_waddr_tick;
-      delay_addr_match &= delay_raddr_q[e] == delay_raddr_tick;
+      delay_addr_match &= delay_raddr_o[e] == delay_raddr_tick;
     end
   end
 
