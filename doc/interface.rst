@@ -343,7 +343,7 @@ Offset    Name              Access  Reset        Fields
 0x06C     ACQ_TA            CFG     0x80         [15:0] ACQ_TA
 0x070     ACQ_GEAR          CFG     0x300        [15:0] ACQ_GEAR
 0x080     OMEGA_NOM         CFG     0x1000000    [25:0] ω_nom, unsigned 2.24
-0x084     LOOP_GAINS        CFG     0x9776       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
+0x084     LOOP_GAINS        CFG     0x9765       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
                                                  [15:12] KI_TRK (right shifts)
 0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
 0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T

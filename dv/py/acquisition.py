@@ -54,8 +54,8 @@ class Setup:
     dft_start: int = 16
     dft_end: int = 256
     window: int = 16
-    kp_acq: int = 6
-    ki_acq: int = 7
+    kp_acq: int = 5
+    ki_acq: int = 6
     kp_trk: int = 7
     ki_trk: int = 9
     track: int = 768
