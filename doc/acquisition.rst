@@ -123,30 +123,76 @@ The gains are geared down in steps rather than switched. From ACQ_GEAR bits
 on, KI moves one shift toward its tracking value every 256 bits and KP one
 shift every two steps. A single switch halves the proportional gain while
 the integrator may still carry a large preset error, and the phase error
-then doubles. The gear settings compared at 23.6 dB are listed in the
-following table. Pull-in counts the slips of 20 reads at each sign of a
-forced preset error (section 8.3), the max-run column the slips of 50 reads
-at +1,000 ppm with the pattern of section 8.1, and the lock column the locked
-reads of 50 at -1,000 ppm with random data.
+then doubles.
 
-========================  ===========  ===========  ===========  ===========
-Acquisition gains, gear   Pull-in      Pull-in      Max-run      Locked
-start and step            500 ppm      750 ppm      slips        (of 50)
-========================  ===========  ===========  ===========  ===========
-KP 6 KI 8, 1,024, switch  20/40        40/40        11/50        44
-KP 6 KI 7, 768, 256       1/40         39/40        6/50         44
-KP 6 KI 7, 768, 128       6/40         39/40        8/50         45
-KP 6 KI 7, 1,024, 128     0/40         37/40        5/50         40
-KP 6 KI 6, 512, 128       9/40         37/40        7/50         41
-KP 5 KI 6, 768, 128       0/40         5/40         1/50         34
-========================  ===========  ===========  ===========  ===========
+The acquisition gains set how fast a preset error is pulled in. A 900 ppm
+error moves the phase by 0.007 T per word, and at KP 6 the proportional path
+corrects only 0.021 of the phase error per word, so the phase runs through
+the S-curve before the integrator at KI 7 has caught up. The maximum-run
+pattern cuts the detector gain further, because only the words that hold a
+run boundary carry timing information. The slips of that pattern therefore
+come from preset errors of 300 to 600 ppm that drift through the data field
+long after the gear steps. The loop latency of 18 words sets the upper limit
+of the gains, because the detector slope at 30 dB is twice that at 23.6 dB.
+At KP 4 the loop is unstable at 30 dB and slips with random data.
 
-The second row is the reset setting. KP 5 pulls in further but rings at
-30 dB, where the detector slope is twice as high. It locked 12 of 20 reads
-there against 20 of 20 for the reset setting (``acquisition.py --snr 30
---trials 20 --ppm 1000 --gains 5,6,7,9 --track 768 --gear-step 128``). The
-rows were run with ``acquisition.py --gains KP,KI,7,9 --track START
---gear-step STEP`` and the options of the columns.
+The settings compared at 23.6 dB are listed in the following table. Max-run
+counts the slips of 30 reads at each of ±1,000 ppm with the pattern of
+section 8.1, pull-in the slips of 20 reads at each sign of a 900 ppm preset
+error (section 8.3), and the lock column the locked reads of 26 at each of
+±1,000 ppm with random data on the check seeds. The tracking gains are KP 7
+and KI 9 and the gear step is 256 bits unless the row names others.
+
+==========================================  ===========  ===========  ===========
+Acquisition gains, gear start               Max-run      Pull-in      Locked
+and other changes                           slips        900 ppm      (of 52)
+                                            (of 60)      (of 40)
+==========================================  ===========  ===========  ===========
+KP 6 KI 7, 768 (earlier setting)            7            40           42
+KP 6 KI 7, 768, tracking KP 6 KI 7          6            40           37
+KP 6 KI 7, 768, tracking KP 6 KI 8          7            40           38
+KP 6 KI 7, 768, tracking KP 7 KI 8          7            40           39
+KP 6 KI 7, 1,536                            6            40           36
+KP 6 KI 6, 768                              6            35           29
+KP 5 KI 7, 768                              6            37           38
+KP 5 KI 6, 768 (reset setting)              1            15           27
+KP 5 KI 6, 1,536, step 512                  0            12           13
+KP 5 KI 6, 768, step 128                    2            18           30
+KP 5 KI 6, 768, tracking KP 7 KI 8          0            15           27
+KP 5 KI 6, 768, tracking KP 6 KI 8          0            15           25
+KP 5 KI 6, 1,024, tracking KP 6 KI 9        0            12           23
+KP 5 KI 6, 512, tracking KP 6 KI 8          4            26           32
+KP 5 KI 5, 768                              5            11           12
+KP 5 KI 5, 512                              2            7            20
+KP 4 KI 5, 512                              1            3            4
+KP 4 KI 4, 384                              0            1            3
+KP 5 KI 6, 768, loop latency 2              0            3            50
+KP 4 KI 5, 768, loop latency 2              0            0            14
+==========================================  ===========  ===========  ===========
+
+The rows were run with ``acquisition.py --gains KP,KI,KPT,KIT --track START
+--gear-step STEP`` and ``--data maxrun --trials 30 --ppm 1000,-1000`` for
+max-run, ``--trials 20 --ppm 1000 --preset-error E`` with E = ±900 for
+pull-in and ``--seed 5001 --trials 26 --ppm 1000,-1000`` for lock. The last
+two rows add ``--latency 2``.
+
+No setting reaches zero slips in both columns. Higher acquisition gains
+remove the max-run slips and most pull-in failures, but the phase noise they
+add during acquisition breaks the ±0.10 T lock limit in more reads. KP 4
+would pull in 900 ppm but is unstable at 30 dB. The rows with a loop latency
+of 2 clocks show that the latency and not the detector is the limit. With
+such a loop, KP 5 KI 6 slips in 3 of 40 pulls and locks 50 of 52. Holding
+KP 6 and KI 7 to 1,536 bits or lowering the tracking gains changed the slips
+little. In the reads that slip, the loop at KP 6 never pulls the preset
+error in, and the phase drifts through the whole data field.
+
+The reset setting is KP 5, KI 6 with the gear-down from 768 bits and the
+tracking gains KP 7, KI 9. It removes the max-run slips but 6 of 400 reads
+(section 8.2), pulls in 750 ppm with 3 slips of 40 and keeps the jitter
+within its limit. At 30 dB it slips in none of the runs of section 8, but
+the acquisition peaks of KP 5 at the higher detector slope exceed 0.10 T in
+about 40 % of reads, where the earlier setting locked all 52 reads of the
+lock column.
 
 1.6 Settings
 ------------
@@ -160,7 +206,7 @@ Setting                Value            Register or model constant
 DFT span               16 to 256 bits   ACQ_DFT = 0x01000010
 sub-window             16 samples       fixed in the timing unit
 delay to the Farrow    20 clocks        fixed in the timing unit
-acquisition gains      KP 6, KI 7       LOOP_GAINS[7:0] = 0x76
+acquisition gains      KP 5, KI 6       LOOP_GAINS[7:0] = 0x65
 tracking gains         KP 7, KI 9       LOOP_GAINS[15:8] = 0x97
 gear-down start        768 bits         ACQ_GEAR = 0x300
 gear step              256 bits         fixed in the timing unit
@@ -298,12 +344,14 @@ SNR     Locked    RMS (T)     90th        Largest
 =============
 
 The lock target is not met at 23.6 dB. Against the 99 of 100 trials
-required, the model with the settings of section 1.6 locks 76 at
-+1,000 ppm and 82 at -1,000 ppm on the check seeds (``make test-acq``).
+required, the model with the settings of section 1.6 locks 50 at
++1,000 ppm and 48 at -1,000 ppm on the check seeds (``make test-acq``).
+The acquisition gains of KP 6 and KI 7 locked 76 and 82 but slipped far
+more often (section 8).
 With the earlier settings (tracking KI 12, one gain switch) the counts were
 92 and 97 on seeds 1 to 100 and 93 and 91 on the check seeds, at the cost of
 far more slips (section 8). The jitter target is met by the locked trials
-with 2.6 % of T against 3 %.
+with 2.8 % of T against 3 %.
 
 The limit is the frequency measured on 240 preamble samples. Its error is
 about 225 ppm RMS at this SNR whatever the true offset (section 1.3), which
@@ -384,19 +432,19 @@ and the settings of section 1.6 (``acquisition.py --snr 23.6 --trials 200
 SNR     Offset      Slipped        Locked         Preset error RMS
 (dB)    (ppm)       (of 200)       (of 200)       (ppm)
 ======  ==========  =============  =============  =================
-23.6    +1,000      30             140            236
-23.6    -1,000      15             145            213
-30.0    +1,000      0              195            137
-30.0    -1,000      0              198            115
+23.6    +1,000      3              135            236
+23.6    -1,000      3              137            213
+30.0    +1,000      0              192            137
+30.0    -1,000      0              196            115
 ======  ==========  =============  =============  =================
 
 The requirement of no slip is met at 30 dB and missed at the operating
-point. A run of 16 bits carries no timing information, and at 23.6 dB the
+point by 6 reads of 400. A run of 16 bits carries no timing information, and at 23.6 dB the
 detector slope is already half of that at 30 dB, so a residual frequency
 error from the preset drifts the phase through the runs until it passes
-the peak of the S-curve. With the earlier settings (KP 6, KI 8 to KP 7,
-KI 12 in one switch at 1,024 bits) the maximum-run pattern slipped 58 and 45
-reads of 200 at 23.6 dB.
+the peak of the S-curve. The acquisition gains of KP 6 and KI 7 slipped 30
+and 15 reads of 200 at 23.6 dB, and the settings before them (KP 6, KI 8 to
+KP 7, KI 12 in one switch at 1,024 bits) slipped 58 and 45.
 
 8.3 Pull-in
 -----------
@@ -408,25 +456,27 @@ the preset is forced off the true ω by the given error (``acquisition.py
 --snr 23.6 --trials 20 --ppm 1000 --preset-error E`` with E of either sign,
 and the same at 30 dB), with random data and the settings of section 1.6.
 
-======  =============  =============  =============  =============
-SNR     ±250 ppm       ±500 ppm       ±750 ppm       ±1,000 ppm
+======  ===========  ===========  ===========  ===========  ===========
+SNR     ±250 ppm     ±500 ppm     ±750 ppm     ±900 ppm     ±1,000 ppm
 (dB)
-======  =============  =============  =============  =============
-23.6    0/40           2/40           39/40          40/40
-30.0    0/40           0/40           0/40           14/40
-======  =============  =============  =============  =============
+======  ===========  ===========  ===========  ===========  ===========
+23.6    0/40         0/40         3/40         15/40        24/40
+30.0    0/40         0/40         0/40         0/40         0/40
+======  ===========  ===========  ===========  ===========  ===========
 
 The requirement is met at 30 dB, where four times the RMS error is about
-500 ppm, and missed at the operating point, where the loop pulls in about
-500 ppm but not 750 ppm. The first correction arrives 160 bits after the
-jump, and a 750 ppm error has then moved the phase by 0.12 T, while the
-detector slope at 23.6 dB is half of that at 30 dB. A loop that pulls in
-900 ppm at the operating point needs a shorter path to its first correction
-or a steeper detector. Neither the preamble detector (section 7) nor faster
-gains (section 1.5) got there in the model.
+500 ppm, and missed at the operating point, where the loop pulls in 500 ppm
+without a slip but not 900 ppm. The acquisition gains of KP 6 and KI 7
+slipped 2, 39 and 40 reads of 40 at 500, 750 and 1,000 ppm. The first
+correction arrives 160 bits after the jump, and a 900 ppm error has then
+moved the phase by 0.14 T. Section 1.5 shows that higher gains would pull in
+900 ppm but make the loop unstable at 30 dB with its latency of 18 words.
+A loop that pulls in 900 ppm at the operating point therefore needs a
+shorter path to its first correction or a detector gain that does not
+double from 23.6 to 30 dB.
 
 The RTL unit testbench (``make unit-timing``) forces the frequency preset
 ±750 ppm off the true ω without noise, at P = 8 and P = 4. No instant slips,
-the phase error peaks at 0.14 T and is within 0.03 T from 400 clocks after
+the phase error peaks at 0.15 T and is within 0.03 T from 400 clocks after
 the jump, and ``lock_o`` is set at the end of the fragment.
 

@@ -154,8 +154,9 @@ damping of the loop, so no step leaves a large phase transient. The gear
 returns to the acquisition gains at the next ``rise``, and ACQ_GEAR = 0
 starts the steps at the first word. The loop is open until the jump
 (section 3.8), so in practice the acquisition gains run from the jump to
-ACQ_GEAR. With the reset gains (KP 6, KI 7 to KP 7, KI 9) and ACQ_GEAR of
-768 bits the steps are KP 6 KI 8 from bit 768 and KP 7 KI 9 from bit 1,024.
+ACQ_GEAR. With the reset gains (KP 5, KI 6 to KP 7, KI 9) and ACQ_GEAR of
+768 bits the steps are KP 5 KI 7 from bit 768, KP 6 KI 8 from bit 1,024,
+KP 6 KI 9 from bit 1,280 and KP 7 KI 9 from bit 1,536.
 With err the word error, the loop filter computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
@@ -295,8 +296,8 @@ Cycle  Event
 67     first ω update from a settled word (approximate)
 68     first NCO cycle using it (word of bit 384)
 96     word of bit 768 (ACQ_GEAR) on ``data_i``
-98     first gear step (KP 6, KI 8) in the loop filter
-130    last gear step (KP 7, KI 9) in the loop filter
+98     first gear step (KP 5, KI 7) in the loop filter
+194    last gear step (KP 7, KI 9) in the loop filter
 =====  ==========================================================================
 
 5. Probe signals
@@ -335,7 +336,7 @@ ZPS at ω = 1, 8 initial phases                  error after the jump below 0.01
 ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.003 T
 ZPS frequency preset, every closed-loop run     within 20 ppm of ω (largest 12.4 ppm)
 Slips after the jump, every closed-loop run     none, each instant samples the next bit
-Pull-in of a preset forced ±750 ppm off         no slip, peak 0.14 T, within 0.03 T from
+Pull-in of a preset forced ±750 ppm off         no slip, peak 0.15 T, within 0.03 T from
                                                 400 clocks after the jump, ``lock_o`` set
 Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
 Gear steps, every closed-loop run               gains of every used word, acquisition,
