@@ -239,7 +239,7 @@ is fixed with LMS off, and the NCO, Farrow, FIR and loop filter are in
 floating point. The CORDIC and the 8-bit frontend output are modelled only
 with ``--cordic 12``, which leaves the lock counts within one trial.
 
-Sections 4 to 6 and the first table of section 7 were measured with the
+Sections 4 and 6 and the first table of section 7 were measured with the
 earlier 13-clock estimator, one gain switch at 1,024 bits and a tracking KI
 of 12. They were not run again with the settings above.
 
@@ -314,13 +314,14 @@ static offset removed.
 Offset      Locked    Peak median  Peak max     Jitter mean   Jump error   Preset error
                       (T)          (T)          (T)           RMS (T)      RMS
 ==========  ========  ===========  ===========  ============  ===========  ============
-+1,000 ppm  92/100    0.051        0.72         0.027         0.029        224 ppm
-0 ppm       98/100    0.050        0.20         0.019         0.029        193 ppm
--1,000 ppm  97/100    0.050        0.73         0.020         0.031        201 ppm
++1,000 ppm  56/100    0.096        0.19         0.031         0.029        224 ppm
+0 ppm       62/100    0.094        0.18         0.030         0.029        193 ppm
+-1,000 ppm  56/100    0.095        0.20         0.030         0.031        201 ppm
 ==========  ========  ===========  ===========  ============  ===========  ============
 
-The jitter mean includes trials that slipped. ``acq_check.py`` on its own
-seeds found 93 and 91 of 100 locked at +1,000 and -1,000 ppm.
+No trial slipped. The jitter mean includes the trials that did not lock.
+The median peak is close to the lock limit because of the phase noise of
+the acquisition gains, and no unlocked trial peaks above 0.20 T.
 
 6. Residual Phase Error against SNR
 ===================================
