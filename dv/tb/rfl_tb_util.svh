@@ -163,7 +163,7 @@ class rfl_tb_regmap;
       RegAcqLms:      value = 32'h200;
       RegAcqTa:       value = 32'h80;
       RegOmegaNom:    value = 32'h1000000;
-      RegLoopGains:   value = 32'h9776;
+      RegLoopGains:   value = 32'h9765;
       RegLockCtrl:    value = 32'h2010;
       RegAgcTarget:   value = 32'h200;
       RegAgcCtrl:     value = 32'h440200;
