@@ -547,7 +547,8 @@ eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
 
 The gain starts each read at AGC_CTRL.GAIN_INIT. Over the first ACQ_TRACK
 bits it drives the mean y² of the frontend output towards AGC_TARGET, with
-AGC_CTRL.MU_PRE. For the rest of the fragment it descends the squared slicer
+AGC_CTRL.MU_PRE. The power is taken per word with the square of the word's
+mean removed, so a DC error does not count as signal. For the rest of the fragment it descends the squared slicer
 error with AGC_CTRL.MU_DD, while the LMS adapts. Both loops hold while
 ``ta`` is set, and later fragments of a read keep the gain.
 

@@ -64,11 +64,20 @@ fraction bits) and saturates at 0 and its full scale. The gain seen by the
 multiplier is its top 12 bits. Each word forms an error E from the products of
 a shared 8 x 8 multiplier per lane:
 
-* Preamble (``rg`` and ``pre`` of the output word): E = P·T - Σ y², with T the
-  AGC_TARGET register (mean y² per sample at the output). E is limited to
-  ±P·T, so the power error of one word counts at most one target either way.
+* Preamble (``rg`` and ``pre`` of the output word): E = P·T - Σ y² + (Σ y)² / P,
+  with T the AGC_TARGET register (mean y² per sample at the output). E is
+  limited to ±P·T, so the power error of one word counts at most one target
+  either way.
 * Data (``rg`` and not ``pre`` of the output word, and a usable feedback
   word): E = -Σ e·y over the lanes of the feedback word, with y = ŷ + e.
+
+A preamble word spans whole 2T periods, so (Σ y)² / P (truncated) is exactly
+the power of the DC left in the word, and E measures the tone alone. The word
+sum of y is formed next to the products, and its square is taken in the clock
+of the half-word sums. Without this term the preamble loop lowers the gain
+while the DC loop is still settling. On case wander_b (3 LSB of DC and
+wander) the gain then fell to 1,427 in the first 24 words against about 1,900
+settled.
 
 The data error is the gradient of the squared slicer error with respect to the
 gain, which is the cost the LMS descends as well, so the two loops share one
@@ -84,15 +93,29 @@ target's main cursor and on the symmetry of the response around it. The gain,
 that tap and the timing phase then drift together along a direction in which
 the squared error hardly changes.
 
-The step is ``(E << (12 - log2 P)) >>> (MU + 11 - k)`` in units of 2^-20, with
-MU from AGC_CTRL.MU_PRE or AGC_CTRL.MU_DD and k the position of the leading one
-of the current 12-bit gain (0 for a gain of zero). In gain LSBs the step is
-(E/P)·2^(k - MU - 11). Scaling by 2^k keeps the loop gain within a factor of
-two over the whole gain range. Near the target the preamble loop gain per
-word is (T / 1024)·2^-MU / r, where r = G / 2^k lies in [1, 2). The seventh
-word after a word is the first to see the gain step that the word caused. With
-that delay the preamble loop is stable for MU_PRE of 3 and more at T = 1024,
-and it rings at 2.
+The step is ``(E << (22 - log2 P)) >>> R`` in units of 2^-20, with k the
+position of the leading one of the current 12-bit gain (0 for a gain of zero)
+and t that of AGC_TARGET. The shift R is MU_PRE + 11 + t - k on the preamble
+and MU_DD + 21 - k on data, with MU_PRE and MU_DD from AGC_CTRL. In gain LSBs
+the step is (E/P)·2^(k - t - MU_PRE - 1) on the preamble and
+(E/P)·2^(k - MU_DD - 11) on data. Scaling by 2^k keeps the loop gain within a
+factor of two over the whole gain range, and scaling the preamble step by 2^-t
+does the same over the target range.
+
+Near the target the preamble loop gain per word is (T / 2^t)·2^-MU_PRE / r,
+where r = G / 2^k lies in [1, 2). The seventh word after a word is the first
+to see the gain step that the word caused. With that delay the preamble loop
+is stable for MU_PRE of 4 and more at any target, and for 3 when the target
+is a power of two. It rings at a loop gain of 2^-2 / r.
+
+Without the 2^-t scaling the preamble loop was twice as slow at the
+testbench's AGC_TARGET of 512. From a GAIN_INIT 3 dB below the trained gain
+(cases agc_low_3 and agc_low_5), the gain then ended ACQ_TRACK about 2 dB low,
+and the slow data loop had not made up the rest before the first data bits,
+which gave 2 and 3 bit errors. With the scaling, the gain of case agc_low_5
+ends ACQ_TRACK at 1,692 instead of 1,517, against 1,895 trained, and both
+cases are free of errors. The gains in this section were read from a trace of
+the gain accumulator added to a scratch build, not from a make target.
 
 On data the loop gain per word is about (E[y²] / G)·2^(k - MU - 11), with G
 in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[y²] of
@@ -154,7 +177,10 @@ This was checked with a frontend-only simulation outside the make targets. It
 fed the frontend a 2T preamble from the testbench's channel model at 30 dB,
 with 16 initial phases from 0 to 15/16 T and two noise seeds. Started from a
 GAIN_INIT of 1,400 and of 2,600 alike, the gain averaged over words 2,000 to
-3,000 lay between 1,872 and 1,934, which is ±1.6 % around the mean.
+3,000 lay between 1,872 and 1,934, which is ±1.6 % around the mean. That run
+predates the (Σ y)² / P term and the 2^-t scaling of the step. On a preamble
+free of DC the term takes off no more than one P-th of the noise power, and
+the step size does not move the equilibrium.
 
 1.6 Loads and blanking
 ----------------------

@@ -66,17 +66,23 @@ module rfl_frontend
   localparam int unsigned TaLimitWidth = DcErrorWidth + 1;
 
   // AGC word sums
-  localparam int unsigned AgcProdWidth  = 2 * YWidth;
-  localparam int unsigned AgcHalfWidth  = AgcProdWidth + 2;
-  localparam int unsigned AgcSumWidth   = AgcProdWidth + 3;
-  localparam int unsigned AgcErrWidth   = AgcSumWidth + 2;
-  localparam int unsigned AgcShift      = GainFracWidth - 2 - LanesLog2;
-  localparam int unsigned GainExpWidth  = $clog2(GainWidth);
-  localparam int unsigned AgcRightWidth = 5;
-  localparam int unsigned NormExp       = 9;
-  localparam int unsigned NormLeft      = GainWidth - 1 - NormExp;
-  localparam int unsigned AgcStepWidth  = AgcErrWidth + AgcShift + NormLeft;
-  localparam int unsigned GainSumWidth  = AgcStepWidth + 1;
+  localparam int unsigned AgcProdWidth      = 2 * YWidth;
+  localparam int unsigned AgcHalfWidth      = AgcProdWidth + 2;
+  localparam int unsigned AgcSumWidth       = AgcProdWidth + 3;
+  localparam int unsigned AgcErrWidth       = AgcSumWidth + 2;
+  localparam int unsigned AgcLevelWidth     = SampleWidth + 2;
+  localparam int unsigned AgcLevelSumWidth  = SampleWidth + 3;
+  localparam int unsigned AgcLevelSqWidth   = 2 * AgcLevelSumWidth;
+  localparam int unsigned AgcShift          = GainFracWidth - 2 - LanesLog2;
+  localparam int unsigned GainExpWidth      = $clog2(GainWidth);
+  localparam int unsigned AgcRightWidth     = 6;
+  localparam int unsigned NormExp           = 9;
+  localparam int unsigned NormLeft          = GainWidth - 1 - NormExp;
+  localparam int unsigned AgcTargetWidth    = 16;
+  localparam int unsigned AgcTargetExpWidth = $clog2(AgcTargetWidth);
+  localparam int unsigned AgcTargetExp      = 10;
+  localparam int unsigned AgcStepWidth      = AgcErrWidth + AgcShift + NormLeft + AgcTargetExp;
+  localparam int unsigned GainSumWidth      = AgcStepWidth + 1;
 
   // update blanking after a reload, in clocks
   localparam int unsigned          HoldWidth      = 3;
@@ -103,6 +109,8 @@ module rfl_frontend
   typedef logic signed [DcHalfWidth-1:0] dc_half_t;
   typedef logic signed [AgcProdWidth-1:0] agc_prod_t;
   typedef logic signed [AgcHalfWidth-1:0] agc_half_t;
+  typedef logic signed [SampleWidth-1:0] level_t;
+  typedef logic signed [AgcLevelWidth-1:0] level_half_t;
 
   // ===========================================================================
   // Helpers
@@ -125,6 +133,18 @@ module rfl_frontend
     for (int unsigned b = 0; b < GainWidth; b++) begin
       if (value[b]) begin
         position = GainExpWidth'(b);
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic logic [AgcTargetExpWidth-1:0] target_exponent(
+      logic [AgcTargetWidth-1:0] value);
+    logic [AgcTargetExpWidth-1:0] position;
+    position = '0;
+    for (int unsigned b = 0; b < AgcTargetWidth; b++) begin
+      if (value[b]) begin
+        position = AgcTargetExpWidth'(b);
       end
     end
     return position;
@@ -526,6 +546,38 @@ module rfl_frontend
     end
   end
 
+  // Word sums of y on the preamble
+  //
+  // The word spans whole 2T periods, so (Σy)² / P is the power of the residual DC alone. It is
+  // taken off Σy² to keep the preamble AGC from trading gain for a DC error that the DC loop has
+  // not yet removed.
+  level_t [TreeLanes-1:0] level_lane;
+  level_half_t [1:0] agc_level_half_q;
+  logic signed [AgcLevelSumWidth-1:0] agc_level_sum;
+  logic signed [AgcLevelSqWidth-1:0] agc_level_square_q;
+
+  for (genvar l = 0; l < TreeLanes; l++) begin : g_level_lane
+    if (l < Lanes) begin : g_used
+      assign level_lane[l] = data_o[l];
+    end else begin : g_pad
+      assign level_lane[l] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      agc_level_half_q[h] <= (AgcLevelWidth'(level_lane[4*h]) + AgcLevelWidth'(level_lane[4*h+1]))
+                           + (AgcLevelWidth'(level_lane[4*h+2]) + AgcLevelWidth'(level_lane[4*h+3]));
+    end
+  end
+
+  assign agc_level_sum = AgcLevelSumWidth'(agc_level_half_q[0])
+                       + AgcLevelSumWidth'(agc_level_half_q[1]);
+
+  always_ff @(posedge clk_i) begin
+    agc_level_square_q <= AgcLevelSqWidth'(agc_level_sum) * AgcLevelSqWidth'(agc_level_sum);
+  end
+
   // ===========================================================================
   // AGC loop: half-word sums
   // ===========================================================================
@@ -567,27 +619,35 @@ module rfl_frontend
   logic signed [AgcErrWidth-1:0] agc_target_sum;
   logic signed [AgcErrWidth-1:0] agc_error_q;
   logic [AgcRightWidth-1:0] agc_right_q;
+  logic [GainExpWidth-1:0] gain_position;
+  logic [AgcTargetExpWidth-1:0] target_position;
   logic agc_pre_s3_q;
   logic agc_valid_s3_q;
 
   assign agc_sum = AgcSumWidth'(agc_half_q[0]) + AgcSumWidth'(agc_half_q[1]);
+  assign gain_position = leading_one(gain_acc_q[GainAccWidth-1-:GainWidth]);
+  assign target_position = target_exponent(cfg_i.agc_target);
   assign agc_target_sum = $signed(
-      {{(AgcErrWidth - 16 - LanesLog2) {1'b0}}, cfg_i.agc_target, LanesLog2'(0)}
+      {{(AgcErrWidth - AgcTargetWidth - LanesLog2) {1'b0}}, cfg_i.agc_target, LanesLog2'(0)}
   );
 
   // The step is scaled by the power of two just below the gain, which keeps the loop gain
-  // within a factor of two over the whole gain range.
+  // within a factor of two over the whole gain range. The preamble power error grows with the
+  // target, so its step is also divided by the power of two just below AGC_TARGET.
   always_ff @(posedge clk_i) begin
     if (agc_pre_s2_q) begin
-      agc_error_q <= agc_target_sum - AgcErrWidth'(agc_sum);
+      agc_error_q <= agc_target_sum - AgcErrWidth'(agc_sum)
+                   + AgcErrWidth'(agc_level_square_q >>> LanesLog2);
+      agc_right_q <= AgcRightWidth'(cfg_i.agc_mu_pre)
+                   + AgcRightWidth'(GainWidth - 1)
+                   + AgcRightWidth'(target_position)
+                   - AgcRightWidth'(gain_position);
     end else begin
       agc_error_q <= -AgcErrWidth'(agc_sum);
+      agc_right_q <= AgcRightWidth'(cfg_i.agc_mu_dd)
+                   + AgcRightWidth'(GainWidth - 1 + AgcTargetExp)
+                   - AgcRightWidth'(gain_position);
     end
-    agc_right_q <= AgcRightWidth'(agc_pre_s2_q ? cfg_i.agc_mu_pre : cfg_i.agc_mu_dd)
-                 + AgcRightWidth'(GainWidth - 1)
-                 - AgcRightWidth'(leading_one(
-        gain_acc_q[GainAccWidth-1-:GainWidth]
-    ));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -624,7 +684,8 @@ module rfl_frontend
   end
 
   always_ff @(posedge clk_i) begin
-    agc_step_q <= (AgcStepWidth'(agc_error_clamped) <<< (AgcShift + NormLeft)) >>> agc_right_q;
+    agc_step_q <= (AgcStepWidth'(agc_error_clamped) <<< (AgcShift + NormLeft + AgcTargetExp))
+                >>> agc_right_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
