@@ -56,6 +56,22 @@ reaches the accumulator 4 clocks after the word left stage 1, so the fifth
 word after it is the first to see the new estimate. With that delay the
 preamble loop is stable for MU_PRE of 2 and more.
 
+The data loop is much slower to respond. A correction passes the rest of the
+frontend, the timing unit (21 clocks, 11 of them the zero-phase start delay
+line) and the equalizer before it shows in e, so the round trip is about 33
+words. Its loop gain per word is K·2^-MU_DD, with K the DC gain from an ADC
+LSB to the slicer input (the frontend gain times the tap sum, about 2.2 at the
+testbench's operating point). At the reset MU_DD of 6 this is 1/29, which
+leaves about 25 degrees of phase margin. A sine drift of amplitude A ADC LSB
+and period N·T is followed with an error at the slicer of about
+A·(2πP / N)·2^MU_DD Y LSB, independent of K. For 3 LSB over 4,096 T that is
+2.4 Y LSB against a decision margin of 8, and a scratch trace showed the
+word mean of e swinging by that much. Case wander_fast then shows 158 bit
+errors in 41 bursts of at most 7 bits, with no timing slip. Doubling the data
+gain made it worse (1,402 errors in wander_fast, and 1,024 in wander_b, which
+passes at the reset value), so a faster drift needs a shorter round trip
+rather than a larger MU_DD.
+
 1.3 AGC loop
 ------------
 
