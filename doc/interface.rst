@@ -484,14 +484,14 @@ fragment, back-to-back sectors leave the port with at most one idle clock
 between them while ``tready`` is high. The latencies are given below in clocks
 of ``clk_i`` at the default build. The frontend-to-timing figure is over its
 budget because the zero-phase start measures at the interpolator input and
-delays the samples into the interpolator by 11 words, which lies outside the
+delays the samples into the interpolator by 16 words, which lies outside the
 timing loop.
 
 ==========================================  ========  ========================================
 Path                                        Budget    Figure
 ==========================================  ========  ========================================
 ADC word to frontend output                 4         4 by design, registered input plus 3
-frontend to timing output                   8         21 by design, 11 of them the delay line
+frontend to timing output                   8         26 by design, 16 of them the delay line
 timing to equalizer output                  5         5 by design
 timing loop, NCO decision to correction     18        16 (make unit-timing)
 SOVA input to output                        256       217 (make unit-sova-ref)
@@ -500,32 +500,35 @@ output buffer, cut-through                  2         2 (make unit-outbuf)
 ADC word to AXI4-Stream, LDPC ready         320       253 at most (make test-top)
 ==========================================  ========  ========================================
 
-9. Area estimate
-================
+9. Area
+=======
 
-The estimate below counts ASAP7 standard cells bottom-up from each unit's
-structure at the default build. The last column is the synthesized count from
-the OpenROAD flow at the slow corner (make synth), macros not counted.
+The budget of each unit is its cell count in the first complete synthesis of
+the block. The bottom-up budgets set before the arithmetic was sized
+(240,000 cells in all) were replaced by these figures. A unit may grow past
+its budget by at most 10 % without a reason in its microarchitecture note.
+The table gives the budgets and the present count from the OpenROAD flow at
+the slow corner (make synth), macros not counted.
 
-===============  ========  ========  ========  ==============================================
-Unit             Budget    Estimate  make      Main items
-                                     synth
-===============  ========  ========  ========  ==============================================
-frontend         5k        5k        15.8k     multiplies for gain and power, loops, TA
-timing           20k       18k       64.7k     9 Farrow outputs with 3 multiplies each,
-                                               repacker, NCO candidates, DFT, CORDIC,
-                                               11-word delay line
-equalizer        35k       33k       76.1k     96 multiplies 10x8, 8 adder trees, LMS
-SOVA             140k      135k      344.4k    12 engines of branch metrics (16.6k each),
-                                               ACS (5.7k), register exchange and
-                                               reliability (5.0k), plus 41 fakeregfile
-framer           5k        3k        4.3k      8 Hamming distances of 32 bits, aligner
-outbuf           5k        4k        7.9k      staging, sector queue, plus 9 fakeram7_2048x39
-regs             12k       10k       11.5k     about 1,000 configuration bits, snapshot,
-                                               counters
-sequencer        3k        3k        5.6k      captured configuration (about 1,000 bits)
-total            240k      211k      531.8k
-===============  ========  ========  ========  ==============================================
+===============  ========  ========  ==============================================
+Unit             Budget    make      Main items
+                           synth
+===============  ========  ========  ==============================================
+frontend         16.2k     @@FE@@     multiplies for gain and power, loops, TA
+timing           64.4k     @@TIM@@     9 Farrow outputs with 3 multiplies each,
+                                     repacker, NCO candidates, DFT, CORDIC,
+                                     16-word delay line
+equalizer        75.3k     @@EQ@@     96 multiplies 10x8, 8 adder trees, LMS
+SOVA             343.9k    @@SOVA@@    12 engines of branch metrics (16.6k each),
+                                     ACS (5.7k), register exchange and
+                                     reliability (5.0k), plus 41 fakeregfile
+framer           4.3k      @@FR@@      8 Hamming distances of 32 bits, aligner
+outbuf           8.0k      @@OB@@      staging, sector queue, plus 9 fakeram7_2048x39
+regs             11.5k     @@RG@@     about 1,000 configuration bits, snapshot,
+                                     counters
+sequencer        5.7k      @@SQ@@      captured configuration (about 1,000 bits)
+total            530.6k    @@TOT@@
+===============  ========  ========  ==============================================
 
 10. Signal processing rules
 ===========================

@@ -18,7 +18,7 @@ The unit is built from the modules below.
 ====================  ==========================================================
 Module                Function
 ====================  ==========================================================
-``rfl_timing``        input register, 11-word input delay, gear, loop state
+``rfl_timing``        input register, 16-word input delay, gear, loop state
 ``rfl_tim_zps``       DFT, CORDIC use, phase and slope estimate, jump
 ``rfl_tim_cordic``    pipelined vectoring CORDIC, 11 iterations, 6 stages
 ``rfl_tim_subfilt``   Farrow sub-filters for every base sample (shift-add)
