@@ -372,3 +372,40 @@ Condition                          Passed      Failures
 Before the gear shift and the proportional alignment, the same runs at ω = 1
 passed 32/40 with LMS off and 31/40 with LMS_MU 15, and every failure with
 more than two wrong bits was a cycle slip.
+
+6.2 Loop at the operating point
+-------------------------------
+
+The lock cases of the target set (100 reads at ±1,000 ppm from ω_nom
+1.0012, 256 preamble bits, random data, 23.6 dB) were compared with the
+floating-point acquisition model on the same settings
+(``acquisition.py --trials 100``). A read is locked when it does not slip and
+its peak error from bit 256 on stays within 0.1 T. The results are listed
+below.
+
+==========================  ==========  ==========  ==========  ==========
+Figure                      RTL         RTL         Model       Model
+                            +1,000 ppm  -1,000 ppm  +1,000 ppm  -1,000 ppm
+==========================  ==========  ==========  ==========  ==========
+Locked (of 100)             84          82          78          88
+Slipped (of 100)            5           6           0           0
+Jitter mean (T)             0.036       0.038       0.029       0.028
+Preset error RMS (ppm)      222                     224         201
+Word error RMS, tracking    284                     273
+==========================  ==========  ==========  ==========  ==========
+
+The detector noise and the preset error of the RTL match the model, and the
+gains and latency follow the alignment of section 3.6. Every read that
+slipped had a preset error of 342 ppm or more (342, 380, 556, -578 and
+628 ppm), and its integrator had not pulled in by the end of the data field.
+The model with the preset forced 350 ppm off slipped in none of 80 reads,
+and 550 ppm off in 28 of 80, so the RTL pulls in slightly less far than the
+model. Holding the data-mode AGC (AGC_MU_DD 15), the DC loop (DC_MU_DD 15)
+or the LMS left 5, 3 and 5 reads of 100 slipped at +1,000 ppm, which is
+within the scatter of the counts. Raising AGC_TARGET to the model's 1,024
+lowered the jitter mean to 0.032 T and left 6 reads slipped.
+
+Before the least-squares fit and the stepped gear-down, the same cases
+locked 40 and 29 reads of 100 and about half of them slipped. The preset
+error of the earlier fit was about 350 ppm RMS, so about a third of the
+reads started with a preset error of 342 ppm or more.
