@@ -159,16 +159,18 @@ ACQ_GEAR. With the reset gains (KP 6, KI 7 to KP 7, KI 9) and ACQ_GEAR of
 With err the word error, the loop filter computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
-* ``prop  = err · 2^(11 - Kp)`` in units of 2^-24, limited to ±2^-7
+* ``prop  = err · 2^(14 - log2(P) - Kp)`` in units of 2^-24, limited to ±2^-7
 * ``ω = ω_nom + freq + prop``, limited to 1/4 .. 4
 
 ω is updated every cycle and ``prop`` is zero when no word error is used.
 The integrator is cleared when a word with ``rise`` and ``first`` reaches the
 NCO and is preset by the ZPS.
 
-At P = 8 a word error S moves the phase by S·2^-(10 + Kp) samples and the
-frequency by S·2^-(18 + Ki) samples per bit, which is the alignment of the
-floating-point acquisition model. The detector slope on random data falls
+The proportional shift is 14 - log2(P) rather than the 11 of P = 8, so a word
+error S moves the phase by S·2^-(10 + Kp) samples at every P. Because S sums
+P lanes, the phase correction per bit is then the same at P = 4 as at P = 8,
+as is the frequency step of S·2^-(18 + Ki) samples per bit. At P = 8 this is
+the alignment of the floating-point acquisition model. The detector slope on random data falls
 with the SNR because the slicer decisions feed it. The model measures 1,370
 per T per word at 23.6 dB and 2,970 at 30 dB with the loop open
 (``acquisition.py --slope``). The loop gains that follow are listed below,
@@ -409,3 +411,8 @@ Before the least-squares fit and the stepped gear-down, the same cases
 locked 40 and 29 reads of 100 and about half of them slipped. The preset
 error of the earlier fit was about 350 ppm RMS, so about a third of the
 reads started with a preset error of 342 ppm or more.
+
+At P = 4 the proportional shift was once fixed at 11, which gave half the
+phase correction per bit of P = 8 at the same integrator gain. The lock cases
+at P = 4 then locked 70 reads of 100 at each sign with 9 slipped. With the
+shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.

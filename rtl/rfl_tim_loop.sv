@@ -5,6 +5,7 @@
 module rfl_tim_loop
   import rfl_pkg::*;
 #(
+    parameter int unsigned Lanes    = 8,
     parameter int unsigned ErrWidth = 21
 ) (
     input  logic                         clk_i,
@@ -27,10 +28,12 @@ module rfl_tim_loop
   // Parameters
   // ===========================================================================
 
-  // Proportional step in omega LSB (2^-24) is err * 2^(11 - Kp), which moves
-  // the phase by err * 2^-(10 + Kp) samples over a word at P = 8. The
-  // integrator keeps 8 bits below the omega LSB and steps by err * 2^(14 - Ki).
-  localparam int unsigned PropShift = 11;
+  // Proportional step in omega LSB (2^-24) is err * 2^(14 - log2(P) - Kp),
+  // which moves the phase by err * 2^-(10 + Kp) samples over a word of P bits.
+  // A word sum over P lanes then corrects the phase by the same amount per bit
+  // at every P. The integrator keeps 8 bits below the omega LSB and steps by
+  // err * 2^(14 - Ki), which is already the same per bit at every P.
+  localparam int unsigned PropShift = 14 - $clog2(Lanes);
   localparam int unsigned IntShift = 14;
   localparam int unsigned IntFrac = 8;
   localparam int unsigned WideWidth = 48;

@@ -347,6 +347,7 @@ module rfl_timing
   // ===========================================================================
 
   rfl_tim_loop #(
+      .Lanes   (Lanes),
       .ErrWidth(ErrWidth)
   ) u_loop (
       .clk_i        (clk_i),
