@@ -160,16 +160,18 @@ KP 6 KI 9 from bit 1,280 and KP 7 KI 9 from bit 1,536.
 With err the word error, the loop filter computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
-* ``prop  = err · 2^(11 - Kp)`` in units of 2^-24, limited to ±2^-7
+* ``prop  = err · 2^(14 - log2(P) - Kp)`` in units of 2^-24, limited to ±2^-7
 * ``ω = ω_nom + freq + prop``, limited to 1/4 .. 4
 
 ω is updated every cycle and ``prop`` is zero when no word error is used.
 The integrator is cleared when a word with ``rise`` and ``first`` reaches the
 NCO and is preset by the ZPS.
 
-At P = 8 a word error S moves the phase by S·2^-(10 + Kp) samples and the
-frequency by S·2^-(18 + Ki) samples per bit, which is the alignment of the
-floating-point acquisition model. The detector slope on random data falls
+The proportional shift is 14 - log2(P) rather than the 11 of P = 8, so a word
+error S moves the phase by S·2^-(10 + Kp) samples at every P. Because S sums
+P lanes, the phase correction per bit is then the same at P = 4 as at P = 8,
+as is the frequency step of S·2^-(18 + Ki) samples per bit. At P = 8 this is
+the alignment of the floating-point acquisition model. The detector slope on random data falls
 with the SNR because the slicer decisions feed it. The model measures 1,370
 per T per word at 23.6 dB and 2,970 at 30 dB with the loop open
 (``acquisition.py --slope``). The loop gains that follow are listed below,
@@ -373,3 +375,45 @@ Condition                          Passed      Failures
 Before the gear shift and the proportional alignment, the same runs at ω = 1
 passed 32/40 with LMS off and 31/40 with LMS_MU 15, and every failure with
 more than two wrong bits was a cycle slip.
+
+6.2 Loop at the operating point
+-------------------------------
+
+The lock cases of the target set (100 reads at ±1,000 ppm from ω_nom
+1.0012, 256 preamble bits, random data, 23.6 dB) were compared with the
+floating-point acquisition model on the same settings
+(``acquisition.py --trials 100``). A read is locked when it does not slip and
+its peak error from bit 256 on stays within 0.1 T. The results are listed
+below.
+
+==========================  ==========  ==========  ==========  ==========
+Figure                      RTL         RTL         Model       Model
+                            +1,000 ppm  -1,000 ppm  +1,000 ppm  -1,000 ppm
+==========================  ==========  ==========  ==========  ==========
+Locked (of 100)             84          82          78          88
+Slipped (of 100)            5           6           0           0
+Jitter mean (T)             0.036       0.038       0.029       0.028
+Preset error RMS (ppm)      222                     224         201
+Word error RMS, tracking    284                     273
+==========================  ==========  ==========  ==========  ==========
+
+The detector noise and the preset error of the RTL match the model, and the
+gains and latency follow the alignment of section 3.6. Every read that
+slipped had a preset error of 342 ppm or more (342, 380, 556, -578 and
+628 ppm), and its integrator had not pulled in by the end of the data field.
+The model with the preset forced 350 ppm off slipped in none of 80 reads,
+and 550 ppm off in 28 of 80, so the RTL pulls in slightly less far than the
+model. Holding the data-mode AGC (AGC_MU_DD 15), the DC loop (DC_MU_DD 15)
+or the LMS left 5, 3 and 5 reads of 100 slipped at +1,000 ppm, which is
+within the scatter of the counts. Raising AGC_TARGET to the model's 1,024
+lowered the jitter mean to 0.032 T and left 6 reads slipped.
+
+Before the least-squares fit and the stepped gear-down, the same cases
+locked 40 and 29 reads of 100 and about half of them slipped. The preset
+error of the earlier fit was about 350 ppm RMS, so about a third of the
+reads started with a preset error of 342 ppm or more.
+
+At P = 4 the proportional shift was once fixed at 11, which gave half the
+phase correction per bit of P = 8 at the same integrator gain. The lock cases
+at P = 4 then locked 70 reads of 100 at each sign with 9 slipped. With the
+shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.
