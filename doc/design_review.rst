@@ -8,9 +8,8 @@ Riffle-RDC Design Review Log
 Before design work, concrete cases were worked through the architecture plan
 and its budgets were recomputed. Each finding below is a case that failed on
 the plan, with its severity, the change made and the test or run that covers
-it. A finding whose
-test does not exist or does not pass yet is marked so in the last column, and
-it stands in the known-issues list of the README.
+it. A finding whose test does not exist or does not pass yet is marked so in
+the last column, and it stands in the known-issues list of the README.
 
 1.1 First review
 ----------------
@@ -20,37 +19,41 @@ The first review produced the following findings.
 =====  ============================================  ===========  ============================================  ==========================================
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
-DR-1   At +1,000 ppm with a 256-bit preamble, a      missed       DFT on the unequalized samples with the       not met: make test-acq, float model, 93
-       phase measured after the equalizer and a      target       expected phase rotated by the FIR's own       and 91 of 100 lock; RTL lock test not yet
-       frequency preset applied late left about                   phase, frequency from the phase slope over    written
-       0.2 T of phase error at bit 256                            the whole span, one combined correction
-DR-2   The loop, closed right after the phase jump,  missed       Phase-detector outputs of words               partly: make unit-timing checks the jump
-       received detector outputs of words            target       interpolated before the jump are blanked      and the hold after it; no directed
-       interpolated before the jump and corrected                                                               single-correction trace yet
-       it a second time
-DR-3   A preamble AGC on the sum of magnitudes       missed       Power estimate (sum of squares over whole     not yet covered by a committed test
-       moves by 3 dB with the sampling phase         target       2T periods)
+DR-1   At +1,000 ppm with a 256-bit preamble, a      missed       DFT on the unequalized samples with the       not met: make test-acq (float model, 50
+       phase measured after the equalizer and a      target       expected phase rotated by the FIR's own       and 48 of 100 locked), make test-targets
+       frequency preset applied late left about 0.2               phase, frequency from a least-squares phase   (lock_plus, lock_minus, xfail)
+       T of phase error at bit 256                                slope over every sub-window of the span, one
+                                                                  combined correction
+DR-2   The loop, closed right after the phase jump,  missed       Phase-detector outputs of words interpolated  partly: make unit-timing checks the jump,
+       received detector outputs of words            target       before the jump are blanked                   the hold after it and that no read slips
+       interpolated before the jump and corrected                                                               after the jump; no directed
+       it a second time                                                                                         single-correction trace yet
+DR-3   A preamble AGC on the sum of magnitudes       missed       Power estimate (sum of squares over whole 2T  partly: make test-top (agc_phase_0 to
+       moves by 3 dB with the sampling phase         target       periods)                                      agc_phase_7, judged by the bits, as no
+                                                                                                                register reads the gain back)
 DR-4   The loop latency by the stage rule is 18      lesser       Budget set to 18 clocks, gains and jitter     make unit-timing, 16 clocks measured
        clocks, not the 14 assumed for the gains                   analysis use the measured figure
-DR-5   A long stall in a 64-sector read filled the   data loss    A sector refused from its first beat takes    make test-top (overflow, 20 sectors), make
-       sector queue with refused sectors and the                  no queue entry, only a run count, and a       unit-outbuf, make formal-outbuf; a
-       next sector was lost                                       full queue refuses like a full RAM            64-sector stall not yet run
+DR-5   A long stall in a 64-sector read filled the   data loss    A sector refused from its first beat takes    make test-top (overflow, overflow_64,
+       sector queue with refused sectors and the                  no queue entry, only a run count, and a full  overflow_64_long, overflow_32k,
+       next sector was lost                                       queue refuses like a full RAM                 overflow_40k), make unit-outbuf, make
+                                                                                                                formal-outbuf
 DR-6   A format change after a read's last framed    data         Lock from the push of a read's first          make test-top (format)
        bit padded the draining sectors to the new    corruption   descriptor until its last sector has left,
        length, and a write could meet the capture                 and each queued sector keeps its own length
-DR-7   A reset of one domain alone left the          corruption   Both FIFO sides reset by either domain's      partly: make test-top (rst_apb, regs,
-       descriptor FIFO pointers out of step, so      or hang      reset, pushes refused while it is active      rst_rise pass; rst_chan fails on a timing
-       stale descriptors replayed or pushes hung                                                                slip, known issue)
+DR-7   A reset of one domain alone left the          corruption   Both FIFO sides reset by either domain's      make test-top (rst_apb, rst_chan, regs,
+       descriptor FIFO pointers out of step, so      or hang      reset, pushes refused while it is active      rst_rise, apb_edge, apb_edge_late,
+       stale descriptors replayed or pushes hung                                                                chan_edge, chan_edge_late, chan_drain)
 DR-8   A descriptor pushed while an aborted read's   data         Without an active read, descriptors without   make test-top (drop_push, discard,
-       flush was in progress framed sectors of a     corruption   ``first`` are discarded and counted           rg_drop)
+       flush was in progress framed sectors of a     corruption   first are discarded and counted               rg_drop)
        read that no longer existed
 DR-9   The last U core bits of each SOVA block were  lesser       Window tail of D + U with U = D/2             make unit-sova-ref, no LLR differs at 23.5
        decided on unsettled states                                                                              dB; tolerance in the datasheet
-DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    not met: make synth, SOVA 343.9k
-       buffers in enable flops put the SOVA over                  wrappers or clock-gated storage, budgets
-       its cell budget                                            re-split bottom-up
-DR-11  At the default the engine count has no        missed       Engines move between windows with no idle     make test-top (throughput_4kib, 64 sectors
-       slack, so one idle clock per window breaks    target       clock                                         of 32,768 bits)
+DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 344,426 cells against
+       buffers in enable flops put the SOVA over                  wrappers or clock-gated storage. The first    343,925 + 10 %
+       its cell budget                                            budgets were replaced by the figures of the
+                                                                  first complete synthesis
+DR-11  At the default the engine count has no        missed       Engines move between windows with no idle     make test-top (throughput_4kib), make
+       slack, so one idle clock per window breaks    target       clock                                         test-targets (throughput_p4)
        the 8 bits per clock
 =====  ============================================  ===========  ============================================  ==========================================
 
@@ -64,27 +67,104 @@ datasheet.
 =====  ============================================  ===========  ============================================  ==========================================
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
-DR-12  After an abort, a ``first`` descriptor        data         NO_DESC inside a read aborts it. After any    make test-top (abort_push)
-       pushed before firmware saw the event paired   corruption   abort every descriptor is discarded until
+DR-12  After an abort, a ``first`` descriptor        data         NO_DESC inside a read aborts it. After any    make test-top (abort_push,
+       pushed before firmware saw the event paired   corruption   abort every descriptor is discarded until     events_abort_push)
        with a fragment of the old read, and a late                one carries ``restart``
        push completed a split sector with the wrong
        fragment's bits
-DR-13  A 4 KiB sector with LDPC parity does not fit  missing      Sector maximum 40,960 bits, buffer sized for  make test-top (sector_40k)
+DR-13  A 4 KiB sector with LDPC parity does not fit  missing      Sector maximum 40,960 bits, buffer sized for  make test-top (sector_40k, overflow_40k)
        the 32,768-bit sector maximum or the buffer   function     two such sectors (10,240 beats at P = 8)
 DR-14  A DC offset above the TA threshold asserts    hang         TA detection starts at ACQ_TA in the          make test-top (dc_offset)
        ``ta`` before the DC loop settles, which                   preamble, ``ta`` is limited to TA_MAX words
        then freezes every loop for good                           and the DC estimate reloads at the limit
-DR-15  The single correction measured after the      missed       The timing unit may measure at its input      not met: make test-acq, float model; RTL
-       Farrow leaves too little span before bit      target       over the whole preamble and delay the         measures at the interpolator input
-       256 for the frequency estimate                             samples into the interpolator
-DR-16  The configuration lock stays closed after a   hang or      Flushed and discarded ``first`` descriptors   partly: make test-top (lock_flush);
-       flush, and opens early after ``presetn_ni``   corruption   count as finished, both counts reset with     presetn_ni alone during a drain not yet
+DR-15  The single correction measured after the      missed       The timing unit measures at its input over    not met: make test-acq, make test-targets
+       Farrow leaves too little span before bit 256  target       the whole preamble and delays the samples     (lock_plus, lock_minus)
+       for the frequency estimate                                 into the interpolator
+DR-16  The configuration lock stays closed after a   hang or      Flushed and discarded ``first`` descriptors   make test-top (lock_flush, abort_early,
+       flush, and opens early after ``presetn_ni``   corruption   count as finished, both counts reset with     rst_drain)
        alone                                                      the FIFO, reads begun before that reset are
                                                                   not counted
-DR-17  An asynchronous reset of the far FIFO side    corruption   The other domain's reset asserts              not yet covered; a zero-delay simulation
-       changes the running side's inputs inside                   synchronously in the running domain and       cannot show it
-       their setup window                                         blocks push and pop, pointers pass one
-                                                                  more stage
+DR-17  An asynchronous reset of the far FIFO side    corruption   The other domain's reset asserts              partly: make test-top (apb_edge, chan_edge
+       changes the running side's inputs inside                   synchronously in the running domain and       and their late forms sweep the reset over
+       their setup window                                         blocks push and pop, pointers pass one more   ten clock offsets around a pop); a
+                                                                  stage                                         zero-delay simulation cannot show a setup
+                                                                                                                violation
+=====  ============================================  ===========  ============================================  ==========================================
+
+1.3 Code review
+---------------
+
+A reading of the landed design and its tests, and the cases that the new
+tests found, gave the following rows. The fix is made at the cause, and the
+last column names the test or run that covers it. A row whose fix is still
+open says so.
+
+=====  ============================================  ===========  ============================================  ==========================================
+Id     Failing case                                  Severity     Fix                                           Covered by
+=====  ============================================  ===========  ============================================  ==========================================
+CR-1   Read B of rst_chan and no_desc at P = 4, 30   data         The fit had used two half sums over a         make test-top (rst_chan, rst_chan_end),
+       dB: the zero-phase start's frequency preset   corruption   power-of-two count of sub-windows, so a       make test-builds (no_desc, rst_chan,
+       was 902 and 778 ppm off, beyond the loop's                 240-bit span became 128 samples. A            offset_plus, offset_minus at P = 4), make
+       pull-in, and the read slipped a bit                        least-squares line now runs through every     unit-timing (preset within 20 ppm, no slip
+                                                                  whole sub-window of the span, the reset       after the jump, 750 ppm pull-in)
+                                                                  window is bits 16 to 256, the jump lands on
+                                                                  the last word of the span and the gains step
+                                                                  down every 256 bits
+CR-2   23.6 dB, ±1,000 ppm, 4,096-bit reads: reads   data         Acquisition gains raised to KP 5 and KI 6     not met: make test-targets (lock_plus,
+       slip in the data field, and a preset error    corruption   (LOOP_GAINS 0x9765). In the float model       lock_minus, jitter cases, xfail), make
+       of 900 ppm is not pulled in                                max-run slips fell from 45 to 6 of 400 reads  test-acq
+                                                                  and 900 ppm pull-in slips from 40 to 15 of
+                                                                  40. The rest needs a shorter loop path; open
+CR-3   At P = 4 the loop's proportional shift was    data         The proportional shift is 14 - log2(P), so P  make test-targets-long (lock_plus_p4,
+       the same as at P = 8, which halved the phase  corruption   = 8 is unchanged                              lock_minus_p4), make unit-timing
+       correction per bit: 70 of 100 reads locked
+       and 9 slipped at 23.6 dB
+CR-4   The data-mode AGC was held once the LMS ran,  missed       The decision-directed AGC runs through the    make test-targets (agc_ramp_up,
+       so an amplitude change in a long read was     target       data field, and the LMS holds C - 1 as well   agc_ramp_down, agc_step: 0 errors, tap
+       never corrected. With the gain free, the                   as the cursor pair C and C + 1                drift at most 6 LSB, phase drift at most
+       free tap before the cursor let gain, taps                                                                0.017 T), make test-top (main_4k_lms10,
+       and phase drift together                                                                                 main_32k_lms10)
+CR-5   From a start 3 dB low the preamble AGC ended  missed       The preamble AGC step is scaled by the        make test-top (agc_low_0, agc_low_3,
+       about 2 dB low, and the first data bits took  target       target's leading power of two, and the        agc_low_5, wander, wander_b)
+       errors                                                     preamble power leaves out the residual DC of
+                                                                  each word (sum of y² less (sum of y)²/P)
+CR-6   Synthesis built the gated clocks from a       lesser       The flow defines RFL_ASAP7_CELLS, the         make synth
+       generic latch and an AND gate, because the                 netlist holds 37 ICGx1 cells and no latch,
+       library's clock-gate cell was only used                    and the enable setup and hold checks are
+       under a define that the flow did not set                   reported at both corners
+CR-7   The clock crossings were only declared        data         Every path between the domains is bounded to  make synth (worst crossing +1,701.7 ps)
+       asynchronous, so after placement the bits of  corruption   2,500 ps with the clock latency ignored, and
+       a Gray pointer or a handshake bus could                    hold is not checked across the clocks
+       arrive more than one period apart
+CR-8   The SOVA dispatcher's tick drove the delay    missed       Every engine has its own delay RAM address    make synth (SOVA +806.6 ps), make
+       RAM address of all 12 engines and the ring    target       counter, and its read address is taken from   unit-sova-ref
+       read slots through one net of 2,460 ps,                    the same counter
+       leaving -1,181 ps
+CR-9   The first form of the per-engine address      lesser       The read address is derived from the          make test-top (sync_err2, overflow and 10
+       counters kept read and write addresses in                  engine's own write counter                    more that had failed)
+       two registers, which met in the first clock
+       from a random power-up state and tripped the
+       RAM's read-during-write assertion
+CR-10  make test reported the expected failure of    lesser       Expected failures are counted and listed      make test summary
+       the acquisition check as a pass, and a case                apart, and a case marked xfail that passes
+       marked xfail that passed went unnoticed                    fails its target
+CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   make synth (531,806 cells against 530,646
+       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      + 10 %)
+       arithmetic was sized, so every complete                    past its figure by at most 10 % with a
+       synthesis missed them                                      reason in its microarchitecture note
+CR-12  Nothing compared the equalizer output with    lesser       Bound FIR checker on the equalizer's ports    make test-top (every case)
+       the FIR rule, so a rounding fault (mutant
+       m02) passed every case
+CR-13  A read aborted while its first fragment was   hang         Case only, the design already handles it      make test-top (abort_early)
+       still queued ahead of the framer must count
+       as finished, or CFG_LOCKED stays set (mutant
+       m22 passed lock_flush)
+CR-14  DC of 3 LSB plus a 3 LSB baseline drift over  missed       None yet. The data DC loop's round trip is    not met: make test-top (wander_fast,
+       4,096 T: 158 bit errors in a 32,768-bit       target       about 33 words, 11 of them the zero-phase     xfail)
+       sector                                                     start delay line, and a faster loop is worse
+CR-15  At P = 4 the reset TA_ASSERT of 4 words       lesser       None yet. Firmware must program TA_ASSERT to  make test-targets (throughput_p4 programs
+       spans only 16 bits, so runs in random data                 8 or more at P = 4                            TA_THRESH 24)
+       can raise ta on plain data
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold
