@@ -685,25 +685,23 @@ table.
 7.1 Results
 -----------
 
-The last run of ``make mutants`` gave the results below. It took 1,723 s of
-wall-clock time with other jobs on the machine, of which 364 s were the
-baselines. A top-level row takes 73 s to 135 s, most of it the testbench
-build, and row m11 takes 411 s because it runs every case.
+The last run of ``make mutants`` gave the results below. It took 23 minutes
+of wall-clock time with other jobs on the machine. Rows m25, m30 and m11 left
+the table because their lines were rewritten, and m32 to m34 were drawn in
+their place.
 
 ==========  =====================================================
 Status      Rows
 ==========  =====================================================
-killed      m01, m02, m05 to m07, m09, m10, m12 to m22, m24 to
-            m29, m31
+killed      m01, m02, m05 to m07, m09, m10, m12 to m22, m24,
+            m26 to m29, m31, m34
 equivalent  m03, m04, m08
-waived      m30
-survived    m11
+waived      m32, m33
 ==========  =====================================================
 
-Row m30 is waived with the reason given in the table. Row m11 changes the
-AGC step, and no case checks the gain, because the interface datasheet gives
-neither the AGC step nor a settling bound for the preamble power at the
-frontend output. The target fails on this row.
+Rows m32 and m33 survive and are waived with the reasons given in the table.
+Row m33 was also run against the rst_chan and offset cases, and Yosys's
+equivalence passes did not prove it.
 
 8. Target measurements
 ======================

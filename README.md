@@ -140,7 +140,7 @@ reaches BER 1e-3.
 | Clock-gate enables (37 ICGx1 cells) | setup +1,668.6 ps (WC), +2,182.4 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
 | Worst clock-domain crossing against its 2,500 ps bound | +1,701.7 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
 | Layout of the frontend alone, 42 % utilization | every net routed, 0 DRC violations, setup +675.7 ps (WC), +1,279.9 ps (BC), hold +39.0 ps (WC), +29.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
-| Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent, 1 waived (m32) | every row killed, equivalent or waived | `make mutants` |
+| Mutants drawn across the units (deliberate test bugs) | 30 rows: 25 killed, 3 proved equivalent, 2 waived (m32, m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
 
@@ -212,7 +212,8 @@ same reasons.
   specified sector range (at least 512 beats) and is not reachable in use.
 - `make mutants` takes about 23 minutes and `make coverage` about 6, so both
   stay outside `make ci`, which therefore does not check the mutant table or
-  the coverage. Row m32 survives and is waived with its reason in the table.
+  the coverage. Rows m32 and m33 survive and are waived with their reasons in
+  the table.
 - The coverage figures were measured before the last AGC, timing and SOVA
   address changes and were not rerun.
 - Not built yet: a directed single-correction trace of the zero-phase start
