@@ -48,7 +48,7 @@ DR-8   A descriptor pushed while an aborted read's   data         Without an act
        read that no longer existed
 DR-9   The last U core bits of each SOVA block were  lesser       Window tail of D + U with U = D/2             make unit-sova-ref, no LLR differs at 23.5
        decided on unsettled states                                                                              dB; tolerance in the datasheet
-DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 344,426 cells against
+DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 345,530 cells against
        buffers in enable flops put the SOVA over                  wrappers or clock-gated storage. The first    343,925 + 10 %
        its cell budget                                            budgets were replaced by the figures of the
                                                                   first complete synthesis
@@ -132,11 +132,11 @@ CR-6   Synthesis built the gated clocks from a       lesser       The flow defin
        generic latch and an AND gate, because the                 netlist holds 37 ICGx1 cells and no latch,
        library's clock-gate cell was only used                    and the enable setup and hold checks are
        under a define that the flow did not set                   reported at both corners
-CR-7   The clock crossings were only declared        data         Every path between the domains is bounded to  make synth (worst crossing +1,701.7 ps)
+CR-7   The clock crossings were only declared        data         Every path between the domains is bounded to  make synth (worst crossing +1,596.7 ps)
        asynchronous, so after placement the bits of  corruption   2,500 ps with the clock latency ignored, and
        a Gray pointer or a handshake bus could                    hold is not checked across the clocks
        arrive more than one period apart
-CR-8   The SOVA dispatcher's tick drove the delay    missed       Every engine has its own delay RAM address    make synth (SOVA +806.6 ps), make
+CR-8   The SOVA dispatcher's tick drove the delay    missed       Every engine has its own delay RAM address    make synth (SOVA +868.4 ps), make
        RAM address of all 12 engines and the ring    target       counter, and its read address is taken from   unit-sova-ref
        read slots through one net of 2,460 ps,                    the same counter
        leaving -1,181 ps
@@ -148,8 +148,8 @@ CR-9   The first form of the per-engine address      lesser       The read addre
 CR-10  make test reported the expected failure of    lesser       Expected failures are counted and listed      make test summary
        the acquisition check as a pass, and a case                apart, and a case marked xfail that passes
        marked xfail that passed went unnoticed                    fails its target
-CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   make synth (531,806 cells against 530,646
-       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      + 10 %)
+CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   make synth (541,700 cells against 530,646
+       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      + 10 %; timing 13 % over, with its reason)
        arithmetic was sized, so every complete                    past its figure by at most 10 % with a
        synthesis missed them                                      reason in its microarchitecture note
 CR-12  Nothing compared the equalizer output with    lesser       Bound FIR checker on the equalizer's ports    make test-top (every case)

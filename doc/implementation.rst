@@ -91,18 +91,18 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          531,806
+cells, whole block                          541,700
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +806.6 ps, SOVA branch metrics (``u_bm``)
-recursions: NCO, loop filter, ACS, LMS,     +1,393.8, +1,236.4, +1,294.2, +1,225.5 and
-output buffer pointers                      +1,969.3 ps
+worst setup slack                           +868.4 ps, SOVA branch metrics (``u_bm``)
+recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,269.5, +1,294.2, +1,219.9 and
+output buffer pointers                      +1,851.7 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
-clock gate enable, setup                    +1,668.6 ps, +2,182.4 ps at the fast corner
+clock gate enable, setup                    +1,668.5 ps, +2,182.3 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
 worst crossing, ``clk`` to ``pclk``         +2,333.0 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,701.7 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,596.7 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 ==========================================  ==================================================
 
@@ -111,16 +111,16 @@ The cells and the worst setup slack of each unit are given below.
 ===============  ========  ==========  =================================================
 Unit             Cells     Slack (ps)  Worst endpoint
 ===============  ========  ==========  =================================================
-frontend         15,752    +1,293.2    ``agc_step_q``
-timing           64,749    +1,201.7    CORDIC ``vec_q``
-equalizer        76,058    +1,010.1    product pad register
-SOVA             344,426   +806.6      branch metric ``error_q`` of an engine
-framer           4,349     +1,066.7    ``sector_left_q``
-output buffer    7,947     +1,125.5    prefetch data
-registers        11,546    +1,212.2    counters
-sequencer        5,638     +928.8      ``reads_finished_o``
+frontend         17,471    +1,312.1    ``part_low_q``
+timing           72,889    +1,166.3    zero-phase start ``rho_q``
+equalizer        74,940    +994.7      product pad register
+SOVA             345,530   +868.4      branch metric ``error_q`` of an engine
+framer           4,311     +983.2      ``sector_left_q``
+output buffer    8,034     +1,180.1    prefetch data
+registers        11,546    +1,206.2    counters
+sequencer        5,638     +926.2      ``reads_finished_o``
 top level        1,341
-ports                      +1,589.8    ``axis_req_o``
+ports                      +1,610.8    ``axis_req_o``
 ===============  ========  ==========  =================================================
 
 4. Layout

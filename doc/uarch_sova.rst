@@ -374,7 +374,7 @@ takes 2,460 ps before placement at the slow corner, which leaves the ring read
 address 1,178 ps short of the clock. Each counter steps from its own value,
 so synthesis cannot merge the copies, and assertion ``a_delay_addr`` checks
 every copy against the tick. With the copies, the worst SOVA path before
-placement has +806.6 ps of slack at the slow corner, in the branch metrics
+placement has +868.4 ps of slack at the slow corner, in the branch metrics
 (``make synth``).
 
 4.5 Collector

@@ -381,7 +381,8 @@ more than two wrong bits was a cycle slip.
 
 The lock cases of the target set (100 reads at ±1,000 ppm from ω_nom
 1.0012, 256 preamble bits, random data, 23.6 dB) were compared with the
-floating-point acquisition model on the same settings
+floating-point acquisition model on the same settings, with the former
+acquisition gains KP 6 and KI 7 (LOOP_GAINS 0x9776)
 (``acquisition.py --trials 100``). A read is locked when it does not slip and
 its peak error from bit 256 on stays within 0.1 T. The results are listed
 below.
@@ -417,3 +418,18 @@ At P = 4 the proportional shift was once fixed at 11, which gave half the
 phase correction per bit of P = 8 at the same integrator gain. The lock cases
 at P = 4 then locked 70 reads of 100 at each sign with 9 slipped. With the
 shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.
+
+With the present reset gains (LOOP_GAINS 0x9765) the lock cases give 70 and
+67 reads locked of 100 with one read slipped at each sign at P = 8
+(``make test-targets``), and 81 of 100 with none slipped at P = 4
+(``make test-targets-long``).
+
+7. Area
+=======
+
+The timing unit synthesizes to 72,889 cells (``make synth``), 13 % over its
+budget of 64,406 cells, the count of the first complete synthesis. The
+growth comes from the zero-phase start's least-squares solve (its constant
+tables, chunk products and 32-bit sums) and from the delay line into the
+interpolator, which grew from 11 to 16 words to cover the longer solve. Both
+were needed to remove the preset error that slipped reads at 30 dB.

@@ -133,12 +133,12 @@ reaches BER 1e-3.
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 50 and 48 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.76 % and 2.62 % of T RMS | below 3 % | `make test-acq` |
 | RTL line and branch coverage over the top-level cases | 97.7 % and 95.9 %, every test-plan cover point hit, measured before the last AGC, timing and SOVA address changes | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted | 531,806 (SOVA 344,426, equalizer 76,058, timing 64,749, frontend 15,752) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
+| ASAP7 cells after synthesis, default build, macros not counted | 541,700 (SOVA 345,530, equalizer 74,940, timing 72,889, frontend 17,471) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
-| Worst setup slack before placement, slow corner, 2,500 ps | +806.6 ps (SOVA branch metrics), every unit positive | 0 or more | `make synth` |
-| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,393.8, +1,236.4, +1,294.2, +1,225.5 and +1,969.3 ps of slack | 0 or more | `make synth` |
-| Clock-gate enables (37 ICGx1 cells) | setup +1,668.6 ps (WC), +2,182.4 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
-| Worst clock-domain crossing against its 2,500 ps bound | +1,701.7 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
+| Worst setup slack before placement, slow corner, 2,500 ps | +868.4 ps (SOVA branch metrics), every unit positive | 0 or more | `make synth` |
+| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,394.4, +1,269.5, +1,294.2, +1,219.9 and +1,851.7 ps of slack | 0 or more | `make synth` |
+| Clock-gate enables (37 ICGx1 cells) | setup +1,668.5 ps (WC), +2,182.3 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
+| Worst clock-domain crossing against its 2,500 ps bound | +1,596.7 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
 | Layout of the frontend alone, 42 % utilization | every net routed, 0 DRC violations, setup +675.7 ps (WC), +1,279.9 ps (BC), hold +39.0 ps (WC), +29.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 25 killed, 3 proved equivalent, 2 waived (m32, m33) | every row killed, equivalent or waived | `make mutants` |
 
@@ -195,9 +195,9 @@ same reasons.
 - The zero-phase start's solve splits one product into two 13 x 6 products
   and uses 32-bit adds, past the plan's one-stage rule of a 10 x 10 multiply
   or two 16-bit adds.
-- The synthesis figures of this README were taken before the least-squares
-  solve, the AGC changes and the last SOVA address change were merged. A
-  synthesis of the present RTL was started and had not finished.
+- The timing unit synthesizes to 72,889 cells, 13 % over its budget of
+  64,406, because of the zero-phase start's least-squares solve and its
+  longer delay line (reason in the timing note, section 7).
 - Layout: only the frontend has been laid out (`make pnr UNIT=rfl_frontend`).
   The equalizer (76k cells) and the timing unit (65k) need more memory than
   the build machine has, and the SOVA engine, framer, output buffer, register
