@@ -481,3 +481,43 @@ The RTL unit testbench (``make unit-timing``) forces the frequency preset
 the phase error peaks at 0.15 T and is within 0.03 T from 400 clocks after
 the jump, and ``lock_o`` is set at the end of the fragment.
 
+8.4 Loop latency
+----------------
+
+The table below gives the reads that locked and slipped out of 400 (200 at
+each of ±1,000 ppm, seeds 1 to 200) at 23.6 dB for model loop latencies from
+18 words, the model's figure for the present RTL, down to 8 words
+(``acquisition.py --latency L --trials 200 --ppm 1000,-1000``, with
+``--data maxrun`` for the maximum-run columns). The other settings are those
+of section 1.6.
+
+=========  ===============  ===============  ===============  ===============
+Latency    Max-run          Max-run          Random data      Random data
+(words)    locked           slipped          locked           slipped
+=========  ===============  ===============  ===============  ===============
+18         272              6                202              0
+16         302              9                not run          not run
+14         319              4                not run          not run
+12         327              3                284              0
+10         337              5                302              0
+8          355              3                329              0
+=========  ===============  ===============  ===============  ===============
+
+A shorter loop raises the lock count, because the drift of the preset error
+is caught earlier and the acquisition gains ring less, but no latency that a
+Farrow, a 12-tap FIR and a detector can reach at the stated clock brings it
+to 99 of 100. The maximum-run slips do not fall with the latency. In the
+reads that slip, the integrator still holds 150 to 200 ppm of the preset
+error when the gains step down, and the proportional path at KP 7 cannot
+hold that drift on the low detector gain of the runs. Every slipped read had
+a preset error of 400 to 660 ppm below the true ω. A loop path shorter than
+the present one is therefore not carried into the RTL.
+
+The RTL slips on random data too, which the model does not. In the lock
+cases one read slips at each offset (read 68 of lock_plus and read 19 of
+lock_minus, ``make test-targets``). A run of the same two cases with the LMS
+held (``+lms_mu=15``) locked 68 and 74 reads and slipped the same two reads,
+so the LMS is not the cause. That run was made once with the testbench binary
+and no make target repeats it. The frontend's AGC and DC loops, the 8-bit
+datapath and the fixed-point detector are not in the model, and which of
+them makes those two reads slip was not found.
