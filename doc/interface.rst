@@ -672,7 +672,37 @@ above holds across it. An instant reaches the repacker four clocks after it
 is valid, and it leaves in the output word registered in that clock or in a
 later one, depending on how many interpolants the repacker holds.
 
-10.5 Zero-phase start
+10.5 Gain probe
+---------------
+
+The gain of the frontend can be observed on an internal register of
+``rfl_frontend``, which keeps its name and meaning. It is listed in the
+following table.
+
+==============  ================  ==============================================
+Signal          Type              Meaning
+==============  ================  ==============================================
+``gain_acc_q``  logic [23:0]      gain with 12 fraction bits below the 4.8 gain,
+                                  so bits [23:12] hold the 4.8 gain (256 = 1.0)
+==============  ================  ==============================================
+
+Let w count the words at the frontend input, with w = 0 for the word whose
+``side.rise`` is set, so that word w starts at bit count P·w. The gain of
+word w is the value the register holds in the cycle that word w is at the
+frontend input. The bounds of section 10.1 are read from it as follows.
+
+* The gain that the preamble loop settles to is the gain of word
+  ACQ_TRACK/P + 24. The last update of the preamble loop has landed by then,
+  and the slicer error of the first word after the preamble has not yet
+  returned to the frontend.
+* The gain before a step is the mean gain over the 2,048 bits before the
+  step. The part of the step made up within 2,048 bits is taken from the gain
+  of the word that holds the bit 2,048 bits after the step.
+* From 8,192 bits after the step to the last data bit, the gain of every
+  word is compared with the gain before the step divided by the amplitude
+  ratio of the step.
+
+10.6 Zero-phase start
 ---------------------
 
 The zero-phase start measures the 2T preamble on the frontend output over K

@@ -107,9 +107,9 @@ chan_drain      gap of 6,000 clocks, ``tready`` low as in rst_drain but only
 edge cases      gap of 4,000 clocks after each fragment
 ==============  ==============================================================
 
-No register reads back the frontend gain and the interface datasheet states
-no settling tolerance for it, so the agc cases judge the AGC by the bits
-alone.
+No register reads back the frontend gain. The agc_high and agc_low cases
+judge the AGC by the bits alone, and the gain bounds are checked by the
+target cases of section 8.2 through the gain probe.
 
 The waveform generator adds the baseline drift at the sample times together
 with the DC offset. The model's thermal-asperity rule then takes the drift as
@@ -471,10 +471,9 @@ rg_drop_pad_b       bits into the pad, no error, both reads intact
 rg_drop_short_pad   the same with one word of pad, no error and every flag as
                     for a full pad, the last D + U bits of the fragment not
                     checked
-agc_phase_0 to 7    a two-sector read at the sampling phases 0 to 7/8 of a
-                    sample, every bit intact
-agc_high, agc_low   the same at four or three phases with GAIN_INIT off the
-                    trained gain by +3 dB or -3 dB
+agc_high, agc_low   a two-sector read at four or three sampling phases with
+                    GAIN_INIT off the trained gain by +3 dB or -3 dB, every
+                    bit intact
 wander              four 32,768-bit sectors with a DC offset and baseline drift
                     at 30 dB, every bit intact
 wander_fast         two sectors with a faster and larger drift
@@ -777,7 +776,12 @@ throughput_p4      64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready
 agc_ramp_up,       one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,     across the data field, or a 0.5 dB step at its middle: no bit
 agc_step           error, every adapted tap within 12 LSB of its value at the end
-                   of the preamble, phase drift at most 0.04 T
+                   of the preamble, phase drift at most 0.04 T, and for the step
+                   the two gain bounds of the interface datasheet
+agc_phase_0 to 7   a two-sector read at 30 dB at the sampling phases 0 to 7/8
+                   of a sample, every bit intact
+agc_phase          the gain that the preamble loop settles to in each
+                   agc_phase case, within 2 % of the mean over the eight
 =================  ===============================================================
 
 The interface datasheet states no run-length limit for the data. The
@@ -799,9 +803,21 @@ need at most 0.25 dB more SNR. The check also fails when a BER case did not
 pass, because bits of an aborted read are not counted.
 
 The adapted taps are read over APB from FIR_ADAPT 64 clocks apart, from
-the end of the preamble to the end of the data field (``+tap_watch``). The
-gain bounds of the interface datasheet need a probe on the frontend gain and
-are not checked here.
+the end of the preamble to the end of the data field (``+tap_watch``).
+
+The gain probe (``rfl_tb_gain_probe``) is bound into ``rfl_frontend`` and
+reads the 4.8 gain of every word of a fragment as the interface datasheet
+describes. Every run writes the trace to ``case.gain`` beside its log, one
+line per word (fragment, word, gain in 1/256, ``pre``, ``ta``), and logs the
+settled preamble gain of each fragment. The run also fails when ``pre`` does
+not fall at the word of ACQ_TRACK, because the figure would then not be the
+one the loop left. Bits are placed in words by the waveform generator's
+sampling rule. With ``+check_gain_step`` the run checks the two step bounds,
+and it logs the gain around the step. A ramp case logs the gain at five
+points of the data field and its largest distance from the start gain moved
+by the inverse of the ramp, which has no bound. The agc_phase check
+(``dv/py/agc_phase_check.py``) reads the settled gain from the eight logs
+and fails when a log lacks it.
 
 The plusargs that the target cases add to those of section 6 are given in
 the following table.
@@ -828,6 +844,7 @@ Plusarg                     Meaning
 ``+timing_report``          timing figures without a check
 ``+tap_watch``              FIR_ADAPT readouts
 ``+tap_drift_max=<n>``      largest tap change from the end of the preamble, in LSB
+``+check_gain_step``        gain bounds after the amplitude step
 ==========================  ==========================================================
 
 8.3 Results on the current design
@@ -855,6 +872,14 @@ throughput_p4         64 sectors, no idle clock, latency at most 225 clocks  met
 agc_ramp_up           phase drift 0.002 T, taps within 3 LSB, no bit error   met
 agc_ramp_down         phase drift 0.004 T, taps within 3 LSB, no bit error   met
 agc_step              phase drift 0.017 T, taps within 6 LSB, no bit error   met
+agc_ramp_up (gain)    -0.76 dB over the +1 dB ramp, at most 0.27 dB from    none
+                      the start gain moved by the inverse of the ramp
+agc_ramp_down (gain)  +1.12 dB over the -1 dB ramp, at most 0.25 dB from    none
+                      the start gain moved by the inverse of the ramp
+agc_step (gain)       0.71 of the step made up at 2,048 bits, then within    met
+                      0.161 dB of the expected gain
+agc_phase             preamble gain 7.407 on average, every phase within     met
+                      1.02 % of it
 lock_plus_p4          26 of 100 locked, 56 reads slipped                     missed
 lock_minus_p4         27 of 100 locked, 55 reads slipped                     missed
 ====================  =====================================================  ========

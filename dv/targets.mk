@@ -57,7 +57,7 @@ $(TGT_DIR)/%/result:
 	if [ "$$expect" = xfail ]; then \
 	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
 	fi; \
-	summary=$$(grep -h 'TIMING\|bits checked' $$dir/run.log | sed 's/^[0-9]* INFO  //' | paste -sd ';'); \
+	summary=$$(grep -h 'TIMING\|bits checked\|GAIN step [0-9-]\|GAIN step settled\|GAIN ramp [0-9-]' $$dir/run.log | sed 's/^[0-9]* INFO  //' | paste -sd ';'); \
 	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,$*))"; \
 	printf '%-6s %-16s seed %-6s %s\n' $$result $$name $$seed "$$summary" > $@
 
@@ -74,3 +74,18 @@ $(TGT_DIR)/ber/result:
 	summary="$$(tail -1 $(@D)/ber.log)"; \
 	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,ber))"; \
 	printf '%-6s %-16s %s\n' $$result ber "$$summary" > $@
+
+# The preamble gain over the initial sampling phase, from the simulations
+# named in its line
+$(TGT_DIR)/agc_phase/result:
+	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "agc_phase"'); \
+	expect=$$3; shift 5; mkdir -p $(@D); \
+	cases=; for c in "$$@"; do cases="$$cases $(abspath $(TGT_DIR))/$$c"; done; \
+	if (cd dv/py && $(TB_PYTHON) agc_phase_check.py $$cases) > $(@D)/agc_phase.log 2>&1; \
+	then result=PASS; else result=FAIL; fi; \
+	if [ "$$expect" = xfail ]; then \
+	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
+	fi; \
+	summary="$$(tail -1 $(@D)/agc_phase.log)"; \
+	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,agc_phase))"; \
+	printf '%-6s %-16s %s\n' $$result agc_phase "$$summary" > $@

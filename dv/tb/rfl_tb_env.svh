@@ -239,6 +239,11 @@ class rfl_tb_env;
       timing = new(sc);
       timing.check();
     end
+    if (kind != KindRegs) begin
+      rfl_tb_gain_check gain;
+      gain = new(sc, acq_track(), {prefix, ".gain"});
+      gain.check();
+    end
     cov.sample_scenario(sc, model.sync_errs);
     report();
   endtask
@@ -345,6 +350,14 @@ class rfl_tb_env;
     if (gain < 1) gain = 1;
     if (gain > 4095) gain = 4095;
     return {value[31:12], 12'(gain)};
+  endfunction
+
+  // ACQ_TRACK as written by the register file, else its reset value
+  function int unsigned acq_track();
+    int unsigned value;
+    value = rfl_tb_regmap::reset_value(RegAcqTrack, lanes, taps, depth);
+    foreach (reg_addr[i]) if (reg_addr[i] == RegAcqTrack) value = reg_data[i] & 32'hFFFF;
+    return value;
   endfunction
 
   task push(rfl_tb_desc desc);

@@ -189,3 +189,10 @@ bind rfl_timing rfl_tb_timing_probe #(
   .inst_base (inst_base),
   .inst_mu   (inst_mu)
 );
+
+bind rfl_frontend rfl_tb_gain_probe u_gain_probe (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .side_i  (side_i),
+  .gain_acc(gain_acc_q)
+);
