@@ -41,14 +41,12 @@ class rfl_tb_gain_check;
   localparam int  SettleWords = 24;
   localparam real GainOne     = 256.0;
 
-  // Step bounds: part of the step made up after StepEarlyBits, and the
-  // settled window from StepLateBits to the end of the data field
-  localparam int  StepEarlyBits = 2048;
-  localparam real StepEarlyPart = 0.5;
-  localparam int  StepLateBits  = 8192;
-  localparam real StepLateDb    = 0.2;
-  // Bits before the step that give the gain before it
+  // Step bounds
   localparam int  StepBeforeBits = 2048;
+  localparam int  StepEarlyBits  = 2048;
+  localparam real StepEarlyPart  = 0.5;
+  localparam int  StepLateBits   = 8192;
+  localparam real StepLateDb     = 0.2;
 
   rfl_tb_scenario     sc;
   rfl_tb_timing_check place;
@@ -176,8 +174,8 @@ class rfl_tb_gain_check;
     expected    = gain_before * $pow(10.0, -frag.step_db / 20.0);
     early       = gain_at_bit(f, step_bit + StepEarlyBits);
     part        = db(gain_before / early) / frag.step_db;
-    worst      = 0.0;
-    worst_word = late_word;
+    worst       = 0.0;
+    worst_word  = late_word;
     for (int w = late_word; w <= last_word; w++) begin
       real away;
       away = db(real'(rfl_tb_gain_log::at(f, w)) / GainOne / expected);
