@@ -61,12 +61,13 @@ $(TGT_DIR)/%/result:
 	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,$*))"; \
 	printf '%-6s %-16s seed %-6s %s\n' $$result $$name $$seed "$$summary" > $@
 
-# The BER check over the simulations named in its line
+# The BER check over the simulations named in its line, with the model
+# replaying their waveforms JOBS at a time
 $(TGT_DIR)/ber/result:
 	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "ber"'); \
 	expect=$$3; shift 5; mkdir -p $(@D); \
 	points=; for c in "$$@"; do points="$$points $(abspath $(TGT_DIR))/$$c"; done; \
-	if (cd dv/py && $(TB_PYTHON) ber_check.py $$points) > $(@D)/ber.log 2>&1; \
+	if (cd dv/py && $(TB_PYTHON) ber_check.py --jobs $(JOBS) $$points) > $(@D)/ber.log 2>&1; \
 	then result=PASS; else result=FAIL; fi; \
 	if [ "$$expect" = xfail ]; then \
 	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \

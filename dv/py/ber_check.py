@@ -2,31 +2,84 @@
 # =============================================================================
 # ber_check.py : RTL BER curve against the floating-point model
 # =============================================================================
-"""Usage: ber_check.py case_dir ...
+"""Usage: ber_check.py [--jobs N] case_dir ...
 
-Each case directory holds the scenario (case.scn) and the run log (run.log) of
-one RTL point. The floating-point chain runs the same channel at the same SNR
-with at least as many bits. Both curves are interpolated at BER 1e-3, and the
-RTL may need at most 0.25 dB more SNR than the model. A point whose run did
-not pass (a read aborted or cut short) still gives its count, but the check
-fails, because bits that never left the design are not counted.
+Each case directory holds the scenario (case.scn), the ADC waveform the RTL
+was fed (case.wave), the run log (run.log) and the sector dump (case.dump) of
+one RTL point. The floating-point chain runs on the same waveform and counts
+its errors over the same data bits, with its equalizer and gain adapted as
+replay.py describes. The same chain with the trained taps and gain is printed
+beside it. Both curves are interpolated at BER 1e-3,
+and the RTL may need at most 0.25 dB more SNR than the model. The RTL
+crossing is the last one in SNR and the model crossing the first, so a
+slipped read above the crossing moves the RTL figure and is never dropped. A
+point whose run did not pass fails the check, because bits that never left
+the design are not counted.
+
+The ideal-timing chain (floatmodel.chain, its own records sampled at the bit
+instants) is printed as a second reference and does not take part.
 """
 
+import argparse
 import math
 import os
 import re
 import sys
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass
 
-from floatmodel import BER_POINT, chain, crossing
+import numpy as np
+
+from floatmodel import BER_POINT, chain
+from replay import replay
 from scenario import read_scenario
 
-MARGIN_DB = 0.25
-MODEL_BITS = 200000
-FLOAT_SEED = 3
-COUNTS = re.compile(r"(\d+) bits checked, (\d+) bit errors")
+MARGIN_DB     = 0.25
+MODEL_BITS    = 200000
+FLOAT_SEED    = 3
+EVENT_GAP     = 16        # bits, errors closer than this form one event
+POSITION_BINS = 8
+COUNTS        = re.compile(r"(\d+) bits checked, (\d+) bit errors")
+SLIPS         = re.compile(r"TIMING slips (\d+) in")
+JITTER        = re.compile(r"([\d.]+) T over all")
 
 
-def rtl_point(case_dir):
+@dataclass
+class Point:
+    case_dir: str
+    name: str
+    snr_db: float
+    bits: int
+    errors: int
+    clean: bool
+    slips: int
+    jitter: float
+    rtl: list             # error flags of each sector
+    model: list
+    fixed: list
+    model_slipped: bool
+    model_jitter: float
+    model_gain: float
+
+
+def read_dump(path):
+    """Error flags of every sector in the dump, observed against expected bits."""
+    sectors = []
+    observed = None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("obs "):
+                observed = line[4:].strip()
+            elif line.startswith("exp "):
+                expected = np.frombuffer(line[4:].strip().encode(), dtype=np.uint8)
+                seen = np.frombuffer(observed.encode(), dtype=np.uint8)[:len(expected)]
+                flags = np.ones(len(expected), dtype=bool)
+                flags[:len(seen)] = seen != expected
+                sectors.append(flags)
+    return sectors
+
+
+def measure(case_dir):
     scn = read_scenario(os.path.join(case_dir, "case.scn"))
     with open(os.path.join(case_dir, "run.log")) as handle:
         text = handle.read()
@@ -34,65 +87,186 @@ def rtl_point(case_dir):
     if not found:
         raise ValueError(f"{case_dir}: no bit count in run.log")
     bits, errors = (int(v) for v in found[-1])
-    clean = "TEST PASSED" in text
-    return scn, bits, errors, clean
+    if bits == 0:
+        raise ValueError(f"{case_dir}: no data bit checked")
+    slips = SLIPS.search(text)
+    jitter = JITTER.search(text)
+
+    dump = os.path.join(case_dir, "case.dump")
+    if not os.path.exists(dump):
+        raise ValueError(f"{case_dir}: no case.dump, the BER cases run with +dump")
+    rtl = read_dump(dump)
+    if sum(len(s) for s in rtl) != bits or sum(int(s.sum()) for s in rtl) != errors:
+        raise ValueError(f"{case_dir}: case.dump holds {sum(len(s) for s in rtl)} bits and "
+                         f"{sum(int(s.sum()) for s in rtl)} errors, run.log {bits} and {errors}")
+
+    # the model over the same data bits, cut into the same sectors
+    result = replay(case_dir)
+    if len(result.errors) != bits:
+        raise ValueError(f"{case_dir}: the model counts {len(result.errors)} data bits, "
+                         f"the RTL {bits}")
+    ends = np.cumsum([len(s) for s in rtl])[:-1]
+    return Point(case_dir, os.path.basename(case_dir.rstrip("/")), scn.snr_db, bits, errors,
+                 "TEST PASSED" in text, int(slips.group(1)) if slips else -1,
+                 float(jitter.group(1)) if jitter else math.nan, rtl,
+                 np.split(result.errors, ends), np.split(result.fixed_errors, ends),
+                 result.slipped, result.jitter, result.fragments[0].gain)
 
 
-def snr_at(curve, ber):
-    """SNR where a falling curve reaches ber, by interpolation of log BER."""
+def ideal(args):
+    case_dir, index, bits = args
+    scn = read_scenario(os.path.join(case_dir, "case.scn"))
+    return chain(scn, [FLOAT_SEED, index], max(bits, MODEL_BITS))
+
+
+def crossing(curve, last):
+    """SNR where a curve falls through BER_POINT, interpolated on log BER."""
+    found = []
     for (snr0, ber0), (snr1, ber1) in zip(curve, curve[1:]):
-        if ber0 >= ber > ber1 > 0:
-            fraction = math.log(ber0 / ber) / math.log(ber0 / ber1)
-            return snr0 + fraction * (snr1 - snr0)
-    return None
+        if ber0 >= BER_POINT > ber1 > 0:
+            fraction = math.log(ber0 / BER_POINT) / math.log(ber0 / ber1)
+            found.append(snr0 + fraction * (snr1 - snr0))
+    if not found:
+        return None
+    return found[-1] if last else found[0]
+
+
+def events(flags):
+    """Error events (runs of errors closer than EVENT_GAP) as (start, count, span)."""
+    where = np.flatnonzero(flags)
+    if len(where) == 0:
+        return []
+    groups = np.split(where, np.flatnonzero(np.diff(where) >= EVENT_GAP) + 1)
+    return [(int(g[0]), len(g), int(g[-1] - g[0] + 1)) for g in groups]
+
+
+def snr_text(snr):
+    return f"{snr:.2f} dB" if snr is not None else "no crossing"
+
+
+def ber_text(errors, bits):
+    return f"{errors / bits:10.3e}" if bits else f"{'none':>10s}"
+
+
+# =============================================================================
+# Report
+# =============================================================================
+
+def count(sectors):
+    return sum(int(s.sum()) for s in sectors)
+
+
+def print_curves(points):
+    print("Same waveforms: the RTL and the floating-point chain on each case's case.wave.")
+    print("The model is the adapted chain (LMS and gain loop at their float optimum) and")
+    print("is checked. The fixed chain keeps the trained taps and gain and is not checked.")
+    print()
+    print(f"{'case':8s} {'snr_db':>6s} {'bits':>7s} {'rtl err':>7s} {'rtl ber':>10s} "
+          f"{'model err':>9s} {'model ber':>10s} {'ratio':>5s} {'fixed err':>9s} "
+          f"{'rtl jitter':>10s} {'model jitter':>12s} {'gain':>6s} {'rtl slips':>9s} "
+          f"{'model slip':>10s}")
+    for p in points:
+        model = count(p.model)
+        ratio = f"{p.errors / model:5.2f}" if model else f"{'-':>5s}"
+        print(f"{p.name:8s} {p.snr_db:6.2f} {p.bits:7d} {p.errors:7d} {ber_text(p.errors, p.bits)} "
+              f"{model:9d} {ber_text(model, p.bits)} {ratio} {count(p.fixed):9d} "
+              f"{p.jitter:9.4f}T {p.model_jitter:11.4f}T {p.model_gain:6.3f} {p.slips:9d} "
+              f"{'yes' if p.model_slipped else 'no':>10s}")
+
+
+def print_sectors(points):
+    print()
+    print("Errors per sector, RTL/model")
+    for p in points:
+        pairs = [f"{int(r.sum())}/{int(m.sum())}" for r, m in zip(p.rtl, p.model)]
+        print(f"{p.name:8s} " + " ".join(pairs))
+
+
+def print_events(points):
+    print()
+    print(f"Error events (errors less than {EVENT_GAP} bits apart) and bits in error in both")
+    print(f"{'case':8s} {'rtl events':>10s} {'per event':>9s} {'largest':>8s} {'span':>6s} "
+          f"{'model events':>12s} {'per event':>9s} {'largest':>8s} {'shared bits':>11s}")
+    for p in points:
+        rtl = [e for s in p.rtl for e in events(s)]
+        model = [e for s in p.model for e in events(s)]
+        shared = sum(int(np.sum(r & m)) for r, m in zip(p.rtl, p.model))
+        big = max(rtl, key=lambda e: e[1], default=(0, 0, 0))
+        print(f"{p.name:8s} {len(rtl):10d} {p.errors / max(len(rtl), 1):9.2f} {big[1]:8d} "
+              f"{big[2]:6d} {len(model):12d} "
+              f"{sum(e[1] for e in model) / max(len(model), 1):9.2f} "
+              f"{max((e[1] for e in model), default=0):8d} {shared:11d}")
+
+
+def print_positions(points):
+    print()
+    print(f"Errors by position in the sector, in {POSITION_BINS} equal parts, RTL/model")
+    for p in points:
+        rtl = np.zeros(POSITION_BINS, dtype=np.int64)
+        model = np.zeros(POSITION_BINS, dtype=np.int64)
+        for r, m in zip(p.rtl, p.model):
+            edges = np.linspace(0, len(r), POSITION_BINS + 1)
+            rtl += np.histogram(np.flatnonzero(r), edges)[0]
+            model += np.histogram(np.flatnonzero(m), edges)[0]
+        print(f"{p.name:8s} " + " ".join(f"{a}/{b}" for a, b in zip(rtl, model)))
 
 
 def main(argv):
-    if len(argv) < 3:
-        sys.stderr.write(__doc__ + "\n")
-        return 2
-    try:
-        points = sorted((rtl_point(d) for d in argv[1:]), key=lambda p: p[0].snr_db)
-    except (OSError, ValueError) as error:
-        print(f"FAIL  ber: {error}")
+    parser = argparse.ArgumentParser(description="RTL BER against the floating-point model")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("cases", nargs="+")
+    args = parser.parse_args(argv[1:])
+    if len(args.cases) < 2:
+        print("FAIL  ber: a curve needs at least two cases")
         return 1
 
-    rtl = []
-    model = []
-    unclean = []
-    print(f"{'snr_db':>7s} {'rtl bits':>9s} {'errors':>7s} {'rtl ber':>10s} "
-          f"{'model bits':>10s} {'errors':>7s} {'model ber':>10s}")
-    for index, (scn, bits, errors, clean) in enumerate(points):
-        if not clean:
-            unclean.append(f"{scn.snr_db:.2f}")
-        model_errors, model_bits = chain(scn, [FLOAT_SEED, index], max(bits, MODEL_BITS))
-        model.append((scn.snr_db, model_errors / model_bits))
-        if bits > 0:
-            rtl.append((scn.snr_db, errors / bits))
-        rtl_ber = f"{errors / bits:10.3e}" if bits > 0 else f"{'none':>10s}"
-        print(f"{scn.snr_db:7.2f} {bits:9d} {errors:7d} {rtl_ber} "
-              f"{model_bits:10d} {model_errors:7d} {model_errors / model_bits:10.3e}")
+    with ProcessPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        try:
+            points = sorted(pool.map(measure, args.cases), key=lambda p: p.snr_db)
+        except (OSError, ValueError) as error:
+            print(f"FAIL  ber: {error}")
+            return 1
+        jobs = [(p.case_dir, index, p.bits) for index, p in enumerate(points)]
+        reference = list(pool.map(ideal, jobs))
 
-    # SNR the model needs for the BER of each clean RTL point, for reading
-    # the detector apart from the timing loop
-    for (scn, bits, errors, clean) in points:
-        if clean and errors > 0:
-            needed = snr_at(model, errors / bits)
-            if needed is not None:
-                print(f"clean point at {scn.snr_db:.2f} dB: the model reaches its BER at "
-                      f"{needed:.2f} dB, {scn.snr_db - needed:+.2f} dB")
+    rtl = [(p.snr_db, p.errors / p.bits) for p in points]
+    model = [(p.snr_db, count(p.model) / p.bits) for p in points]
+    fixed = [(p.snr_db, count(p.fixed) / p.bits) for p in points]
+    ideal_curve = [(p.snr_db, errors / bits) for p, (errors, bits) in zip(points, reference)]
+    rtl_snr = crossing(rtl, last=True)
+    model_snr = crossing(model, last=False)
 
-    rtl_snr = crossing(rtl)
-    model_snr = crossing(model)
+    print_curves(points)
+    print()
+    print(f"BER {BER_POINT:g} at {snr_text(rtl_snr)} (RTL), {snr_text(model_snr)} (model), "
+          f"{snr_text(crossing(fixed, last=False))} (fixed chain)")
+    print_sectors(points)
+    print_events(points)
+    print_positions(points)
+
+    print()
+    print("Ideal-timing reference: floatmodel.chain on its own records sampled at the bit")
+    print("instants, for reading the timing loop apart from the detector (not checked)")
+    print()
+    print(f"{'case':8s} {'snr_db':>6s} {'bits':>8s} {'errors':>8s} {'ber':>10s}")
+    for p, (errors, bits) in zip(points, reference):
+        print(f"{p.name:8s} {p.snr_db:6.2f} {bits:8d} {errors:8d} {ber_text(errors, bits)}")
+    print(f"BER {BER_POINT:g} at {snr_text(crossing(ideal_curve, last=False))} (ideal timing)")
+
+    print()
     if rtl_snr is None or model_snr is None:
         which = "RTL" if rtl_snr is None else "model"
         print(f"FAIL  ber: the {which} curve does not cross {BER_POINT:g} in the range")
         return 1
     gap = rtl_snr - model_snr
+    unclean = [f"{p.snr_db:.2f}" for p in points if not p.clean]
+    slipped = [f"{p.snr_db:.2f}" for p in points if p.slips > 0]
     passed = gap <= MARGIN_DB and not unclean
     note = f", runs not clean at {' '.join(unclean)} dB" if unclean else ""
+    note += f", RTL read slipped at {' '.join(slipped)} dB" if slipped else ""
     print(f"{'pass' if passed else 'FAIL'}  ber: BER {BER_POINT:g} at {rtl_snr:.2f} dB (RTL) and "
-          f"{model_snr:.2f} dB (model), RTL {gap:+.2f} dB, limit {MARGIN_DB} dB{note}")
+          f"{model_snr:.2f} dB (model on the same waveforms), RTL {gap:+.2f} dB, "
+          f"limit {MARGIN_DB} dB{note}")
     return 0 if passed else 1
 
 

@@ -17,6 +17,7 @@ interpolated on log BER.
 import argparse
 import math
 import sys
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -29,22 +30,38 @@ from training import (TRAIN_PREAMBLE, mmse_taps, predictor_fit, train_gain,
 BER_POINT = 1e-3
 
 
-def chain(scn, seed, bits):
-    """Hard-decision errors and bit count of the floating-point chain at one SNR."""
-    train_seed, test_seed = seed_sequence(seed).spawn(2)
-    channel = scn.channel()
-    start = TRAIN_PREAMBLE + 64
+@dataclass
+class FloatTraining:
+    """Floating-point gain, FIR and PDNP tables fitted on one training record."""
+    gain: float
+    taps: np.ndarray
+    delay: int
+    p1: np.ndarray
+    p2: np.ndarray
+    variance: np.ndarray
 
-    samples, a = training_record(channel, train_seed)
+
+def train(scn, seed):
+    """Fit the floating-point chain on the training record of seed."""
+    samples, a = training_record(scn.channel(), seed)
     gain = train_gain(samples, scn.agc_target) / 256.0
     taps, delay = mmse_taps(samples * gain, a, scn.target, scn.taps)
     y = np.convolve(samples * gain, taps)[delay:len(samples)]
+    start = TRAIN_PREAMBLE + 64
     p1, p2, variance = predictor_fit(y[start:], a[start:len(y)], scn.target)
+    return FloatTraining(gain, taps, delay, p1, p2, variance)
 
-    samples, a = training_record(channel, test_seed, bits)
-    y = np.convolve(samples * gain, taps)[delay:len(samples)]
+
+def chain(scn, seed, bits):
+    """Hard-decision errors and bit count of the floating-point chain at one SNR."""
+    train_seed, test_seed = seed_sequence(seed).spawn(2)
+    fit = train(scn, train_seed)
+    start = TRAIN_PREAMBLE + 64
+
+    samples, a = training_record(scn.channel(), test_seed, bits)
+    y = np.convolve(samples * fit.gain, fit.taps)[fit.delay:len(samples)]
     y, a = y[start:], a[start:len(y)]
-    decided = detect(y, scn.target, p1, p2, variance)
+    decided = detect(y, scn.target, fit.p1, fit.p2, fit.variance)
     errors = int(np.sum(decided[4:-4] != (a[4:-4] > 0)))
     return errors, len(a) - 8
 
