@@ -6,15 +6,16 @@
 
 Each case directory holds the scenario (case.scn), the ADC waveform the RTL
 was fed (case.wave), the run log (run.log) and the sector dump (case.dump) of
-one RTL point. The floating-point chain runs on the same waveform and counts
+one RTL run. The floating-point chain runs on the same waveform and counts
 its errors over the same data bits, with its equalizer and gain adapted as
 replay.py describes. The same chain with the trained taps and gain is printed
-beside it. Both curves are interpolated at BER 1e-3,
-and the RTL may need at most 0.25 dB more SNR than the model. The RTL
-crossing is the last one in SNR and the model crossing the first, so a
-slipped read above the crossing moves the RTL figure and is never dropped. A
-point whose run did not pass fails the check, because bits that never left
-the design are not counted.
+beside it. Cases of one SNR are pooled into one point of each curve.
+
+Both curves are interpolated on log BER at 1e-3, and the RTL may need at
+most 0.25 dB more SNR than the model. The RTL crossing is the last one in
+SNR and the model crossing the first, so a slipped read above the crossing
+moves the RTL figure and is never dropped. A run that did not pass fails the
+check, because bits that never left the design are not counted.
 
 The ideal-timing chain (floatmodel.chain, its own records sampled at the bit
 instants) is printed as a second reference and does not take part.
@@ -174,6 +175,30 @@ def print_curves(points):
               f"{'yes' if p.model_slipped else 'no':>10s}")
 
 
+def pooled(points, errors_of):
+    """BER curve with the cases of one SNR pooled."""
+    totals = {}
+    for p in points:
+        bits, errors = totals.get(p.snr_db, (0, 0))
+        totals[p.snr_db] = (bits + p.bits, errors + errors_of(p))
+    return [(snr, errors / bits) for snr, (bits, errors) in sorted(totals.items())]
+
+
+def print_pooled(points, snrs):
+    print()
+    print("Cases of one SNR pooled")
+    print(f"{'snr_db':>6s} {'cases':>5s} {'bits':>8s} {'rtl err':>7s} {'rtl ber':>10s} "
+          f"{'model err':>9s} {'model ber':>10s} {'ratio':>5s} {'fixed err':>9s}")
+    for snr in snrs:
+        group = [p for p in points if p.snr_db == snr]
+        bits = sum(p.bits for p in group)
+        rtl = sum(p.errors for p in group)
+        model = sum(count(p.model) for p in group)
+        ratio = f"{rtl / model:5.2f}" if model else f"{'-':>5s}"
+        print(f"{snr:6.2f} {len(group):5d} {bits:8d} {rtl:7d} {ber_text(rtl, bits)} {model:9d} "
+              f"{ber_text(model, bits)} {ratio} {sum(count(p.fixed) for p in group):9d}")
+
+
 def print_sectors(points):
     print()
     print("Errors per sector, RTL/model")
@@ -226,17 +251,22 @@ def main(argv):
         except (OSError, ValueError) as error:
             print(f"FAIL  ber: {error}")
             return 1
-        jobs = [(p.case_dir, index, p.bits) for index, p in enumerate(points)]
+        snrs = sorted({p.snr_db for p in points})
+        jobs = [(next(p.case_dir for p in points if p.snr_db == snr), index,
+                 sum(p.bits for p in points if p.snr_db == snr))
+                for index, snr in enumerate(snrs)]
         reference = list(pool.map(ideal, jobs))
 
-    rtl = [(p.snr_db, p.errors / p.bits) for p in points]
-    model = [(p.snr_db, count(p.model) / p.bits) for p in points]
-    fixed = [(p.snr_db, count(p.fixed) / p.bits) for p in points]
-    ideal_curve = [(p.snr_db, errors / bits) for p, (errors, bits) in zip(points, reference)]
+    rtl = pooled(points, lambda p: p.errors)
+    model = pooled(points, lambda p: count(p.model))
+    fixed = pooled(points, lambda p: count(p.fixed))
+    ideal_curve = [(snr, errors / bits) for snr, (errors, bits) in zip(snrs, reference)]
     rtl_snr = crossing(rtl, last=True)
     model_snr = crossing(model, last=False)
 
     print_curves(points)
+    if len(snrs) < len(points):
+        print_pooled(points, snrs)
     print()
     print(f"BER {BER_POINT:g} at {snr_text(rtl_snr)} (RTL), {snr_text(model_snr)} (model), "
           f"{snr_text(crossing(fixed, last=False))} (fixed chain)")
@@ -248,9 +278,9 @@ def main(argv):
     print("Ideal-timing reference: floatmodel.chain on its own records sampled at the bit")
     print("instants, for reading the timing loop apart from the detector (not checked)")
     print()
-    print(f"{'case':8s} {'snr_db':>6s} {'bits':>8s} {'errors':>8s} {'ber':>10s}")
-    for p, (errors, bits) in zip(points, reference):
-        print(f"{p.name:8s} {p.snr_db:6.2f} {bits:8d} {errors:8d} {ber_text(errors, bits)}")
+    print(f"{'snr_db':>6s} {'bits':>8s} {'errors':>8s} {'ber':>10s}")
+    for snr, (errors, bits) in zip(snrs, reference):
+        print(f"{snr:6.2f} {bits:8d} {errors:8d} {ber_text(errors, bits)}")
     print(f"BER {BER_POINT:g} at {snr_text(crossing(ideal_curve, last=False))} (ideal timing)")
 
     print()

@@ -127,7 +127,9 @@ def replay(case_dir, omega_nom=OMEGA_NOM, setup=None):
         raise ValueError(f"{case_dir}: the timing model has {LANES} lanes, the case {scn.lanes}")
     gate, samples = read_wave(os.path.join(case_dir, "case.wave"), scn.lanes)
 
-    # the same seeds as the waveform and the registers
+    # Take the seeds as wavegen.py does. Spawning is stateful, so train_seed
+    # is used once only, or its training record would differ from the one
+    # behind the registers.
     bits_seed, _, train_seed = np.random.SeedSequence(scn.noise_seed).spawn(3)
     layout = lay_out(scn, bits_seed)
     if layout.words != len(gate) or np.any(layout.gate != gate):
