@@ -793,14 +793,16 @@ in random data brings the word mean close to the reset TA_THRESH of 16 LSB,
 where the model cannot tell whether ``ta`` is set, and 64 sectors of random
 data always hold such runs. throughput_p4 therefore sets TA_THRESH to 24.
 
-The BER check (``dv/py/ber_check.py``) takes the bit count and the error
-count of each BER case and runs the floating-point chain of
-``floatmodel.py`` with the same channel and SNR on at least as many bits.
-The model samples at the true bit instants with ideal gain and trains its
-own floating-point FIR and predictors, so it does not see the same waveform
-as the RTL. Each curve is interpolated on log BER at 1e-3, and the RTL may
-need at most 0.25 dB more SNR. The check also fails when a BER case did not
-pass, because bits of an aborted read are not counted.
+The BER check (``dv/py/ber_check.py``) replays the ADC waveform of each BER
+case through the floating-point chain of ``replay.py``: the timing loop of
+the acquisition model, the FIR and gain at their least-squares optimum over
+the data field with the held taps in their trained ratio, and the trained
+PDNP tables. It counts errors over the data bits of the case's sector dump,
+pools the cases of one SNR, interpolates both curves on log BER at 1e-3 and
+allows the RTL at most 0.25 dB more SNR. The same chain with fixed trained
+taps and the ideal-timing chain of ``floatmodel.py`` are printed and not
+checked. A read that slips still counts its errors, and a missing dump or a
+dump that disagrees with the run log fails the check.
 
 The adapted taps are read over APB from FIR_ADAPT 64 clocks apart, from
 the end of the preamble to the end of the data field (``+tap_watch``).

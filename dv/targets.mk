@@ -48,7 +48,8 @@ $(TGT_DIR)/%/result:
 	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "$*"'); \
 	name=$$1; seed=$$2; expect=$$3; lanes=$$5; shift 5; \
 	bin=$(BUILD)/tb/p$${lanes}_t$(TAPS)_d$(DEPTH)/obj/rfl_tb; dir=$(@D); \
-	mkdir -p $$dir; \
+	args=$$(for a in "$$@"; do [ "$$a" = +dump ] && a=+dump=$$dir/case.dump; printf '%s ' "$$a"; done); \
+	set -- $$args; mkdir -p $$dir; \
 	if $$bin +plan=$$dir/case.scn +seed=$$seed "$$@" > $$dir/plan.log 2>&1 && \
 	   $(TB_WAVEGEN) $$dir/case.scn $$dir/case.wave $$dir/case.regs > $$dir/wavegen.log 2>&1 && \
 	   $$bin +run=$$dir/case +seed=$$seed "$$@" +verilator+rand+reset+2 +verilator+seed+$$seed \
