@@ -25,7 +25,9 @@ build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _,
 
 all: ci
 
-ci: lint test elab formal
+# The mutants come last: their baselines rerun tests that must pass first,
+# and they take the longest
+ci: lint test elab formal coverage mutants
 
 # =============================================================================
 # Lint

@@ -564,10 +564,32 @@ x_flags               OVERFLOW by TRUNCATED
 x_split_stalled       split by stalled
 ====================  ==================================================================
 
-The last run of ``make coverage`` reached 97.7 % of the RTL lines (591 of
-605) and 95.9 % of the branches (633 of 660), with 48 property lines
-excluded, and hit every bin of these points. It took 359 s of wall-clock
-time with other jobs on the machine.
+``make coverage`` is part of ``make ci``. Its last run reached 96.7 % of
+the RTL lines (607 of 628) and 95.9 % of the branches (650 of 678), with 50
+property lines excluded, and hit every bin of these points. The per-file
+figures are given in the following table, for the files below 100 %.
+
+=====================  ===============  ===============
+RTL file               Lines            Branches
+=====================  ===============  ===============
+rfl_equalizer.sv       52 of 56         49 of 54
+rfl_frontend.sv        60 of 64         62 of 64
+rfl_ob_data.sv         9 of 9           25 of 26
+rfl_outbuf.sv          17 of 17         55 of 56
+rfl_regs_file.sv       135 of 139       40 of 40
+rfl_sequencer.sv       16 of 17         34 of 34
+rfl_sova_acs.sv        12 of 12         22 of 24
+rfl_sova_side_fifo.sv  3 of 3           8 of 10
+rfl_tim_horner.sv      11 of 11         4 of 6
+rfl_tim_loop.sv        6 of 6           6 of 8
+rfl_tim_zps.sv         34 of 42         59 of 70
+=====================  ===============  ===============
+
+The run took 664 s of wall-clock time with ``JOBS=2``, while other jobs
+held the load average of the 8-core machine above 15. It used 896 s of
+processor time. On the machine alone with ``JOBS=8`` it is expected to take
+about 5 minutes, most of them in the two testbench builds, but this was not
+measured.
 
 6. Running
 ==========
@@ -641,8 +663,8 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
 one RTL line each, drawn by ``dv/mutants/draw.sh`` from a fixed list of
 operators. None of them is ever applied to the product. ``make mutants``
 copies the tree once per row, replaces the row's line with its new text and
-runs the row's test on the copy, two rows at a time. The columns are given
-below.
+runs the row's test on the copy. It is the last step of ``make ci``. The
+columns of the table are given below.
 
 ==========  ==================================================================
 Column      Content
@@ -678,17 +700,27 @@ timeout           the wall-clock limit was reached, which fails the target
 pending           the row's test was not run
 ================  ===========================================================
 
-At most two rows may be waived. ``MUTANTS_ONLY`` limits a run to the listed
-row ids or units, and ``MUTANTS_RECORD=1`` writes the statuses back into the
-table.
+At most two rows may be waived. The variables of the run are given below.
+
+==================  ==========================================================
+Variable            Meaning
+==================  ==========================================================
+``MUTANTS_SLOTS``   copies built and run at a time, by default half the cores
+                    and at most one per 2 GB of free memory, because each copy
+                    compiles with two jobs
+``MUTANTS_JOBS``    cases run in parallel in one copy, by default the cores
+                    divided by the slots
+``MUTANTS_ONLY``    row ids or units to run, the others stay pending
+``MUTANTS_RECORD``  set to 1 to write the statuses back into the table
+==================  ==========================================================
 
 7.1 Results
 -----------
 
-The last run of ``make mutants`` gave the results below. It took 23 minutes
-of wall-clock time with other jobs on the machine. Rows m25, m30 and m11 left
-the table because their lines were rewritten, and m32 to m34 were drawn in
-their place.
+The last run of ``make mutants``, with ``MUTANTS_SLOTS=3`` on the present
+RTL, gave the results below. Rows m11, m23, m25 and m30 left the table
+because their lines were rewritten, and m31 to m34 were drawn in their
+place. Every other row still names its line.
 
 ==========  =====================================================
 Status      Rows
@@ -698,6 +730,26 @@ killed      m01, m02, m05 to m07, m09, m10, m12 to m22, m24,
 equivalent  m03, m04, m08
 waived      m32, m33
 ==========  =====================================================
+
+The run took 3,227 s of wall-clock time (54 minutes), while other jobs held
+the load average of the 8-core machine between 16 and 29. The time per row
+is given in the following table, with the baseline of each test.
+
+=================  ====  ===============  =============
+Test               Rows  Baseline (s)     Per row (s)
+=================  ====  ===============  =============
+test-top cases     12    358              243 to 390
+unit-outbuf        7     252              164 to 261
+unit-timing        6     222              139 to 249
+unit-sova-ref      2     291              531 to 535
+equiv              3     none             13 to 109
+=================  ====  ===============  =============
+
+Every copy of a top-level row spends most of its time building the
+testbench, so narrowing those rows to fewer cases saves little. The run used
+4,483 s of processor time. With the default four slots on the machine alone,
+as in ``make ci``, it is expected to take about 15 minutes, but this was not
+measured.
 
 Rows m32 and m33 survive and are waived with the reasons given in the table.
 Row m33 was also run against the rst_chan and offset cases, and Yosys's

@@ -9,6 +9,12 @@ MUTANTS_WORK  ?= $(abspath $(or $(BUILD),build))/mutants
 MUTANTS_TESTS ?= unit-timing unit-outbuf unit-sova unit-sova-ref test-top equiv
 MUTANTS_ONLY  ?=
 
+# Copies run at a time and cases per copy. Left empty, run.sh fits them to
+# the cores and the free memory.
+MUTANTS_SLOTS ?=
+MUTANTS_JOBS  ?=
+
 .PHONY: mutants
 mutants:
-	MUTANTS_WORK=$(MUTANTS_WORK) MUTANTS_ONLY="$(MUTANTS_ONLY)" $(MUTANTS_DIR)/run.sh $(MUTANTS_TESTS)
+	MUTANTS_WORK=$(MUTANTS_WORK) MUTANTS_ONLY="$(MUTANTS_ONLY)" MUTANTS_SLOTS=$(MUTANTS_SLOTS) \
+	  MUTANTS_JOBS=$(MUTANTS_JOBS) $(MUTANTS_DIR)/run.sh $(MUTANTS_TESTS)

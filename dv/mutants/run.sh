@@ -9,13 +9,23 @@
 # target:case+case, which runs the target with TB_ONLY set to those cases.
 # Rows whose target is not named are pending, and so are rows left out of
 # MUTANTS_ONLY when it lists row ids or units. MUTANTS_RECORD=1 writes the status of
-# every row back into the table.
+# every row back into the table. MUTANTS_SLOTS copies are built and run at
+# a time, each with MUTANTS_JOBS parallel cases.
 
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 work=${MUTANTS_WORK:-$root/build/mutants}
 mkdir -p "$work"
+
+# Default slots: a copy compiles with two jobs and a top-level build can
+# take 2 GB, so half the cores and one slot per 2 GB of free memory
+cores=$(nproc)
+memory_gb=$(awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo)
+slots=${MUTANTS_SLOTS:-$(( cores / 2 < memory_gb / 2 ? cores / 2 : memory_gb / 2 ))}
+[ "$slots" -ge 1 ] 2> /dev/null || slots=1
+jobs=${MUTANTS_JOBS:-$(( cores / slots > 1 ? cores / slots : 1 ))}
+export MUTANTS_SLOTS=$slots MUTANTS_JOBS=$jobs
 
 field() { awk -F '\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$table"; }
 
@@ -40,8 +50,8 @@ run_test() {
   local dir=$1 test=$2 log=$3 limit=$4 rc target
   local only=()
   [ -n "$(test_cases "$test")" ] && only=(TB_ONLY="$(test_cases "$test")")
-  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" "$(test_target "$test")" \
-    "${only[@]}" > "$log" 2>&1
+  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" JOBS="$MUTANTS_JOBS" \
+    "$(test_target "$test")" "${only[@]}" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then echo passed; return; fi
   if [ $rc -eq 124 ]; then echo timeout; return; fi
@@ -167,8 +177,10 @@ for target in "${!cases[@]}"; do
   fi
 done
 
+echo "mutants: $slots slots of $jobs jobs"
+start=$SECONDS
 rm -f "$work"/base-*.status "$work"/m*.result
-printf '%s\n' $tests | xargs -r -P 2 -n 1 "$0" --baseline
+printf '%s\n' $tests | xargs -r -P "$slots" -n 1 "$0" --baseline
 
 failed=0
 for test in $tests; do
@@ -183,11 +195,11 @@ done
 # Mutants and verdict
 # =============================================================================
 
-# Longest rows first, so that the two slots end close together
+# Longest rows first, so that the slots end close together
 for id in $run_ids; do
   test=$(field "$id" 8)
   if [ "$test" = equiv ]; then echo "900 $id"; else echo "$(cat "$work/base-$(test_target "$test").limit") $id"; fi
-done | sort -k 1,1 -n -r -s | cut -d ' ' -f 2 | xargs -P 2 -n 1 "$0" --mutant
+done | sort -k 1,1 -n -r -s | cut -d ' ' -f 2 | xargs -P "$slots" -n 1 "$0" --mutant
 
 waivers=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ && $10 != ""' "$table" | wc -l)
 if [ "$waivers" -gt 2 ]; then
@@ -228,5 +240,5 @@ fi
 
 killed=$(awk -F '\t' '$3 == "killed"' "$work/results.tsv" | wc -l)
 ran=$(printf '%s\n' $run_ids | wc -l)
-echo "mutants: $killed of $ran active rows killed"
+echo "mutants: $killed of $ran active rows killed in $((SECONDS - start)) s"
 exit $failed
