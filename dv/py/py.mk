@@ -25,3 +25,16 @@ test-acq:
 	if [ "$$(cat acq_check.rc)" = 0 ]; then echo "XPASS test-acq: the lock target is met, close its known issue"; exit 1; \
 	elif [ "$$(cat acq_check.rc)" = 1 ] && [ $$fails -eq 2 ] && [ $$lock_fails -eq 2 ]; then echo "XFAIL test-acq: lock target missed (known issue)"; \
 	else echo "FAIL test-acq"; exit 1; fi
+
+# Loss of the fixed-point detector against the floating-point detector, one
+# quantization step at a time, on the records of the floating-point chain.
+# A measurement outside CI: it prints the figures of the SOVA
+# microarchitecture note and checks nothing.
+LOSS_SNR     ?= 22.5:25.0:0.5
+LOSS_RECORDS ?= 5
+
+.PHONY: ber-detector
+ber-detector:
+	mkdir -p $(BUILD)/py
+	cd dv/py && python3 detector_loss.py --snr $(LOSS_SNR) --records $(LOSS_RECORDS) \
+	  | tee $(abspath $(BUILD))/py/detector_loss.txt
