@@ -20,10 +20,17 @@ PDNP. With y_k aligned to bit k, the noise y_k - yhat_k of each pattern class
 signed 1.6). The residual variance sigma_c^2 is then measured with the
 design's integer branch metric on the true branch. The metric
 K (z - m)^2 / sigma_c^2 + K ln sigma_c^2 is mapped onto the shift-add weight
-and the bias. K is 1.5 times the smallest variance, so that class has the
-largest weight, but at most 16, so a branch saturates at 255 only beyond
-about four sigma. Each weight is rounded in the log domain, and the bias uses
-the variance that the rounded weight stands for, relative to the smallest.
+and the bias. Each weight is rounded in the log domain, and the bias uses the
+variance that the rounded weight stands for, relative to the smallest.
+
+The shift-add weights are spaced by factors of 1.5 and 4/3, which is coarse
+beside the spread of the class variances (about 1.3 at the BER operating
+point). K is therefore searched over one octave, from 0.75 times the smallest
+variance (at most 8) up to twice that, for the value whose rounded weights
+are nearest to K / sigma_c^2, the squared log error weighted by the class
+counts. Ratios between classes then survive the rounding. K stays below 1.5
+times the smallest variance and below 16, so a branch on the true path
+saturates at 255 only beyond about four sigma.
 """
 
 import math
@@ -38,6 +45,7 @@ GAIN_MAX       = 4095
 MU_PRE         = 4
 MU_DD          = 4
 K_MAX          = 16.0
+K_STEPS        = 64
 VARIANCE_FLOOR = 0.25
 
 FIR_TAP     = 0x100
@@ -143,6 +151,20 @@ def weight_fields(weight):
     return best[1:]
 
 
+def metric_scale(variance, counts):
+    """K of the octave search whose rounded weights fit K / sigma_c^2 best."""
+    low = min(0.75 * variance.min(), K_MAX / 2)
+    best = None
+    for scale in low * 2.0 ** (np.arange(K_STEPS) / K_STEPS):
+        error = 0.0
+        for value, count in zip(variance, counts):
+            rounded = weight_fields(scale / value)[2]
+            error += count * math.log(rounded * value / scale) ** 2
+        if best is None or error < best[0]:
+            best = (error, scale)
+    return best[1]
+
+
 def branch_constants(target, p1, p2):
     """M_t for the 32 branches t = {b_k .. b_k-4}, b_k the MSB."""
     table = np.zeros(32, dtype=np.int64)
@@ -209,12 +231,14 @@ def train_pdnp(y, a, target):
     d = branch_error(y, a, target, p1, p2, table)
     c = pattern_index(a, 3)
     variance = np.zeros(8)
+    counts = np.zeros(8)
     for cls in range(8):
         k = np.nonzero(c == cls)[0]
         k = k[k >= 4]
         variance[cls] = max(np.mean(d[k].astype(np.float64) ** 2), VARIANCE_FLOOR)
+        counts[cls] = len(k)
 
-    scale = min(1.5 * variance.min(), K_MAX)
+    scale = metric_scale(variance, counts)
     fields = [weight_fields(scale / v) for v in variance]
     stands_for = np.array([scale / value for _, _, value in fields])
     bias = np.clip(round_half_up(scale * np.log(stands_for / stands_for.min())), 0, 255)
