@@ -460,6 +460,64 @@ Module                       Instances  Cells    Main items
 ``rfl_sova``                 1          500      input and output registers, tables
 ===========================  =========  =======  ============================================
 
+5.1 Detection loss
+------------------
+
+The detector was compared with the floating-point PDNP Viterbi detector of
+the BER model on identical equalized samples, so the timing loop and the
+adaptive equalizer play no part. ``make ber-detector`` generates the records
+of the floating-point chain (ideal timing, DC and gain, floating-point MMSE
+FIR of 12 taps, PW50/T of 2, amplitude 16 LSB, AGC_TARGET 512, target
+(8, 16, 8)), five records of 400,000 bits per SNR point from 22.5 to 25.0 dB.
+Each detector in the table below adds one quantization of the design to
+those above it, and the last one is the bit-exact model of section 3 with the
+tables of the training script. The loss is the SNR that the floating-point
+detector needs less for the same BER, averaged over the six points.
+
+=====================================================  =========  ===========
+Detector                                               Loss       BER 1e-3 at
+=====================================================  =========  ===========
+floating-point detector on floating-point y            0          23.66 dB
+y rounded half up and saturated to 8 bits              0.027 dB   23.68 dB
+P1 and P2 rounded to signed 1.6                        0.025 dB   23.68 dB
+integer prediction and rounded BRANCH_M                0.053 dB   23.70 dB
+shift-add weights, unrounded bias                      0.079 dB   23.73 dB
+integer BIAS and shifted squares                       0.083 dB   23.73 dB
+q at 63 and BM at 255                                  0.083 dB   23.73 dB
+SOVA with D = 32 in windows of 2,048 bits              0.083 dB   23.73 dB
+SOVA with D = 32 in windows of B = 128 and A = 16      0.083 dB   23.73 dB
+=====================================================  =========  ===========
+
+The detector is 0.08 dB behind the floating-point detector. About a third of
+the loss comes from the 8-bit samples, a third from the rounding of the
+prediction and of BRANCH_M, and a third from the shift-add weights. The
+windows, the survivor depth and the saturation of the branch metric decide
+the same bits as a long Viterbi detector on the same metrics.
+
+The shift-add weights are spaced by factors of 1.5 and 4/3, while the eight
+class variances at the operating point differ by a factor of about 1.3 in
+all. The training script therefore chooses the metric scale K within one
+octave so that the rounded weights keep the ratios between the classes. With
+the earlier fixed choice of 1.5 times the smallest variance, classes whose
+variances differed by 10 % could get weights 1.5 apart, and the saturation
+at 255 cost another 0.017 dB, against none now. The hard-decision errors
+of both sets of tables on the same records (``make ber-detector``, 1,957,740
+bits per point) are given below, with the loss against the floating-point
+detector at each point.
+
+=======  ==============  ==============  ==============  ==========  ==========
+SNR      Floating point  Earlier tables  Present tables  Loss then   Loss now
+=======  ==============  ==============  ==============  ==========  ==========
+23.5 dB  2,400           2,625           2,586           0.079 dB    0.066 dB
+24.0 dB  1,276           1,512           1,427           0.134 dB    0.089 dB
+=======  ==============  ==============  ==============  ==========  ==========
+
+Over the six points the loss of the design fell from 0.122 dB to 0.083 dB.
+When the equalizer taps are rounded to 2.8 and applied to the 8-bit frontend
+output, as the training script programs them, the loss is 0.112 dB. That
+share belongs to the frontend and the equalizer. The adaptation of the taps
+was not part of this run.
+
 6. Assertions
 =============
 
