@@ -299,7 +299,10 @@ def main(argv):
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--steps", nargs="*", help="steps to run, all by default")
     args = parser.parse_args(argv[1:])
-    run(args)
+    curves = run(args)
+    if any(crossing(curve) is None for curve in curves.values()):
+        print("BER 1e-3 not crossed in the range by every detector")
+        return 1
     return 0
 
 

@@ -28,8 +28,8 @@ test-acq:
 
 # Loss of the fixed-point detector against the floating-point detector, one
 # quantization step at a time, on the records of the floating-point chain.
-# A measurement outside CI: it prints the figures of the SOVA
-# microarchitecture note and checks nothing.
+# A measurement outside CI, about 25 minutes: it prints the figures of the
+# SOVA microarchitecture note, and fails only if a curve misses BER 1e-3.
 LOSS_SNR     ?= 22.5:25.0:0.5
 LOSS_RECORDS ?= 5
 
@@ -37,4 +37,5 @@ LOSS_RECORDS ?= 5
 ber-detector:
 	mkdir -p $(BUILD)/py
 	cd dv/py && python3 detector_loss.py --snr $(LOSS_SNR) --records $(LOSS_RECORDS) \
-	  | tee $(abspath $(BUILD))/py/detector_loss.txt
+	  > $(abspath $(BUILD))/py/detector_loss.txt; \
+	status=$$?; cat $(abspath $(BUILD))/py/detector_loss.txt; exit $$status
