@@ -69,6 +69,8 @@ which runs the following targets.
 | `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA and output-buffer unit testbenches, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
 | `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the output buffer, and the same properties as SVA in Verilator |
+| `make coverage` | the top-level cases with line coverage, against 90 % of the RTL's lines and branches and the test plan's cover points |
+| `make mutants` | the mutant table of `dv/mutants/mutants.tsv` (deliberate test bugs), each row on its own copy of the tree against its test |
 
 `make test` prints one line per target and per case. A case marked xfail in
 its cases file fails as expected and is counted apart, and its reason is
@@ -78,9 +80,8 @@ its mark is removed. `.ci/run` installs the Python packages and runs
 
 | Target | What it runs | Why outside `make ci` |
 |--------|--------------|-----------------------|
-| `make coverage` | the top-level cases with line coverage, against 90 % of the RTL's lines and branches and the test plan's cover points | about 6 minutes, past the half hour that CI aims at together with the mutants |
-| `make mutants` | the mutant table of `dv/mutants/mutants.tsv` (deliberate test bugs), each row on its own copy of the tree | about 23 minutes |
 | `make test-targets-long` | the lock cases on the 4-lane build | about 4 minutes of simulation on two cores |
+| `make ber-detector` | the BER of the fixed-point detector against the floating-point detector on the same FIR outputs, quantization step by step | about 25 minutes, a measurement that fails only when a curve misses BER 1e-3 |
 | `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit, slow- and fast-corner timing, clock-gate and clock-crossing checks | about 40 minutes |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 
