@@ -344,6 +344,9 @@ Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` 
 Gear steps, every closed-loop run               gains of every used word, acquisition,
                                                 intermediate and tracking gains used
 Loop latency                                    16 cycles, budget 18
+Jump of 0.23 to 0.29 T on the 2T preamble at    one correction: landing within 0.004 T,
+±1,000 ppm, loop closed at once, 4 runs         largest move over the next 32 words
+                                                0.049 T against a quarter of the jump
 ==============================================  ============================================
 
 The input of the closed-loop runs is a 2T preamble of 320 bits followed by
@@ -351,6 +354,14 @@ random data, through a raised-cosine pulse (roll-off 0.5) shaped to the
 target (8, 16, 8), with no noise. The equalizer model is an identity FIR and
 an ideal slicer with a latency of 5 cycles. Noise is not run in the unit
 testbench.
+
+The single-correction check reads the instants from the probe signals of the
+interface datasheet. At P = 4 the same runs moved the phase by at most
+0.026 T after jumps of 0.33 to 0.38 T. A copy of the unit with the detector
+outputs of the 16 words before the jump let through (``out_settled_i`` of
+``rfl_tim_pd`` forced high) moved it by 0.28 to 0.34 T at P = 8 and 0.10 to
+0.15 T at P = 4, and failed the check at both. No make target repeats that
+run.
 
 6.1 Top-level acquisition
 -------------------------

@@ -26,6 +26,15 @@ module tb_timing;
   localparam int GearStepBits = 256;
   localparam int SettleCycles = 150;
 
+  // Single correction after the jump: lock window, words watched after the
+  // jump, largest move there as a part of the jump, smallest jump that the
+  // bound can judge, and the NCO phase step seen by the probe
+  localparam real LockWindow = 0.10;
+  localparam int WatchWords = 32;
+  localparam real SecondFraction = 0.25;
+  localparam real JumpMin = 0.2;
+  localparam real ProbeStep = 1.0 / 256.0;
+
   // The longest passing run is about 10,000 clocks (P = 4)
   localparam int WatchdogCycles = 100_000;
 
@@ -448,6 +457,43 @@ module tb_timing;
   end
 
   // ===========================================================================
+  // Timing probe
+  // ===========================================================================
+
+  // Sampling positions from the probe signals of rfl_timing, per instant, in
+  // ADC samples after the first sample of the rise word. The NCO outputs of
+  // a cycle belong to the word that entered in the cycle before.
+  bit     trace_on = 0;
+  bit     probe_word_q = 0;
+  bit     probe_rise_q = 0;
+  int     probe_word = -1;
+  real    trace_pos                    [$];
+  int     trace_word                   [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_word_q <= 1'b0;
+      probe_rise_q <= 1'b0;
+    end else begin
+      if (probe_word_q) begin
+        automatic int word = probe_rise_q ? 0 : (probe_word >= 0 ? probe_word : -1);
+        if (trace_on && word >= 0) begin
+          for (int k = 0; k <= int'(Lanes); k++) begin
+            if (u_dut.inst_valid[k]) begin
+              trace_pos.push_back(real'(word * int'(Lanes)) + real'(u_dut.inst_base[k]) - 1.0 +
+                                  real'(u_dut.inst_mu[k]) / 256.0);
+              trace_word.push_back(word);
+            end
+          end
+        end
+        probe_word <= word >= 0 ? word + 1 : -1;
+      end
+      probe_word_q <= u_dut.word_valid;
+      probe_rise_q <= u_dut.word_valid && u_dut.word_side.rise;
+    end
+  end
+
+  // ===========================================================================
   // Scenario helpers
   // ===========================================================================
 
@@ -494,6 +540,10 @@ module tb_timing;
     gear_acq_words = 0;
     gear_mid_words = 0;
     gear_trk_words = 0;
+    trace_pos.delete();
+    trace_word.delete();
+    probe_word     = -1;
+    trace_on       = 0;
     repeat (4) @(posedge clk);
     #0.5ns rst_n = 1'b1;
   endtask
@@ -639,6 +689,118 @@ module tb_timing;
   endtask
 
   // ===========================================================================
+  // Test 3: one correction after the jump
+  // ===========================================================================
+
+  // On the noiseless 2T preamble the detector slope is 256π per lane and T,
+  // so at KP 5 each word that reaches the loop moves the phase by up to 0.2
+  // (P = 8) or 0.1 (P = 4) of its error. The 16 words still in the loop at
+  // the jump would repeat much of the jump if they were not blanked. A
+  // blanked loop only pulls towards the phase of the cubic Farrow at
+  // 1/(4T), at most 0.018 T off the bit instant, and overshoots it by a few
+  // hundredths of T. A quarter of the jump over the next 32 words parts the
+  // two for jumps of 0.2 T and more.
+  task automatic test_single_correction(real offset, real omega);
+    int  lead_words = 24;
+    int  preamble_bits;
+    int  rise_word;
+    int  end_word;
+    int  total_words;
+    int  jump_word;
+    real phase_of[$];
+    real prior;
+    real landing;
+    real predicted;
+    real jump;
+    real peak;
+    real final_move;
+    real open_peak;
+    int  first_of_jump;
+    int  watched;
+
+    reset_dut();
+    cfg.omega_nom  = OmegaWidth'(One);
+    offset_now     = offset;
+    omega_now      = omega;
+    jump_word      = int'(cfg.acq_dft_end) / Lanes - 1;
+    preamble_bits  = int'(cfg.acq_dft_end) + 64;
+    rise_word      = lead_words;
+    end_word       = rise_word + (preamble_bits + 1024) / Lanes;
+    total_words    = end_word + 16;
+    trace_on       = 1;
+
+    for (int n = 0; n < total_words * Lanes + 64; n++) begin
+      int rel = n - rise_word * Lanes;
+      if (rel >= 0 && rel < preamble_bits) bits.push_back((rel % 4) < 2 ? 1 : -1);
+      else bits.push_back($urandom_range(1) ? 1 : -1);
+    end
+    for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
+    for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
+    run_until_drained(40);
+    trace_on = 0;
+
+    // Error of every instant against the nearest bit, unwrapped along the trace
+    foreach (trace_pos[i]) begin
+      real t = (real'(rise_word * int'(Lanes)) + trace_pos[i] - offset) / omega;
+      real e = t - $floor(t + 0.5);
+      if (i > 0) e += $floor(phase_of[i-1] - e + 0.5);
+      phase_of.push_back(e);
+    end
+
+    first_of_jump = -1;
+    foreach (trace_word[i]) if (first_of_jump < 0 && trace_word[i] == jump_word) first_of_jump = i;
+    if (first_of_jump < 1 || trace_word[$] < jump_word + WatchWords) begin
+      fail($sformatf("phase trace ends before word %0d", jump_word + WatchWords));
+      return;
+    end
+
+    // Loop open before the jump: every step is omega_nom
+    open_peak = 0.0;
+    for (int i = 1; i < first_of_jump; i++) begin
+      real step = phase_of[i] - phase_of[i-1] - (1.0 / omega - 1.0);
+      if ((step < 0 ? -step : step) > open_peak) open_peak = step < 0 ? -step : step;
+    end
+
+    // Jump: the error the next open step would have had, less the landing
+    prior     = phase_of[first_of_jump-1];
+    predicted = prior + (1.0 / omega - 1.0);
+    jump      = predicted - phase_of[first_of_jump];
+    landing   = phase_of[first_of_jump] - $floor(phase_of[first_of_jump] + 0.5);
+
+    // Move of the first instant of each watched word from the landing
+    peak       = 0.0;
+    final_move = 0.0;
+    watched    = 0;
+    for (int i = first_of_jump + 1; i < trace_word.size(); i++) begin
+      if (trace_word[i] > jump_word + WatchWords) break;
+      if (trace_word[i] != trace_word[i-1]) begin
+        real move = phase_of[i] - phase_of[first_of_jump];
+        if ((move < 0 ? -move : move) > peak) peak = move < 0 ? -move : move;
+        final_move = move;
+        watched++;
+      end
+    end
+
+    $display(
+        "single correction offset %f omega %f: jump %f T in word %0d, landing %f T, open-loop step error %f T, largest move over %0d words %f T, last %f T",
+        offset, omega, jump, jump_word, landing, open_peak, watched, peak, final_move);
+    if ((jump < 0 ? -jump : jump) < JumpMin) begin
+      fail($sformatf("jump of %f T too small to show a second correction", jump));
+    end
+    if (open_peak > 2.0 * ProbeStep) begin
+      fail($sformatf("loop moved the phase by %f T before the jump", open_peak));
+    end
+    if (landing > LockWindow || landing < -LockWindow) begin
+      fail($sformatf("jump landed %f T from the bit instant", landing));
+    end
+    if (watched != WatchWords) fail($sformatf("%0d words watched after the jump", watched));
+    if (peak > SecondFraction * (jump < 0 ? -jump : jump)) begin
+      fail($sformatf("phase moved %f T within %0d words of a %f T jump, a second correction",
+                     peak, WatchWords, jump));
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -665,6 +827,12 @@ module tb_timing;
     test_zps(0.8, 0.999, 320, 1600, 0);
     test_zps(0.55, 1.001, 320, 1600, 0);
     test_zps(0.05, 0.999, 320, 1600, 0);
+
+    // One correction after jumps of 0.24 to 0.38 T, two at each offset
+    test_single_correction(0.275, 1.001);
+    test_single_correction(0.325, 1.001);
+    test_single_correction(0.675, 0.999);
+    test_single_correction(0.725, 0.999);
 
     // Pull-in of a forced preset error of +-750 ppm, held from 400 clocks
     // after the jump
