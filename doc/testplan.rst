@@ -498,6 +498,10 @@ chan_drain          ``rst_ni`` alone while read A's two sectors sit in the
                     stalled buffer, ``tvalid`` low in reset, none of A's
                     sectors sent and no READ_DONE for A, read B pushed from
                     the first pclk cycle after the reset intact
+reads_held          six one-sector reads whose marks may be found or missed, an
+                    LDPC stall of 600 clocks from data bit 2,048 of the first
+                    read that holds its sector past the next gate rise, the
+                    outcome settled from the sectors, every sector intact
 ==================  ==============================================================
 
 4.1 Error cases
@@ -606,6 +610,8 @@ Plusarg                 Meaning
 ``+gain_init=<pct>``     GAIN_INIT as a share of the trained gain
 ``+stall_bits=<n>``     data bit at which the long stall starts
 ``+stall_clocks=<n>``   clocks of the long stall
+``+expect_held``        at least one sector ends after the gate rise of the
+                        fragment that follows its own
 ``+dc=<lsb>``           DC offset in ADC LSB
 ``+wander=<lsb>``       amplitude of the baseline drift in ADC LSB
 ``+wander_period=<T>``  period of the baseline drift in bit periods
@@ -751,8 +757,12 @@ the long set (``make test-targets-long``), and a column for the lane count of
 the build. The kind ``reads`` plays one-sector reads back to back, each with
 its own acquisition and a descriptor with ``restart`` pushed after the
 previous fragment. With ``+sync_either`` each read may find or miss its
-mark, and the gap after it is long enough for its sector to leave before the
-next rise, which the scoreboard uses to settle the outcome. The cases are
+mark, and the scoreboard settles the outcome from the sectors seen. Sectors
+leave in order and never before the last data bit of their fragment, but
+LDPC backpressure can hold a sector past later gate rises. A sector is
+therefore given to the fragment, after the last one found and among those
+whose data it can hold, whose written bits its hard decisions match best.
+The cases are
 described in the following table.
 
 =================  ===============================================================

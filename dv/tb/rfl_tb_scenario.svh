@@ -757,7 +757,7 @@ class rfl_tb_scenario;
       rfl_tb_frag frag;
       rfl_tb_desc desc;
       frag            = new_frag(sector_bits);
-      // a sector must leave before the next rise to settle an open mark
+      // past the latency, so that without backpressure a sector leaves before the next rise
       frag.gap_clocks = sync_either ? rng.range(LatencyMax + 32, LatencyMax + 192) :
                         rng.range(96, 256);
       if (max_run > 0) write_runs(frag);
@@ -774,6 +774,15 @@ class rfl_tb_scenario;
     end
     if (max_run == 0)
       rfl_tb_log::info($sformatf("longest run in the random data fields: %0d bits", longest));
+
+    // LDPC stall in the first read from the plusargs, which can hold its
+    // sector past the next gate rise
+    if (fix_stall_clocks != 0) begin
+      stall_budget = 0;
+      stall_frag   = 0;
+      stall_offset = fix_stall_bits;
+      stall_clocks = fix_stall_clocks;
+    end
   endfunction
 
   // Runs of max_run bits of alternating sign, over the whole field or, with

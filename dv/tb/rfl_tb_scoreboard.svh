@@ -21,6 +21,11 @@ class rfl_tb_scoreboard;
   int             latency_max;
   rfl_tb_exp_sector previous;
 
+  // Sectors of a fragment whose mark was settled only after the next gate
+  // rise, and whether the case must show one
+  int             held_sectors;
+  bit             expect_held;
+
   // Sectors seen since the last channel reset, for counters cleared by the
   // APB reset at a clock the port cannot see
   int             sent_clock[$];
@@ -46,6 +51,8 @@ class rfl_tb_scoreboard;
     this.dump_fd          = 0;
     this.latency_max      = 0;
     this.previous         = null;
+    this.held_sectors     = 0;
+    this.expect_held      = $test$plusargs("expect_held");
   endfunction
 
   // Observed and expected bits of every sector, for debug
@@ -113,18 +120,42 @@ class rfl_tb_scoreboard;
   endfunction
 
   // A fragment whose mark the design may or may not find is settled by the
-  // sectors seen: one that ends after its gate rise and before the next one
-  // belongs to it. The model is then replayed with the mark found.
+  // sectors seen. Sectors leave in order, and a sector cannot end before the
+  // last data bit of its fragment reached the ADC, but LDPC backpressure can
+  // hold it past later gate rises. The sector is therefore given to the open
+  // fragment after the last one found, among those whose data it may hold,
+  // whose written bits its hard decisions match best. Open fragments before
+  // it missed their marks. The model is then replayed with the mark found.
   function void decide_sync(rfl_tb_obs_sector obs);
-    foreach (model.sc.frags[k]) begin
-      if (model.sc.frags[k].sync_state != SyncEither || model.either_found.exists(k)) continue;
-      if (obs.end_clock > model.sc.frags[k].rise_clock &&
-          (k + 1 >= model.sc.frags.size() || obs.end_clock < model.sc.frags[k+1].rise_clock)) begin
-        rfl_tb_log::info($sformatf("fragment %0d: mark found", k));
-        model.either_found[k] = 1;
-        model.predict();
+    int after;
+    int best;
+    int best_match;
+    after = -1;
+    foreach (model.either_found[k]) if (k > after) after = k;
+    best       = -1;
+    best_match = -1;
+    for (int k = after + 1; k < model.sc.frags.size(); k++) begin
+      int match;
+      if (model.sc.frags[k].sync_state != SyncEither) continue;
+      if (model.sc.frags[k].data_bits == 0 ||
+          obs.end_clock <= model.data_clock(k, int'(model.sc.frags[k].data_bits) - 1))
+        break;
+      match = 0;
+      for (int i = 0; i < obs.llr.size() && i < model.sc.frags[k].bits.size(); i++)
+        if (obs.llr[i] != 0 && (obs.llr[i] < 0) == model.sc.frags[k].bits[i]) match++;
+      if (match > best_match) begin
+        best       = k;
+        best_match = match;
       end
     end
+    if (best < 0) return;
+    rfl_tb_log::info($sformatf(
+        "fragment %0d: mark found, %0d of %0d bits agree, sector ended at clock %0d, gate rose at %0d",
+        best, best_match, obs.llr.size(), obs.end_clock, model.sc.frags[best].rise_clock));
+    if (best + 1 < model.sc.frags.size() && obs.end_clock > model.sc.frags[best+1].rise_clock)
+      held_sectors++;
+    model.either_found[best] = 1;
+    model.predict();
   endfunction
 
   function int sent_since(int clock, bit trunc_only, bit overflow_only);
@@ -270,6 +301,8 @@ class rfl_tb_scoreboard;
                                   read.id, sector_index, read.sectors.size(),
                                   model.reads.size()));
     end
+    if (expect_held)
+      rfl_tb_log::check(held_sectors > 0, "no sector was held past the next gate rise");
     rfl_tb_log::check(obs_overflow >= model.ovf_must,
                       $sformatf("%0d sectors with OVERFLOW, at least %0d expected", obs_overflow,
                                 model.ovf_must));
