@@ -35,7 +35,7 @@ module tb_timing;
   localparam real JumpMin = 0.2;
   localparam real ProbeStep = 1.0 / 256.0;
 
-  // The longest passing run is about 10,000 clocks (P = 4)
+  // The longest passing run is about 14,000 clocks (P = 4)
   localparam int WatchdogCycles = 100_000;
 
   // Target (8, 16, 8): noiseless levels of the ideal equalizer output
