@@ -463,12 +463,12 @@ module tb_timing;
   // Sampling positions from the probe signals of rfl_timing, per instant, in
   // ADC samples after the first sample of the rise word. The NCO outputs of
   // a cycle belong to the word that entered in the cycle before.
-  bit     trace_on = 0;
-  bit     probe_word_q = 0;
-  bit     probe_rise_q = 0;
-  int     probe_word = -1;
-  real    trace_pos                    [$];
-  int     trace_word                   [$];
+  bit  trace_on = 0;
+  bit  probe_word_q = 0;
+  bit  probe_rise_q = 0;
+  int  probe_word = -1;
+  real trace_pos        [$];
+  int  trace_word       [$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -480,7 +480,8 @@ module tb_timing;
         if (trace_on && word >= 0) begin
           for (int k = 0; k <= int'(Lanes); k++) begin
             if (u_dut.inst_valid[k]) begin
-              trace_pos.push_back(real'(word * int'(Lanes)) + real'(u_dut.inst_base[k]) - 1.0 +
+              trace_pos.push_back(
+                  real'(word * int'(Lanes)) + real'(u_dut.inst_base[k]) - 1.0 +
                                   real'(u_dut.inst_mu[k]) / 256.0);
               trace_word.push_back(word);
             end
@@ -542,8 +543,8 @@ module tb_timing;
     gear_trk_words = 0;
     trace_pos.delete();
     trace_word.delete();
-    probe_word     = -1;
-    trace_on       = 0;
+    probe_word = -1;
+    trace_on   = 0;
     repeat (4) @(posedge clk);
     #0.5ns rst_n = 1'b1;
   endtask
@@ -701,12 +702,12 @@ module tb_timing;
   // hundredths of T. A quarter of the jump over the next 32 words parts the
   // two for jumps of 0.2 T and more.
   task automatic test_single_correction(real offset, real omega);
-    int  lead_words = 24;
-    int  preamble_bits;
-    int  rise_word;
-    int  end_word;
-    int  total_words;
-    int  jump_word;
+    int lead_words = 24;
+    int preamble_bits;
+    int rise_word;
+    int end_word;
+    int total_words;
+    int jump_word;
     real phase_of[$];
     real prior;
     real landing;
@@ -715,19 +716,19 @@ module tb_timing;
     real peak;
     real final_move;
     real open_peak;
-    int  first_of_jump;
-    int  watched;
+    int first_of_jump;
+    int watched;
 
     reset_dut();
-    cfg.omega_nom  = OmegaWidth'(One);
-    offset_now     = offset;
-    omega_now      = omega;
-    jump_word      = int'(cfg.acq_dft_end) / Lanes - 1;
-    preamble_bits  = int'(cfg.acq_dft_end) + 64;
-    rise_word      = lead_words;
-    end_word       = rise_word + (preamble_bits + 1024) / Lanes;
-    total_words    = end_word + 16;
-    trace_on       = 1;
+    cfg.omega_nom = OmegaWidth'(One);
+    offset_now    = offset;
+    omega_now     = omega;
+    jump_word     = int'(cfg.acq_dft_end) / Lanes - 1;
+    preamble_bits = int'(cfg.acq_dft_end) + 64;
+    rise_word     = lead_words;
+    end_word      = rise_word + (preamble_bits + 1024) / Lanes;
+    total_words   = end_word + 16;
+    trace_on      = 1;
 
     for (int n = 0; n < total_words * Lanes + 64; n++) begin
       int rel = n - rise_word * Lanes;
@@ -762,10 +763,10 @@ module tb_timing;
     end
 
     // Jump: the error the next open step would have had, less the landing
-    prior     = phase_of[first_of_jump-1];
-    predicted = prior + (1.0 / omega - 1.0);
-    jump      = predicted - phase_of[first_of_jump];
-    landing   = phase_of[first_of_jump] - $floor(phase_of[first_of_jump] + 0.5);
+    prior      = phase_of[first_of_jump-1];
+    predicted  = prior + (1.0 / omega - 1.0);
+    jump       = predicted - phase_of[first_of_jump];
+    landing    = phase_of[first_of_jump] - $floor(phase_of[first_of_jump] + 0.5);
 
     // Move of the first instant of each watched word from the landing
     peak       = 0.0;
@@ -795,8 +796,12 @@ module tb_timing;
     end
     if (watched != WatchWords) fail($sformatf("%0d words watched after the jump", watched));
     if (peak > SecondFraction * (jump < 0 ? -jump : jump)) begin
-      fail($sformatf("phase moved %f T within %0d words of a %f T jump, a second correction",
-                     peak, WatchWords, jump));
+      fail($sformatf(
+           "phase moved %f T within %0d words of a %f T jump, a second correction",
+           peak,
+           WatchWords,
+           jump
+           ));
     end
   endtask
 
