@@ -759,10 +759,12 @@ its own acquisition and a descriptor with ``restart`` pushed after the
 previous fragment. With ``+sync_either`` each read may find or miss its
 mark, and the scoreboard settles the outcome from the sectors seen. Sectors
 leave in order and never before the last data bit of their fragment, but
-LDPC backpressure can hold a sector past later gate rises. A sector is
-therefore given to the fragment, after the last one found and among those
-whose data it can hold, whose written bits its hard decisions match best.
-The cases are
+LDPC backpressure can hold a sector past later gate rises. Each sector is
+therefore weighed, by the hard decisions that agree with the written bits,
+against a sector still due from an earlier fragment and against the first
+sector of every later fragment whose data it can hold. Open marks before
+the best match were missed, and an open mark that is the best match was
+found. The cases are
 described in the following table.
 
 =================  ===============================================================

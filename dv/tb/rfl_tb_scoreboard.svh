@@ -26,6 +26,9 @@ class rfl_tb_scoreboard;
   int             held_sectors;
   bit             expect_held;
 
+  // Open marks settled as missed by a sector of a later fragment
+  bit             either_missed[int];
+
   // Sectors seen since the last channel reset, for counters cleared by the
   // APB reset at a clock the port cannot see
   int             sent_clock[$];
@@ -120,35 +123,56 @@ class rfl_tb_scoreboard;
   endfunction
 
   // A fragment whose mark the design may or may not find is settled by the
-  // sectors seen. Sectors leave in order, and a sector cannot end before the
-  // last data bit of its fragment reached the ADC, but LDPC backpressure can
-  // hold it past later gate rises. The sector is therefore given to the open
-  // fragment after the last one found, among those whose data it may hold,
-  // whose written bits its hard decisions match best. Open fragments before
-  // it missed their marks. The model is then replayed with the mark found.
+  // sectors seen. Sectors leave in order and never before the last data bit
+  // they hold reached the ADC, but LDPC backpressure can hold one past later
+  // gate rises. The sector is therefore weighed against a sector still due
+  // from an earlier fragment and against the first sector of every later
+  // fragment it can hold, by the hard decisions that agree with the written
+  // bits. Open marks before the winner were missed. When the winner is an
+  // open mark, it was found and the model is replayed.
   function void decide_sync(rfl_tb_obs_sector obs);
-    int after;
-    int best;
-    int best_match;
-    after = -1;
-    foreach (model.either_found[k]) if (k > after) after = k;
+    int               first;
+    int               best;
+    int               best_match;
+    rfl_tb_exp_sector due;
+
+    first = -1;
+    foreach (model.sc.frags[k])
+      if (first < 0 && model.sc.frags[k].sync_state == SyncEither &&
+          !model.either_found.exists(k) && !either_missed.exists(k))
+        first = k;
+    if (first < 0) return;
+
     best       = -1;
     best_match = -1;
-    for (int k = after + 1; k < model.sc.frags.size(); k++) begin
+    due        = null;
+    for (int r = read_index; r < model.reads.size() && due == null; r++) begin
+      int index;
+      index = r == read_index ? sector_index : 0;
+      if (index < model.reads[r].sectors.size()) due = model.reads[r].sectors[index];
+    end
+    if (due != null && due.first_frag < first) best_match = agree(obs, due.bits);
+
+    for (int k = first; k < model.sc.frags.size(); k++) begin
+      int last;
       int match;
-      if (model.sc.frags[k].sync_state != SyncEither) continue;
-      if (model.sc.frags[k].data_bits == 0 ||
-          obs.end_clock <= model.data_clock(k, int'(model.sc.frags[k].data_bits) - 1))
-        break;
-      match = 0;
-      for (int i = 0; i < obs.llr.size() && i < model.sc.frags[k].bits.size(); i++)
-        if (obs.llr[i] != 0 && (obs.llr[i] < 0) == model.sc.frags[k].bits[i]) match++;
+      if (model.sc.frags[k].sync_state == SyncAbsent) continue;
+      last = (obs.llr.size() < int'(model.sc.frags[k].data_bits) ? obs.llr.size() :
+              int'(model.sc.frags[k].data_bits)) - 1;
+      if (last < 0 || obs.end_clock <= model.data_clock(k, last)) break;
+      match = agree(obs, model.sc.frags[k].bits);
       if (match > best_match) begin
         best       = k;
         best_match = match;
       end
     end
     if (best < 0) return;
+
+    for (int k = first; k < best; k++)
+      if (model.sc.frags[k].sync_state == SyncEither && !model.either_found.exists(k))
+        either_missed[k] = 1;
+    if (model.sc.frags[best].sync_state != SyncEither) return;
+
     rfl_tb_log::info($sformatf(
         "fragment %0d: mark found, %0d of %0d bits agree, sector ended at clock %0d, gate rose at %0d",
         best, best_match, obs.llr.size(), obs.end_clock, model.sc.frags[best].rise_clock));
@@ -156,6 +180,15 @@ class rfl_tb_scoreboard;
       held_sectors++;
     model.either_found[best] = 1;
     model.predict();
+  endfunction
+
+  // Non-erased LLRs whose sign agrees with the written bit
+  function int agree(rfl_tb_obs_sector obs, bit bits[$]);
+    int count;
+    count = 0;
+    for (int i = 0; i < obs.llr.size() && i < bits.size(); i++)
+      if (obs.llr[i] != 0 && (obs.llr[i] < 0) == bits[i]) count++;
+    return count;
   endfunction
 
   function int sent_since(int clock, bit trunc_only, bit overflow_only);
