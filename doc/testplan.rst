@@ -497,6 +497,10 @@ chan_drain          ``rst_ni`` alone while read A's two sectors sit in the
                     stalled buffer, ``tvalid`` low in reset, none of A's
                     sectors sent and no READ_DONE for A, read B pushed from
                     the first pclk cycle after the reset intact
+reads_held          six one-sector reads whose marks may be found or missed, an
+                    LDPC stall of 600 clocks from data bit 2,048 of the first
+                    read that holds its sector past the next gate rise, the
+                    outcome settled from the sectors, every sector intact
 ==================  ==============================================================
 
 4.1 Error cases
@@ -627,6 +631,8 @@ Plusarg                 Meaning
 ``+gain_init=<pct>``     GAIN_INIT as a share of the trained gain
 ``+stall_bits=<n>``     data bit at which the long stall starts
 ``+stall_clocks=<n>``   clocks of the long stall
+``+expect_held``        at least one sector ends after the gate rise of the
+                        fragment that follows its own
 ``+dc=<lsb>``           DC offset in ADC LSB
 ``+wander=<lsb>``       amplitude of the baseline drift in ADC LSB
 ``+wander_period=<T>``  period of the baseline drift in bit periods
@@ -802,8 +808,14 @@ the long set (``make test-targets-long``), and a column for the lane count of
 the build. The kind ``reads`` plays one-sector reads back to back, each with
 its own acquisition and a descriptor with ``restart`` pushed after the
 previous fragment. With ``+sync_either`` each read may find or miss its
-mark, and the gap after it is long enough for its sector to leave before the
-next rise, which the scoreboard uses to settle the outcome. The cases are
+mark, and the scoreboard settles the outcome from the sectors seen. Sectors
+leave in order and never before the last data bit of their fragment, but
+LDPC backpressure can hold a sector past later gate rises. Each sector is
+therefore weighed, by the hard decisions that agree with the written bits,
+against a sector still due from an earlier fragment and against the first
+sector of every later fragment whose data it can hold. Open marks before
+the best match were missed, and an open mark that is the best match was
+found. The cases are
 described in the following table.
 
 =================  ===============================================================

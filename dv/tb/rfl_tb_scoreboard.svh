@@ -21,6 +21,14 @@ class rfl_tb_scoreboard;
   int             latency_max;
   rfl_tb_exp_sector previous;
 
+  // Sectors of a fragment whose mark was settled only after the next gate
+  // rise, and whether the case must show one
+  int             held_sectors;
+  bit             expect_held;
+
+  // Open marks settled as missed by a sector of a later fragment
+  bit             either_missed[int];
+
   // Sectors seen since the last channel reset, for counters cleared by the
   // APB reset at a clock the port cannot see
   int             sent_clock[$];
@@ -46,6 +54,8 @@ class rfl_tb_scoreboard;
     this.dump_fd          = 0;
     this.latency_max      = 0;
     this.previous         = null;
+    this.held_sectors     = 0;
+    this.expect_held      = $test$plusargs("expect_held");
   endfunction
 
   // Observed and expected bits of every sector, for debug
@@ -113,18 +123,72 @@ class rfl_tb_scoreboard;
   endfunction
 
   // A fragment whose mark the design may or may not find is settled by the
-  // sectors seen: one that ends after its gate rise and before the next one
-  // belongs to it. The model is then replayed with the mark found.
+  // sectors seen. Sectors leave in order and never before the last data bit
+  // they hold reached the ADC, but LDPC backpressure can hold one past later
+  // gate rises. The sector is therefore weighed against a sector still due
+  // from an earlier fragment and against the first sector of every later
+  // fragment it can hold, by the hard decisions that agree with the written
+  // bits. Open marks before the winner were missed. When the winner is an
+  // open mark, it was found and the model is replayed.
   function void decide_sync(rfl_tb_obs_sector obs);
-    foreach (model.sc.frags[k]) begin
-      if (model.sc.frags[k].sync_state != SyncEither || model.either_found.exists(k)) continue;
-      if (obs.end_clock > model.sc.frags[k].rise_clock &&
-          (k + 1 >= model.sc.frags.size() || obs.end_clock < model.sc.frags[k+1].rise_clock)) begin
-        rfl_tb_log::info($sformatf("fragment %0d: mark found", k));
-        model.either_found[k] = 1;
-        model.predict();
+    int               first;
+    int               best;
+    int               best_match;
+    rfl_tb_exp_sector due;
+
+    first = -1;
+    foreach (model.sc.frags[k])
+      if (first < 0 && model.sc.frags[k].sync_state == SyncEither &&
+          !model.either_found.exists(k) && !either_missed.exists(k))
+        first = k;
+    if (first < 0) return;
+
+    best       = -1;
+    best_match = -1;
+    due        = null;
+    for (int r = read_index; r < model.reads.size() && due == null; r++) begin
+      int index;
+      index = r == read_index ? sector_index : 0;
+      if (index < model.reads[r].sectors.size()) due = model.reads[r].sectors[index];
+    end
+    if (due != null && due.first_frag < first) best_match = agree(obs, due.bits);
+
+    for (int k = first; k < model.sc.frags.size(); k++) begin
+      int last;
+      int match;
+      if (model.sc.frags[k].sync_state == SyncAbsent) continue;
+      last = (obs.llr.size() < int'(model.sc.frags[k].data_bits) ? obs.llr.size() :
+              int'(model.sc.frags[k].data_bits)) - 1;
+      if (last < 0 || obs.end_clock <= model.data_clock(k, last)) break;
+      match = agree(obs, model.sc.frags[k].bits);
+      if (match > best_match) begin
+        best       = k;
+        best_match = match;
       end
     end
+    if (best < 0) return;
+
+    for (int k = first; k < best; k++)
+      if (model.sc.frags[k].sync_state == SyncEither && !model.either_found.exists(k))
+        either_missed[k] = 1;
+    if (model.sc.frags[best].sync_state != SyncEither) return;
+
+    rfl_tb_log::info($sformatf(
+        "fragment %0d: mark found, %0d of %0d bits agree, sector ended at clock %0d, gate rose at %0d",
+        best, best_match, obs.llr.size(), obs.end_clock, model.sc.frags[best].rise_clock));
+    if (best + 1 < model.sc.frags.size() && obs.end_clock > model.sc.frags[best+1].rise_clock)
+      held_sectors++;
+    model.either_found[best] = 1;
+    model.predict();
+  endfunction
+
+  // Non-erased LLRs whose sign agrees with the written bit
+  function int agree(rfl_tb_obs_sector obs, bit bits[$]);
+    int count;
+    count = 0;
+    for (int i = 0; i < obs.llr.size() && i < bits.size(); i++)
+      if (obs.llr[i] != 0 && (obs.llr[i] < 0) == bits[i]) count++;
+    return count;
   endfunction
 
   function int sent_since(int clock, bit trunc_only, bit overflow_only);
@@ -270,6 +334,8 @@ class rfl_tb_scoreboard;
                                   read.id, sector_index, read.sectors.size(),
                                   model.reads.size()));
     end
+    if (expect_held)
+      rfl_tb_log::check(held_sectors > 0, "no sector was held past the next gate rise");
     rfl_tb_log::check(obs_overflow >= model.ovf_must,
                       $sformatf("%0d sectors with OVERFLOW, at least %0d expected", obs_overflow,
                                 model.ovf_must));
