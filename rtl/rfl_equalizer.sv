@@ -21,6 +21,7 @@ module rfl_equalizer
     output logic         [Cfg.lanes-1:0][     YWidth-1:0] y_o,
     output logic         [Cfg.lanes-1:0][     YWidth-1:0] yhat_o,
     output logic         [Cfg.lanes-1:0][     YWidth-1:0] err_o,
+    output logic         [TrimWidth-1:0]                  trim_o,
     output rfl_side_t                                     side_o,
     output logic         [  MaxTaps-1:0][   TapWidth-1:0] taps_o
 );
@@ -64,8 +65,19 @@ module rfl_equalizer
 
   localparam logic [LaneBits-1:0] LaneStep = LaneBits'(1'b1);
 
-  localparam int unsigned          HoldWidth     = 3;
-  localparam logic [HoldWidth-1:0] LmsHoldClocks = 3'd6;
+  // DC trim of y, Q8.8 in y LSBs, kept with 8 more fraction bits
+  localparam int unsigned TreeLanes      = 8;
+  localparam int unsigned TrimExtraWidth = 8;
+  localparam int unsigned TrimAccWidth   = TrimWidth + TrimExtraWidth;
+  localparam int unsigned TrimSumWidth   = TrimAccWidth + 1;
+  localparam int unsigned ErrHalfWidth   = YWidth + 2;
+  localparam int unsigned ErrSumWidth    = YWidth + 3;
+  localparam int unsigned TrimGainShift  = 4;
+  localparam int unsigned TrimStepShift  = TrimFracWidth + TrimExtraWidth - LaneBits - TrimGainShift;
+
+  localparam int unsigned          HoldWidth      = 3;
+  localparam logic [HoldWidth-1:0] LmsHoldClocks  = 3'd6;
+  localparam logic [HoldWidth-1:0] TrimHoldClocks = 3'd6;
 
   localparam rfl_run_cfg_t CfgReset = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
 
@@ -76,6 +88,8 @@ module rfl_equalizer
   localparam logic signed [ProdWidth-1:0]    RoundConst = ProdWidth'(1) <<< (TapPoint - 1);
   localparam logic signed [TapSumWidth-1:0]  TapAccMax  = TapSumWidth'(2 ** (TapAccWidth - 1) - 1);
   localparam logic signed [TapSumWidth-1:0]  TapAccMin  = -TapAccMax - TapSumWidth'(1);
+  localparam logic signed [TrimSumWidth-1:0] TrimMax    = TrimSumWidth'(2 ** (TrimAccWidth - 1) - 1);
+  localparam logic signed [TrimSumWidth-1:0] TrimMin    = -TrimMax - TrimSumWidth'(1);
   // verilog_format: on
 
   typedef logic signed [SampleWidth-1:0] sample_t;
@@ -90,6 +104,8 @@ module rfl_equalizer
   typedef logic signed [TapAccWidth-1:0] tap_acc_t;
   typedef logic signed [LmsProdWidth-1:0] lms_prod_t;
   typedef logic signed [LmsStepWidth-1:0] lms_step_t;
+  typedef logic signed [TrimWidth-1:0] trim_t;
+  typedef logic signed [ErrHalfWidth-1:0] err_half_t;
 
   // ===========================================================================
   // Helpers
@@ -125,10 +141,15 @@ module rfl_equalizer
 
   tap_acc_t [Taps-1:0] tap_acc_q;
   tap_t [Taps-1:0] tap_used;
+  logic signed [TrimAccWidth-1:0] trim_acc_q;
+  trim_t trim_used;
+  logic read_start;
   logic load;
 
-  // The word that starts a read is filtered with the loaded taps already.
-  assign load = reload_i | (valid_i & side_i.rise & side_i.first);
+  // The word that starts a read is filtered with the loaded taps and a trim of zero already.
+  assign read_start = valid_i & side_i.rise & side_i.first;
+  assign load       = reload_i | read_start;
+  assign trim_used  = read_start ? '0 : trim_acc_q[TrimAccWidth-1-:TrimWidth];
 
   for (genvar i = 0; i < Taps; i++) begin : g_tap_used
     assign tap_used[i] = load ? $signed(cfg_i.fir_tap[i]) : tap_t'(tap_acc_q[i] >>> TapFracWidth);
@@ -173,18 +194,29 @@ module rfl_equalizer
   // ===========================================================================
 
   prod_t [Lanes-1:0][Taps-1:0] prod_q;
+  trim_t [LmsDelay-2:0] trim_pipe_q;
 
-  // The rounding constant of the output rides on the product of tap 0.
+  // The rounding constant and the DC trim ride on the product of tap 0 as one more partial
+  // product row, so the trim costs no adder level in the tree.
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       for (int unsigned i = 0; i < Taps; i++) begin
         if (i == 0) begin
-          prod_q[l][i] <= ProdWidth'(tap_used[i]) * ProdWidth'(window[HistLen+l-i]) + RoundConst;
+          prod_q[l][i] <= ProdWidth'(tap_used[i]) * ProdWidth'(window[HistLen+l-i]) + RoundConst
+                        - ProdWidth'(trim_used);
         end else begin
           prod_q[l][i] <= ProdWidth'(tap_used[i]) * ProdWidth'(window[HistLen+l-i]);
         end
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    trim_pipe_q[0] <= trim_used;
+    for (int unsigned s = 1; s < LmsDelay - 1; s++) begin
+      trim_pipe_q[s] <= trim_pipe_q[s-1];
+    end
+    trim_o <= $unsigned(trim_pipe_q[LmsDelay-2]);
   end
 
   // ===========================================================================
@@ -492,6 +524,91 @@ module rfl_equalizer
   end
 
   // ===========================================================================
+  // DC trim: word error
+  // ===========================================================================
+
+  // The trim removes what the frontend DC loop has not yet followed. That loop closes through
+  // the timing unit's delay line, about 33 clocks, and lags a fast baseline drift, while this
+  // one closes in 8 clocks.
+  y_t [TreeLanes-1:0] err_lane;
+  err_half_t [1:0] err_half_q;
+  logic trim_adapt;
+  logic trim_valid_s1_q;
+
+  for (genvar l = 0; l < TreeLanes; l++) begin : g_err_lane
+    if (l < Lanes) begin : g_used
+      assign err_lane[l] = $signed(err_o[l]);
+    end else begin : g_pad
+      assign err_lane[l] = '0;
+    end
+  end
+
+  assign trim_adapt = valid_o & side_o.rg & ~side_o.pre & ~side_o.ta;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      err_half_q[h] <= (ErrHalfWidth'(err_lane[4*h]) + ErrHalfWidth'(err_lane[4*h+1]))
+                     + (ErrHalfWidth'(err_lane[4*h+2]) + ErrHalfWidth'(err_lane[4*h+3]));
+    end
+  end
+
+  // ===========================================================================
+  // DC trim: step and accumulator
+  // ===========================================================================
+
+  logic signed [ErrSumWidth-1:0] err_sum;
+  logic signed [TrimSumWidth-1:0] trim_step_q;
+  logic signed [TrimSumWidth-1:0] trim_sum;
+  logic trim_valid_s2_q;
+  logic [HoldWidth-1:0] trim_hold_q;
+  logic trim_update;
+
+  assign err_sum = ErrSumWidth'(err_half_q[0]) + ErrSumWidth'(err_half_q[1]);
+
+  always_ff @(posedge clk_i) begin
+    trim_step_q <= TrimSumWidth'(err_sum) <<< TrimStepShift;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_valid_s1_q <= 1'b0;
+      trim_valid_s2_q <= 1'b0;
+    end else begin
+      trim_valid_s1_q <= trim_adapt & ~read_start;
+      trim_valid_s2_q <= trim_valid_s1_q & ~read_start;
+    end
+  end
+
+  // Words of the previous read still in the pipeline when a read starts are dropped.
+  assign trim_sum    = TrimSumWidth'(trim_acc_q) + trim_step_q;
+  assign trim_update = trim_valid_s2_q & (trim_hold_q == '0) & ~read_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_acc_q  <= '0;
+      trim_hold_q <= '0;
+    end else begin
+      if (read_start) begin
+        trim_acc_q <= '0;
+      end else if (trim_update) begin
+        if (trim_sum > TrimMax) begin
+          trim_acc_q <= TrimAccWidth'(TrimMax);
+        end else if (trim_sum < TrimMin) begin
+          trim_acc_q <= TrimAccWidth'(TrimMin);
+        end else begin
+          trim_acc_q <= TrimAccWidth'(trim_sum);
+        end
+      end
+
+      if (read_start) begin
+        trim_hold_q <= TrimHoldClocks;
+      end else if (trim_hold_q != '0) begin
+        trim_hold_q <= trim_hold_q - 3'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -499,7 +616,10 @@ module rfl_equalizer
   logic [Lanes-1:0] err_exact;
   logic load_previous_q;
   logic frozen_q;
+  logic read_start_previous_q;
+  logic trim_frozen_q;
   tap_acc_t [Taps-1:0] tap_previous_q;
+  logic signed [TrimAccWidth-1:0] trim_previous_q;
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -509,9 +629,12 @@ module rfl_equalizer
   end
 
   always_ff @(posedge clk_i) begin
-    load_previous_q <= load;
-    frozen_q        <= ~load & ~lms_update;
-    tap_previous_q  <= tap_acc_q;
+    load_previous_q       <= load;
+    frozen_q              <= ~load & ~lms_update;
+    tap_previous_q        <= tap_acc_q;
+    read_start_previous_q <= read_start;
+    trim_frozen_q         <= ~read_start & ~trim_update;
+    trim_previous_q       <= trim_acc_q;
   end
 
   // verilator lint_off SYNCASYNCNET
@@ -525,6 +648,13 @@ module rfl_equalizer
 
   a_taps_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_q |-> tap_acc_q == tap_previous_q);
+
+  a_trim_read_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_start_previous_q |-> trim_acc_q == '0);
+
+  a_trim_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trim_frozen_q |-> trim_acc_q == trim_previous_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

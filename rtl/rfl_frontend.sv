@@ -18,6 +18,7 @@ module rfl_frontend
     input  logic                                          eq_valid_i,
     input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,
     input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
+    input  logic         [TrimWidth-1:0]                  eq_trim_i,
     input  rfl_side_t                                     eq_side_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                          valid_o,
@@ -43,7 +44,7 @@ module rfl_frontend
   // DC estimate, Q6.16 in ADC LSBs
   localparam int unsigned DcFracWidth = 16;
   localparam int unsigned DcWidth     = AdcWidth + DcFracWidth;
-  localparam int unsigned DcSumWidth  = DcWidth + 2;
+  localparam int unsigned DcSumWidth  = DcWidth + 3;
 
   // gain, unsigned 4.8, kept with 12 more fraction bits
   localparam int unsigned GainPoint     = 8;
@@ -61,7 +62,8 @@ module rfl_frontend
   // DC word sums, eighths of an ADC LSB
   localparam int unsigned DcLaneWidth  = YWidth + DiffFracWidth;
   localparam int unsigned DcHalfWidth  = DcLaneWidth + 2;
-  localparam int unsigned DcErrorWidth = DcLaneWidth + 3;
+  localparam int unsigned DcErrorWidth = DcLaneWidth + 4;
+  localparam int unsigned TrimShift    = TrimFracWidth - DiffFracWidth;
   localparam int unsigned DcStepShift  = DcFracWidth - DiffFracWidth - LanesLog2;
   localparam int unsigned TaLimitWidth = DcErrorWidth + 1;
 
@@ -74,12 +76,12 @@ module rfl_frontend
   localparam int unsigned AgcLevelSumWidth  = SampleWidth + 3;
   localparam int unsigned AgcLevelSqWidth   = 2 * AgcLevelSumWidth;
   localparam int unsigned AgcShift          = GainFracWidth - 2 - LanesLog2;
-  localparam int unsigned GainExpWidth      = $clog2(GainWidth);
+  localparam int unsigned LeadWidth         = 16;
+  localparam int unsigned LeadExpWidth      = $clog2(LeadWidth);
   localparam int unsigned AgcRightWidth     = 6;
   localparam int unsigned NormExp           = 9;
   localparam int unsigned NormLeft          = GainWidth - 1 - NormExp;
   localparam int unsigned AgcTargetWidth    = 16;
-  localparam int unsigned AgcTargetExpWidth = $clog2(AgcTargetWidth);
   localparam int unsigned AgcTargetExp      = 10;
   localparam int unsigned AgcStepWidth      = AgcErrWidth + AgcShift + NormLeft + AgcTargetExp;
   localparam int unsigned GainSumWidth      = AgcStepWidth + 1;
@@ -105,12 +107,10 @@ module rfl_frontend
 
   typedef logic signed [DiffWidth-1:0] diff_t;
   typedef logic signed [PartWidth-1:0] part_t;
-  typedef logic signed [DcLaneWidth-1:0] dc_lane_t;
   typedef logic signed [DcHalfWidth-1:0] dc_half_t;
   typedef logic signed [AgcProdWidth-1:0] agc_prod_t;
-  typedef logic signed [AgcHalfWidth-1:0] agc_half_t;
-  typedef logic signed [SampleWidth-1:0] level_t;
   typedef logic signed [AgcLevelWidth-1:0] level_half_t;
+  typedef logic signed [AgcHalfWidth-1:0] tree_t;
 
   // ===========================================================================
   // Helpers
@@ -127,27 +127,21 @@ module rfl_frontend
     return rounded[SampleWidth-1:0];
   endfunction
 
-  function automatic logic [GainExpWidth-1:0] leading_one(logic [GainWidth-1:0] value);
-    logic [GainExpWidth-1:0] position;
+  function automatic logic [LeadExpWidth-1:0] leading_one(logic [LeadWidth-1:0] value);
+    logic [LeadExpWidth-1:0] position;
     position = '0;
-    for (int unsigned b = 0; b < GainWidth; b++) begin
+    for (int unsigned b = 0; b < LeadWidth; b++) begin
       if (value[b]) begin
-        position = GainExpWidth'(b);
+        position = LeadExpWidth'(b);
       end
     end
     return position;
   endfunction
 
-  function automatic logic [AgcTargetExpWidth-1:0] target_exponent(
-      logic [AgcTargetWidth-1:0] value);
-    logic [AgcTargetExpWidth-1:0] position;
-    position = '0;
-    for (int unsigned b = 0; b < AgcTargetWidth; b++) begin
-      if (value[b]) begin
-        position = AgcTargetExpWidth'(b);
-      end
-    end
-    return position;
+  // Lanes 4h to 4h+3 summed at the width of the widest tree. The DC and level sums keep the low
+  // bits only, which is exact because their sums fit.
+  function automatic tree_t half_sum(tree_t [TreeLanes-1:0] lane, int unsigned half);
+    return (lane[4*half] + lane[4*half+1]) + (lane[4*half+2] + lane[4*half+3]);
   endfunction
 
   function automatic logic signed [DcWidth-1:0] sat_dc(logic signed [DcSumWidth-1:0] value);
@@ -277,6 +271,7 @@ module rfl_frontend
 
   logic [Lanes-1:0][YWidth-1:0] eq_err_q;
   logic [Lanes-1:0][YWidth-1:0] eq_y_q;
+  logic signed [TrimWidth-1:0] eq_trim_q;
   logic eq_valid_q;
   logic eq_rg_q;
   logic eq_pre_q;
@@ -285,7 +280,8 @@ module rfl_frontend
 
   // y is rebuilt as yhat + e, which is exact in eight bits because e = y - yhat.
   always_ff @(posedge clk_i) begin
-    eq_err_q <= eq_err_i;
+    eq_err_q  <= eq_err_i;
+    eq_trim_q <= $signed(eq_trim_i);
     for (int unsigned l = 0; l < Lanes; l++) begin
       eq_y_q[l] <= eq_yhat_i[l] + eq_err_i[l];
     end
@@ -311,18 +307,19 @@ module rfl_frontend
   // DC loop: half-word sums
   // ===========================================================================
 
-  dc_lane_t [TreeLanes-1:0] diff_lane;
-  dc_lane_t [TreeLanes-1:0] err_lane;
+  tree_t [TreeLanes-1:0] diff_lane;
+  tree_t [TreeLanes-1:0] err_lane;
   dc_half_t [1:0] diff_half_q;
   dc_half_t [1:0] err_half_q;
+  logic signed [TrimWidth-1:0] eq_trim_s2_q;
   logic signed [DcSubWidth-1:0] dc_used_s2_q;
   logic dc_pre_s2_q;
   logic dc_dd_s2_q;
 
   for (genvar l = 0; l < TreeLanes; l++) begin : g_dc_lane
     if (l < Lanes) begin : g_used
-      assign diff_lane[l] = DcLaneWidth'(diff_q[l]);
-      assign err_lane[l]  = DcLaneWidth'($signed(eq_err_q[l])) <<< DiffFracWidth;
+      assign diff_lane[l] = AgcHalfWidth'(diff_q[l]);
+      assign err_lane[l]  = AgcHalfWidth'($signed(eq_err_q[l])) <<< DiffFracWidth;
     end else begin : g_pad
       assign diff_lane[l] = '0;
       assign err_lane[l]  = '0;
@@ -331,12 +328,11 @@ module rfl_frontend
 
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < 2; h++) begin
-      diff_half_q[h] <= (DcHalfWidth'(diff_lane[4*h]) + DcHalfWidth'(diff_lane[4*h+1]))
-                      + (DcHalfWidth'(diff_lane[4*h+2]) + DcHalfWidth'(diff_lane[4*h+3]));
-      err_half_q[h] <= (DcHalfWidth'(err_lane[4*h]) + DcHalfWidth'(err_lane[4*h+1]))
-                     + (DcHalfWidth'(err_lane[4*h+2]) + DcHalfWidth'(err_lane[4*h+3]));
+      diff_half_q[h] <= DcHalfWidth'(half_sum(diff_lane, h));
+      err_half_q[h]  <= DcHalfWidth'(half_sum(err_lane, h));
     end
     dc_used_s2_q <= dc_used_s1_q;
+    eq_trim_s2_q <= eq_trim_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -364,7 +360,10 @@ module rfl_frontend
   logic dc_pre_s3_q;
 
   assign diff_sum = DcErrorWidth'(diff_half_q[0]) + DcErrorWidth'(diff_half_q[1]);
-  assign err_sum  = DcErrorWidth'(err_half_q[0]) + DcErrorWidth'(err_half_q[1]);
+  // The equalizer error is taken before the equalizer's own DC trim, so this loop keeps the
+  // response it has without the trim, and the trim only takes up its lag.
+  assign err_sum  = DcErrorWidth'(err_half_q[0]) + DcErrorWidth'(err_half_q[1])
+                  + (DcErrorWidth'(eq_trim_s2_q >>> TrimShift) <<< LanesLog2);
   assign ta_limit = $signed(TaLimitWidth'({cfg_i.ta_thresh, DiffFracWidth'(0)}) << LanesLog2);
 
   always_ff @(posedge clk_i) begin
@@ -516,7 +515,7 @@ module rfl_frontend
   // ===========================================================================
 
   agc_prod_t [Lanes-1:0] agc_prod_q;
-  agc_prod_t [TreeLanes-1:0] agc_lane;
+  tree_t [TreeLanes-1:0] agc_lane;
   logic agc_pre_s1_q;
   logic agc_dd_s1_q;
 
@@ -551,14 +550,14 @@ module rfl_frontend
   // The word spans whole 2T periods, so (Σy)² / P is the power of the residual DC alone. It is
   // taken off Σy² to keep the preamble AGC from trading gain for a DC error that the DC loop has
   // not yet removed.
-  level_t [TreeLanes-1:0] level_lane;
+  tree_t [TreeLanes-1:0] level_lane;
   level_half_t [1:0] agc_level_half_q;
   logic signed [AgcLevelSumWidth-1:0] agc_level_sum;
   logic signed [AgcLevelSqWidth-1:0] agc_level_square_q;
 
   for (genvar l = 0; l < TreeLanes; l++) begin : g_level_lane
     if (l < Lanes) begin : g_used
-      assign level_lane[l] = data_o[l];
+      assign level_lane[l] = AgcHalfWidth'($signed(data_o[l]));
     end else begin : g_pad
       assign level_lane[l] = '0;
     end
@@ -566,8 +565,7 @@ module rfl_frontend
 
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < 2; h++) begin
-      agc_level_half_q[h] <= (AgcLevelWidth'(level_lane[4*h]) + AgcLevelWidth'(level_lane[4*h+1]))
-                           + (AgcLevelWidth'(level_lane[4*h+2]) + AgcLevelWidth'(level_lane[4*h+3]));
+      agc_level_half_q[h] <= AgcLevelWidth'(half_sum(level_lane, h));
     end
   end
 
@@ -582,13 +580,13 @@ module rfl_frontend
   // AGC loop: half-word sums
   // ===========================================================================
 
-  agc_half_t [1:0] agc_half_q;
+  tree_t [1:0] agc_half_q;
   logic agc_pre_s2_q;
   logic agc_valid_s2_q;
 
   for (genvar l = 0; l < TreeLanes; l++) begin : g_agc_lane
     if (l < Lanes) begin : g_used
-      assign agc_lane[l] = agc_prod_q[l];
+      assign agc_lane[l] = AgcHalfWidth'(agc_prod_q[l]);
     end else begin : g_pad
       assign agc_lane[l] = '0;
     end
@@ -596,8 +594,7 @@ module rfl_frontend
 
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < 2; h++) begin
-      agc_half_q[h] <= (AgcHalfWidth'(agc_lane[4*h]) + AgcHalfWidth'(agc_lane[4*h+1]))
-                     + (AgcHalfWidth'(agc_lane[4*h+2]) + AgcHalfWidth'(agc_lane[4*h+3]));
+      agc_half_q[h] <= half_sum(agc_lane, h);
     end
   end
 
@@ -619,14 +616,14 @@ module rfl_frontend
   logic signed [AgcErrWidth-1:0] agc_target_sum;
   logic signed [AgcErrWidth-1:0] agc_error_q;
   logic [AgcRightWidth-1:0] agc_right_q;
-  logic [GainExpWidth-1:0] gain_position;
-  logic [AgcTargetExpWidth-1:0] target_position;
+  logic [LeadExpWidth-1:0] gain_position;
+  logic [LeadExpWidth-1:0] target_position;
   logic agc_pre_s3_q;
   logic agc_valid_s3_q;
 
   assign agc_sum = AgcSumWidth'(agc_half_q[0]) + AgcSumWidth'(agc_half_q[1]);
-  assign gain_position = leading_one(gain_acc_q[GainAccWidth-1-:GainWidth]);
-  assign target_position = target_exponent(cfg_i.agc_target);
+  assign gain_position = leading_one(LeadWidth'(gain_acc_q[GainAccWidth-1-:GainWidth]));
+  assign target_position = leading_one(cfg_i.agc_target);
   assign agc_target_sum = $signed(
       {{(AgcErrWidth - AgcTargetWidth - LanesLog2) {1'b0}}, cfg_i.agc_target, LanesLog2'(0)}
   );

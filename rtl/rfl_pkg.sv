@@ -61,6 +61,8 @@ package rfl_pkg;
   localparam int unsigned AdcWidth        = 6;
   localparam int unsigned SampleWidth     = 8;
   localparam int unsigned YWidth          = 8;
+  localparam int unsigned TrimWidth       = 16;
+  localparam int unsigned TrimFracWidth   = 8;
   localparam int unsigned TapWidth        = 10;
   localparam int unsigned LlrWidth        = 6;
   localparam int unsigned MaxTaps         = 16;

@@ -147,16 +147,17 @@ module rfl_rdc
   // Frontend
   // ===========================================================================
 
-  logic                                   fe_valid;
-  logic      [Lanes-1:0][SampleWidth-1:0] fe_data;
-  rfl_side_t                              fe_side;
-  logic                                   ta_event;
+  logic                                       fe_valid;
+  logic      [    Lanes-1:0][SampleWidth-1:0] fe_data;
+  rfl_side_t                                  fe_side;
+  logic                                       ta_event;
 
-  logic                                   eq_valid;
-  logic      [Lanes-1:0][     YWidth-1:0] eq_y;
-  logic      [Lanes-1:0][     YWidth-1:0] eq_yhat;
-  logic      [Lanes-1:0][     YWidth-1:0] eq_err;
-  rfl_side_t                              eq_side;
+  logic                                       eq_valid;
+  logic      [    Lanes-1:0][     YWidth-1:0] eq_y;
+  logic      [    Lanes-1:0][     YWidth-1:0] eq_yhat;
+  logic      [    Lanes-1:0][     YWidth-1:0] eq_err;
+  logic      [TrimWidth-1:0]                  eq_trim;
+  rfl_side_t                                  eq_side;
 
   rfl_frontend #(
       .Cfg(Cfg)
@@ -169,6 +170,7 @@ module rfl_rdc
       .eq_valid_i(eq_valid),
       .eq_err_i  (eq_err),
       .eq_yhat_i (eq_yhat),
+      .eq_trim_i (eq_trim),
       .eq_side_i (eq_side),
       .valid_o   (fe_valid),
       .data_o    (fe_data),
@@ -223,6 +225,7 @@ module rfl_rdc
       .y_o     (eq_y),
       .yhat_o  (eq_yhat),
       .err_o   (eq_err),
+      .trim_o  (eq_trim),
       .side_o  (eq_side),
       .taps_o  (taps)
   );

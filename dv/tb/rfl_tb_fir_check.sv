@@ -10,6 +10,7 @@ module rfl_tb_fir_check #(
   input logic                                                     rst_ni,
   input logic                                                     valid_i,
   input logic [Lanes-1:0][rfl_pkg::SampleWidth-1:0]               data_i,
+  input logic [rfl_pkg::TrimWidth-1:0]                            trim_i,
   input logic                                                     valid_o,
   input logic [Lanes-1:0][rfl_pkg::YWidth-1:0]                    y_o,
   input logic [rfl_pkg::MaxTaps-1:0][rfl_pkg::TapWidth-1:0]       taps_o
@@ -39,11 +40,12 @@ module rfl_tb_fir_check #(
   logic [rfl_pkg::MaxTaps-1:0][rfl_pkg::TapWidth-1:0] taps_q;
   fir_word_t expected[$];
 
-  // y[n] = sat8(floor((sum of w_i x[n-i] + 128) / 256)), taps in signed 2.8
-  function automatic bit [7:0] fir_out(int n);
+  // y[n] = sat8(floor((sum of w_i x[n-i] + 128 - c) / 256)), taps in signed 2.8 and the
+  // equalizer's DC trim c of the word in Q8.8
+  function automatic bit [7:0] fir_out(int n, longint trim);
     longint sum;
     longint value;
-    sum = 128;
+    sum = 128 - trim;
     for (int i = 0; i < int'(Taps); i++)
       sum += longint'($signed(taps_o[i])) * longint'(samples[n-i]);
     value = sum >>> 8;
@@ -75,7 +77,8 @@ module rfl_tb_fir_check #(
         for (int lane = 0; lane < int'(Lanes); lane++) samples.push_back(int'($signed(data_i[lane])));
         word.clock = clock;
         for (int lane = 0; lane < int'(Lanes); lane++)
-          word.y[lane] = words_seen >= HistWords ? fir_out(samples.size() - int'(Lanes) + lane) : 8'h0;
+          word.y[lane] = words_seen >= HistWords ? fir_out(samples.size() - int'(Lanes) + lane,
+                                                         longint'($signed(trim_i))) : 8'h0;
         if (words_seen < HistWords) word.clock = -1;
         while (samples.size() > int'(Lanes) * (HistWords + 1)) void'(samples.pop_front());
         words_seen++;
@@ -113,6 +116,7 @@ bind rfl_equalizer rfl_tb_fir_check #(
   .rst_ni (rst_ni),
   .valid_i(valid_i),
   .data_i (data_i),
+  .trim_i (trim_used),
   .valid_o(valid_o),
   .y_o    (y_o),
   .taps_o (taps_o)
