@@ -251,7 +251,8 @@ frontend, timing       sample, 8 bits        every cycle  DC corrected, gain app
 timing, equalizer      interpolant, 8 bits   gaps at ω>1  repacked to P per word
 equalizer, sova        y, 8 bits             follows in
 equalizer, timing      y, ŷ, 8 bits each     follows in   phase detector
-equalizer, frontend    e, ŷ, 8 bits each     follows in   decision-directed DC and AGC
+equalizer, frontend    e, ŷ, 8 bits each,    follows in   decision-directed DC and AGC
+                       DC trim, 16 bits
 sova, framer           LLR, 6 bits           follows in   bits out equal bits in
 =====================  ====================  ===========  ===============================
 
@@ -541,13 +542,23 @@ registers. Unit notes give the internal arithmetic in full.
 -----------------------
 
 The FIR output for sample n of the timing unit's output stream is
-y[n] = sat8(floor((Σ w_i·x[n-i] + 128) / 256)) over the N taps, with the taps
-in signed 2.8. The taps are loaded from FIR_TAP at ``rst_ni`` (reset values), at
-the capture of every read, and on CTRL.FIR_RELOAD from the values captured at
-the last read start. LMS adapts every tap except the held taps C - 1, C and
+y[n] = sat8(floor((Σ w_i·x[n-i] + 128 - c) / 256)) over the N taps, with the
+taps in signed 2.8 and c the equalizer's DC trim in signed Q8.8 Y LSBs. The
+taps are loaded from FIR_TAP at ``rst_ni`` (reset values), at the capture of
+every read, and on CTRL.FIR_RELOAD from the values captured at the last read
+start. LMS adapts every tap except the held taps C - 1, C and
 C + 1 (C = N/2 - 1), from ACQ_LMS bits after the gate rise, outside the
 preamble and while ``ta`` is clear. The slicer gives ŷ, the nearest of the
 eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
+
+The DC estimate of the frontend starts each read at 0. Over the first
+ACQ_TRACK bits it follows the word mean of the frontend input with
+DC_CTRL.MU_PRE. For the rest of the fragment it follows the word mean of
+e + c/2 with DC_CTRL.MU_DD. The trim c starts each read at 0 and, outside the
+preamble, adds the word mean of e, limited to ±4, times 2^-4 per word, a
+fixed gain. Both hold while ``ta`` is set. With 3 LSB of DC and a
+sine baseline wander of 3 LSB and a period of 4,096 T or 8,192 T, a
+32,768-bit sector at 30 dB has no bit error.
 
 The gain starts each read at AGC_CTRL.GAIN_INIT. Over the first ACQ_TRACK
 bits it drives the mean y² of the frontend output towards AGC_TARGET, with

@@ -73,6 +73,7 @@ module rfl_equalizer
   localparam int unsigned ErrHalfWidth   = YWidth + 2;
   localparam int unsigned ErrSumWidth    = YWidth + 3;
   localparam int unsigned TrimGainShift  = 4;
+  localparam int unsigned TrimErrMean    = 4;
   localparam int unsigned TrimStepShift  = TrimFracWidth + TrimExtraWidth - LaneBits - TrimGainShift;
 
   localparam int unsigned          HoldWidth      = 3;
@@ -90,6 +91,7 @@ module rfl_equalizer
   localparam logic signed [TapSumWidth-1:0]  TapAccMin  = -TapAccMax - TapSumWidth'(1);
   localparam logic signed [TrimSumWidth-1:0] TrimMax    = TrimSumWidth'(2 ** (TrimAccWidth - 1) - 1);
   localparam logic signed [TrimSumWidth-1:0] TrimMin    = -TrimMax - TrimSumWidth'(1);
+  localparam logic signed [ErrSumWidth-1:0]  TrimErrMax = ErrSumWidth'(TrimErrMean * Lanes);
   // verilog_format: on
 
   typedef logic signed [SampleWidth-1:0] sample_t;
@@ -527,9 +529,8 @@ module rfl_equalizer
   // DC trim: word error
   // ===========================================================================
 
-  // The trim removes what the frontend DC loop has not yet followed. That loop closes through
-  // the timing unit's delay line, about 33 clocks, and lags a fast baseline drift, while this
-  // one closes in 8 clocks.
+  // The trim takes up the DC that the frontend's data loop has not yet followed. That loop
+  // closes through the timing unit's delay line in about 33 clocks, this one in 8.
   y_t [TreeLanes-1:0] err_lane;
   err_half_t [1:0] err_half_q;
   logic trim_adapt;
@@ -557,6 +558,7 @@ module rfl_equalizer
   // ===========================================================================
 
   logic signed [ErrSumWidth-1:0] err_sum;
+  logic signed [ErrSumWidth-1:0] err_clamped;
   logic signed [TrimSumWidth-1:0] trim_step_q;
   logic signed [TrimSumWidth-1:0] trim_sum;
   logic trim_valid_s2_q;
@@ -565,8 +567,19 @@ module rfl_equalizer
 
   assign err_sum = ErrSumWidth'(err_half_q[0]) + ErrSumWidth'(err_half_q[1]);
 
+  // The word mean of e is limited to 4 Y LSB. The words at the start of an asperity reach the
+  // trim before ta is set, and the limit keeps them from moving it far.
+  always_comb begin
+    err_clamped = err_sum;
+    if (err_sum > TrimErrMax) begin
+      err_clamped = TrimErrMax;
+    end else if (err_sum < -TrimErrMax) begin
+      err_clamped = -TrimErrMax;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    trim_step_q <= TrimSumWidth'(err_sum) <<< TrimStepShift;
+    trim_step_q <= TrimSumWidth'(err_clamped) <<< TrimStepShift;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -63,7 +63,7 @@ module rfl_frontend
   localparam int unsigned DcLaneWidth  = YWidth + DiffFracWidth;
   localparam int unsigned DcHalfWidth  = DcLaneWidth + 2;
   localparam int unsigned DcErrorWidth = DcLaneWidth + 4;
-  localparam int unsigned TrimShift    = TrimFracWidth - DiffFracWidth;
+  localparam int unsigned TrimShift    = TrimFracWidth - DiffFracWidth + 1;
   localparam int unsigned DcStepShift  = DcFracWidth - DiffFracWidth - LanesLog2;
   localparam int unsigned TaLimitWidth = DcErrorWidth + 1;
 
@@ -360,8 +360,9 @@ module rfl_frontend
   logic dc_pre_s3_q;
 
   assign diff_sum = DcErrorWidth'(diff_half_q[0]) + DcErrorWidth'(diff_half_q[1]);
-  // The equalizer error is taken before the equalizer's own DC trim, so this loop keeps the
-  // response it has without the trim, and the trim only takes up its lag.
+  // Half of the equalizer's DC trim is added back to its error. The frontend then takes over
+  // whatever DC the trim holds, while after an asperity, when the slicer errs and e is
+  // compressed, the trim can only add half of its value to the error seen here.
   assign err_sum  = DcErrorWidth'(err_half_q[0]) + DcErrorWidth'(err_half_q[1])
                   + (DcErrorWidth'(eq_trim_s2_q >>> TrimShift) <<< LanesLog2);
   assign ta_limit = $signed(TaLimitWidth'({cfg_i.ta_thresh, DiffFracWidth'(0)}) << LanesLog2);
