@@ -70,7 +70,7 @@ and period N·T is followed with an error at the slicer of about
 A·(2πP / N)·2^MU_DD Y LSB, independent of K. For 3 LSB over 4,096 T that is
 2.4 Y LSB against a decision margin of 8, and a scratch trace showed the
 word mean of e swinging by that much. With this loop alone, case wander_fast
-fails with short bursts of bit errors and no timing slip (section 2.6).
+fails with short bursts of bit errors and no timing slip (section 2.7).
 Doubling the data gain made it worse (1,402 errors in wander_fast, and 1,024
 in wander_b), so a faster drift needs a shorter round trip rather than a
 larger MU_DD.
@@ -223,8 +223,8 @@ A step is applied only while ``ta`` of the word in stage 3 is clear, so both
 loops hold while ``ta`` is set and outside ``rg``. The equalizer feedback
 (``eq_valid_i``, ``eq_err_i``, ``eq_yhat_i``, ``eq_trim_i`` and
 ``eq_side_i``) is registered once, and y = ŷ + e is formed in front of that
-register. The trim is delayed one more clock to meet the half-word sums of e. The sum is exact in
-eight bits because e = y - ŷ. A feedback word is usable when it is valid and its sideband has ``rg``
+register. The sum is exact in eight bits because e = y - ŷ. The trim is
+delayed one more clock to meet the half-word sums of e. A feedback word is usable when it is valid and its sideband has ``rg``
 set and ``pre`` and ``ta`` clear. The same registered feedback word feeds the
 DC sum and the AGC products in the same clock. Words whose frontend side is
 in the preamble never use feedback, so a preamble and the tail of the previous
@@ -404,8 +404,8 @@ word whose output has ``rg`` set and ``pre`` and ``ta`` clear adds a step of
   clamp(Σ e, ±4P) / (16·P)
 
 which is the word mean of e, limited to ±4 Y LSB, times 2^-4. The gain is
-fixed. The limit matters at the start of an asperity, whose first words reach
-the trim before ``ta`` is set. The word that starts a read is filtered with
+fixed. The limit is meant for the start of an asperity, whose first words
+reach the trim before ``ta`` is set. The word that starts a read is filtered with
 c = 0, and the accumulator loads 0 in the same clock. Steps from words that
 were in the pipeline at that moment are dropped for 6 clocks. ``trim_o``
 carries the trim of each output word, aligned with ``err_o``, for the
