@@ -556,7 +556,8 @@ ACQ_TRACK bits it follows the word mean of the frontend input with
 DC_CTRL.MU_PRE. For the rest of the fragment it follows the word mean of
 e + c/2 with DC_CTRL.MU_DD. The trim c starts each read at 0 and, outside the
 preamble, adds the word mean of e, limited to ±4, times 2^-4 per word, a
-fixed gain. Both hold while ``ta`` is set. With 3 LSB of DC and a
+fixed gain. Both hold while ``ta`` is set, and the trim holds for 255 more
+words after the last word with ``ta``. With 3 LSB of DC and a
 sine baseline wander of 3 LSB and a period of 4,096 T or 8,192 T, a
 32,768-bit sector at 30 dB has no bit error.
 

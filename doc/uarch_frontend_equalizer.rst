@@ -405,7 +405,9 @@ word whose output has ``rg`` set and ``pre`` and ``ta`` clear adds a step of
 
 which is the word mean of e, limited to ±4 Y LSB, times 2^-4. The gain is
 fixed. The limit is meant for the start of an asperity, whose first words
-reach the trim before ``ta`` is set. The word that starts a read is filtered with
+reach the trim before ``ta`` is set. After a word with ``ta`` the trim rests
+for 255 valid words, so the frontend recovers from the asperity on its own
+error while the slicer still errs. The word that starts a read is filtered with
 c = 0, and the accumulator loads 0 in the same clock. Steps from words that
 were in the pipeline at that moment are dropped for 6 clocks. ``trim_o``
 carries the trim of each output word, aligned with ``err_o``, for the
@@ -495,3 +497,8 @@ Share a   Trim gain      wander_6lsb  wander_2k   Asperity cases
 1/2       2^-4           0            435         7 of 7 pass
 1         2^-4           0            10,442      1 of 3 pass
 ========  =============  ===========  ==========  ===================
+
+These rows predate the rest after an asperity. Without the rest, cases ta
+and events_ta also failed on the 4-lane build, with about 1,700 bit errors
+each after the asperity, where the RTL before the trim passes them. With the
+rest they pass (make test-top LANES=4 TB_ONLY="ta events_ta ta_erase").

@@ -80,6 +80,8 @@ module rfl_equalizer
   localparam logic [HoldWidth-1:0] LmsHoldClocks  = 3'd6;
   localparam logic [HoldWidth-1:0] TrimHoldClocks = 3'd6;
 
+  localparam int unsigned RestWidth = 8;
+
   localparam rfl_run_cfg_t CfgReset = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
 
   localparam logic signed [RoundedWidth-1:0] YMax       = RoundedWidth'(127);
@@ -533,6 +535,7 @@ module rfl_equalizer
   // closes through the timing unit's delay line in about 33 clocks, this one in 8.
   y_t [TreeLanes-1:0] err_lane;
   err_half_t [1:0] err_half_q;
+  logic [RestWidth-1:0] trim_rest_q;
   logic trim_adapt;
   logic trim_valid_s1_q;
 
@@ -544,7 +547,21 @@ module rfl_equalizer
     end
   end
 
-  assign trim_adapt = valid_o & side_o.rg & ~side_o.pre & ~side_o.ta;
+  assign trim_adapt = valid_o & side_o.rg & ~side_o.pre & ~side_o.ta & (trim_rest_q == '0);
+
+  // The trim rests for 255 words after an asperity, so the frontend recovers on its own error
+  // while the slicer still errs, as it does without the trim.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_rest_q <= '0;
+    end else if (read_start) begin
+      trim_rest_q <= '0;
+    end else if (valid_o & side_o.ta) begin
+      trim_rest_q <= '1;
+    end else if (valid_o & (trim_rest_q != '0)) begin
+      trim_rest_q <= trim_rest_q - RestWidth'(1);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < 2; h++) begin
