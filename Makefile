@@ -78,7 +78,7 @@ test-header:
 # acquisition cases on the 4-lane build as well
 PARAM_BUILDS := $(filter-out 8_12_32,$(BUILDS))
 PARAM_CASES  := main_4k main_32k split
-NARROW_CASES := no_desc rst_chan offset_plus offset_minus
+NARROW_CASES := no_desc rst_chan offset_plus offset_minus ta events_ta
 
 TESTS += test-builds
 
