@@ -725,14 +725,18 @@ Variable            Meaning
 The last run of ``make mutants``, with ``MUTANTS_SLOTS=3`` on the present
 RTL, gave the results below. Rows m11, m23, m25 and m30 left the table
 because their lines were rewritten, and m31 to m34 were drawn in their
-place. Every other row still names its line.
+place. Every other row still names its line. After that run the equalizer's
+DC trim rewrote the line of m02, which left the table, and m35 was drawn in
+its place (``draw.sh riffle-6 0 1 equalizer``). It turns ``>>>`` into ``>>``
+ahead of a truncation that keeps none of the shifted-in bits, and the
+equivalence run proved it equivalent (``make mutants MUTANTS_ONLY=m35``).
 
 ==========  =====================================================
 Status      Rows
 ==========  =====================================================
-killed      m01, m02, m05 to m07, m09, m10, m12 to m22, m24,
+killed      m01, m05 to m07, m09, m10, m12 to m22, m24,
             m26 to m29, m31, m34
-equivalent  m03, m04, m08
+equivalent  m03, m04, m08, m35
 waived      m32, m33
 ==========  =====================================================
 
