@@ -18,6 +18,9 @@ module rfl_tim_pd
     input  logic                                                     eq_valid_i,
     input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_y_i,
     input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_yhat_i,
+    input  logic signed [                   TargetWidth-1:0]             g0_i,
+    input  logic signed [                   TargetWidth-1:0]             g1_i,
+    input  logic signed [                   TargetWidth-1:0]             g2_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only rg, rise and ta matter here
     input  rfl_side_t                                                eq_side_i,
@@ -38,11 +41,19 @@ module rfl_tim_pd
   localparam int unsigned ErrWidth = ProdWidth + $clog2(Lanes) + 2;
   localparam int unsigned IndexWidth = 12;
   localparam int unsigned IndexMax = 2 ** IndexWidth - 1;
+  localparam int unsigned Levels = 4;
+  localparam int unsigned LevelWidth = TargetWidth + 2;
+  localparam int unsigned MagWidth = TargetWidth + 1;
+  localparam int unsigned AbsWidth = YWidth + 1;
+  localparam int unsigned MirrorWidth = AbsWidth + 2;
 
   typedef logic signed [YWidth-1:0] y_t;
   typedef logic signed [ProdWidth-1:0] prod_t;
   typedef logic signed [PairWidth-1:0] pair_t;
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [MagWidth-1:0] mag_t;
+  typedef logic [AbsWidth-1:0] abs_t;
+  typedef logic signed [MirrorWidth-1:0] mirror_t;
 
   // ===========================================================================
   // Blanking
@@ -92,6 +103,69 @@ module rfl_tim_pd
   end
 
   // ===========================================================================
+  // Level magnitudes
+  // ===========================================================================
+
+  logic [Levels-1:0][LevelWidth-1:0] level_sum;
+  mag_t [Levels-1:0]                 mag_q;
+
+  always_comb begin
+    level_sum[0] = LevelWidth'(g0_i) + LevelWidth'(g1_i) + LevelWidth'(g2_i);
+    level_sum[1] = LevelWidth'(g0_i) + LevelWidth'(g1_i) - LevelWidth'(g2_i);
+    level_sum[2] = LevelWidth'(g0_i) - LevelWidth'(g1_i) + LevelWidth'(g2_i);
+    level_sum[3] = -LevelWidth'(g0_i) + LevelWidth'(g1_i) + LevelWidth'(g2_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_q <= '0;
+    end else begin
+      for (int k = 0; k < Levels; k++) begin
+        mag_q[k] <= MagWidth'($unsigned(
+            $signed(level_sum[k]) < 0 ? -$signed(level_sum[k]) : $signed(level_sum[k])
+        ));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decisions at ties
+  // ===========================================================================
+
+  // The slicer gives a y exactly between two level magnitudes the smaller
+  // one. On the integer y this happens in a few percent of the samples and
+  // cuts the detector gain by about a fifth, so the phase runs further from
+  // the bit centre on a frequency error and the loop can slip. Such a tie
+  // takes the midpoint (y itself) as its decision here, which is the mean of
+  // the two choices and restores the S-curve of an unquantized slicer.
+  y_t [Lanes-1:0] decision;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_tie
+    abs_t    y_abs;
+    abs_t    yhat_abs;
+    mirror_t mirror;
+    logic    tie;
+
+    assign y_abs = $unsigned(
+        $signed(eq_y_i[l]) < 0 ? -AbsWidth'($signed(eq_y_i[l])) : AbsWidth'($signed(eq_y_i[l]))
+    );
+    assign yhat_abs = $unsigned(
+        $signed(eq_yhat_i[l]) < 0 ? -AbsWidth'($signed(eq_yhat_i[l])) : AbsWidth'($signed(eq_yhat_i[l]))
+    );
+    assign mirror = $signed({1'b0, y_abs, 1'b0}) - $signed(MirrorWidth'(yhat_abs));
+
+    always_comb begin
+      tie = 1'b0;
+      for (int k = 0; k < Levels; k++) begin
+        tie = tie | (mirror == $signed(MirrorWidth'(mag_q[k])));
+      end
+      tie = tie & (y_abs > yhat_abs);
+    end
+
+    assign decision[l] = tie ? y_t'(eq_y_i[l]) : y_t'(eq_yhat_i[l]);
+  end
+
+  // ===========================================================================
   // Stage 1: products
   // ===========================================================================
 
@@ -106,16 +180,16 @@ module rfl_tim_pd
   always_ff @(posedge clk_i) begin
     if (eq_valid_i) begin
       last_y_q    <= y_t'(eq_y_i[Lanes-1]);
-      last_yhat_q <= y_t'(eq_yhat_i[Lanes-1]);
+      last_yhat_q <= decision[Lanes-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
     prod_a_q[0] <= y_t'(eq_y_i[0]) * last_yhat_q;
-    prod_b_q[0] <= last_y_q * y_t'(eq_yhat_i[0]);
+    prod_b_q[0] <= last_y_q * decision[0];
     for (int k = 1; k < Lanes; k++) begin
-      prod_a_q[k] <= y_t'(eq_y_i[k]) * y_t'(eq_yhat_i[k-1]);
-      prod_b_q[k] <= y_t'(eq_y_i[k-1]) * y_t'(eq_yhat_i[k]);
+      prod_a_q[k] <= y_t'(eq_y_i[k]) * decision[k-1];
+      prod_b_q[k] <= y_t'(eq_y_i[k-1]) * decision[k];
     end
   end
 

@@ -16,6 +16,7 @@ module tb_timing;
   localparam int unsigned Outs = Lanes + 1;
   localparam int EqLatency = 5;
   localparam int LatencyBudget = 18;
+  localparam int PdLatency = 3;
   localparam longint One = 64'sd1 <<< 24;
 
   // Sampling phase limits in bit periods
@@ -226,14 +227,40 @@ module tb_timing;
   int feed_index = 0;
   int latency_from = -1;
 
+  // Slicer of the equalizer: the sign of y and the nearest level magnitude,
+  // the smaller one at a tie
   function automatic int slice(int y);
-    int level = -(G0 + G1 + G2);
-    int best = level;
+    int magnitude = y < 0 ? -y : y;
+    int best = -1;
     for (int a = 0; a < 8; a++) begin
-      level = ((a & 4) != 0 ? G0 : -G0) + ((a & 2) != 0 ? G1 : -G1) + ((a & 1) != 0 ? G2 : -G2);
-      if ((y - level) * (y - level) < (y - best) * (y - best)) best = level;
+      int level = ((a & 4) != 0 ? G0 : -G0) + ((a & 2) != 0 ? G1 : -G1) + ((a & 1) != 0 ? G2 : -G2);
+      int candidate = level < 0 ? -level : level;
+      int distance = magnitude > candidate ? magnitude - candidate : candidate - magnitude;
+      int best_distance = magnitude > best ? magnitude - best : best - magnitude;
+      if (best < 0 || distance < best_distance || (distance == best_distance && candidate < best))
+        best = candidate;
     end
-    return best;
+    return y < 0 ? -best : best;
+  endfunction
+
+  // Decision used by the phase detector: a y exactly midway between two
+  // different levels stands for itself, any other y takes the slicer's level
+  function automatic int pd_decision(int y, int yhat);
+    int nearest = 1 << 20;
+    int found = 0;
+    int first_level = 0;
+    for (int a = 0; a < 8; a++) begin
+      int level = ((a & 4) != 0 ? G0 : -G0) + ((a & 2) != 0 ? G1 : -G1) + ((a & 1) != 0 ? G2 : -G2);
+      int distance = y > level ? y - level : level - y;
+      if (distance < nearest) begin
+        nearest     = distance;
+        found       = 1;
+        first_level = level;
+      end else if (distance == nearest && level != first_level) begin
+        found++;
+      end
+    end
+    return found > 1 ? y : yhat;
   endfunction
 
   // ===========================================================================
@@ -260,11 +287,20 @@ module tb_timing;
   longint last_bit = 0;
   bit     last_bit_known = 0;
   real    preset_offset = 0.0;
+  int     tie_period = 0;
   int     settle_cycles = SettleCycles;
   real    max_err_pull = 0.0;
   int     rate_errs = 0;
   bit     overflowed = 0;
   int     gear_word = -1;
+  int     pd_last_y = 0;
+  int     pd_last_decision = 0;
+  int     pd_ref_cycle                 [$];
+  longint pd_ref_value                 [$];
+  bit     pd_ref_tie                   [$];
+  int     pd_checked = 0;
+  int     pd_mismatches = 0;
+  int     pd_ties = 0;
   int     gear_fed = -1;
   int     gear_errors = 0;
   int     gear_acq_words = 0;
@@ -280,6 +316,28 @@ module tb_timing;
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
+
+      // Phase detector word sums against the reference
+      while (pd_ref_cycle.size() > 0 && pd_ref_cycle[0] < cycle - PdLatency) begin
+        void'(pd_ref_cycle.pop_front());
+        void'(pd_ref_value.pop_front());
+        void'(pd_ref_tie.pop_front());
+      end
+      if (u_dut.u_pd.err_valid_o) begin
+        if (pd_ref_cycle.size() == 0 || pd_ref_cycle[0] != cycle - PdLatency) begin
+          fail("phase detector output with no equalizer word behind it");
+        end else begin
+          pd_checked++;
+          if (pd_ref_tie[0]) pd_ties++;
+          if (longint'(u_dut.u_pd.err_o) != pd_ref_value[0]) begin
+            pd_mismatches++;
+            if (pd_mismatches < 5) begin
+              fail($sformatf("phase detector sum %0d, expected %0d", u_dut.u_pd.err_o,
+                             pd_ref_value[0]));
+            end
+          end
+        end
+      end
 
       // NCO instants
       if (u_dut.u_nco.valid_i) begin
@@ -417,6 +475,16 @@ module tb_timing;
         end
         if (w.valid) begin
           eq_index++;
+          // Move one sample onto the midpoint above its level, where the
+          // slicer has a tie
+          if (tie_period > 0 && !ideal_eq && eq_index % tie_period == 0) begin
+            automatic int lane = (eq_index / tie_period) % Lanes;
+            automatic int yhat = int'($signed(eq_yhat[lane]));
+            automatic int y = yhat >= G0 + G1 + G2 ? yhat - G0 :
+                              yhat <= -(G0 + G1 + G2) ? yhat + G0 : yhat + G0;
+            eq_y[lane]    = YWidth'(y);
+            eq_yhat[lane] = YWidth'(slice(y));
+          end
           // Disturb one lane whose neighbours differ, so the PD sum is not zero
           if (eq_index == marked_word + 1 && marked_word >= 0) begin
             for (int j = 1; j < Lanes - 1; j++) begin
@@ -425,6 +493,23 @@ module tb_timing;
                 break;
               end
             end
+          end
+
+          begin
+            automatic longint sum = 0;
+            automatic bit tie = 0;
+            for (int j = 0; j < Lanes; j++) begin
+              automatic int y = int'($signed(eq_y[j]));
+              automatic int yhat = int'($signed(eq_yhat[j]));
+              automatic int decision = pd_decision(y, yhat);
+              if (decision != yhat) tie = 1;
+              sum += longint'(y * pd_last_decision - pd_last_y * decision);
+              pd_last_y        = y;
+              pd_last_decision = decision;
+            end
+            pd_ref_cycle.push_back(cycle);
+            pd_ref_value.push_back(sum);
+            pd_ref_tie.push_back(tie);
           end
         end
       end else begin
@@ -467,6 +552,11 @@ module tb_timing;
     bits.delete();
     jump_cycles.delete();
     omega_changes.delete();
+    pd_ref_cycle.delete();
+    pd_ref_value.delete();
+    pd_ref_tie.delete();
+    pd_last_y        = 0;
+    pd_last_decision = 0;
     cycle          = 0;
     nco_words      = 0;
     feed_index     = 0;
@@ -676,6 +766,15 @@ module tb_timing;
     preset_offset = 0.0;
     settle_cycles = SettleCycles;
 
+    // Slicer ties in the words the loop uses
+    tie_period = 16;
+    test_zps(0.25, 1.0, 320, 1600, 0);
+    tie_period = 0;
+
+    $display("phase detector: %0d word sums checked, %0d mismatches, %0d with a slicer tie", pd_checked,
+             pd_mismatches, pd_ties);
+    if (pd_checked < 1000) fail("too few phase detector sums checked");
+    if (pd_ties == 0) fail("no slicer tie reached the phase detector");
     if (errors != 0) $fatal(1, "tb_timing: %0d errors", errors);
     $display("tb_timing: PASS");
     $finish;
