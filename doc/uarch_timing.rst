@@ -55,8 +55,8 @@ Port            Dir  Type                          Description
 ==============  ===  ============================  ==============================================
 
 ``valid_i`` must be high in every cycle after reset, which an assertion
-checks. The loop filter, ZPS and lock detector use only the fields of
-``cfg_i`` named in section 3.
+checks. The phase detector, loop filter, ZPS and lock detector use only the
+fields of ``cfg_i`` named in section 3.
 
 3. Arithmetic
 =============
@@ -135,6 +135,19 @@ word is settled when it and the word before it hold only instants produced
 from the jump on (section 3.8). The first settled word of a fragment is
 counted from ``rise`` at the output, and returning equalizer words are
 counted from their own ``rise``, so the blanking needs no tag on the word.
+
+The detector does not take the slicer decision as it is when y lies
+exactly midway between two level magnitudes. The slicer gives such a y the
+smaller magnitude. Because y is an integer and the levels of the reset
+target are multiples of 16, this happens to about 4 % of the samples at
+23 dB, and the bias toward the smaller level cuts the slope of the S-curve
+by about a fifth and its value at 0.3 T by almost half (section 8.5 of the
+acquisition note). A lane is a tie when ``|y| > |ŷ|`` and ``2|y| - |ŷ|``
+equals one of the four level magnitudes ``|G0 + G1 + G2|``,
+``|G0 + G1 - G2|``, ``|G0 - G1 + G2|`` and ``|-G0 + G1 + G2|``. A tie takes
+y itself as its decision in both of its products, which is the mean of the
+two levels it lies between. The magnitudes are registered from ``cfg_i``,
+and the tie test sits in front of the products, so it adds no latency.
 
 3.6 Loop filter
 ---------------
@@ -343,6 +356,10 @@ Pull-in of a preset forced ±750 ppm off         no slip, peak 0.15 T, within 0.
 Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
 Gear steps, every closed-loop run               gains of every used word, acquisition,
                                                 intermediate and tracking gains used
+Phase detector, every used word                 word sum bit-exact against a reference
+                                                with the tie rule of section 3.5, 4,026
+                                                sums, 13 with a tie (ties injected in
+                                                one run)
 Loop latency                                    16 cycles, budget 18
 ==============================================  ============================================
 

@@ -18,9 +18,9 @@ module rfl_tim_pd
     input  logic                                                     eq_valid_i,
     input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_y_i,
     input  logic        [                 Cfg.lanes-1:0][YWidth-1:0] eq_yhat_i,
-    input  logic signed [                   TargetWidth-1:0]             g0_i,
-    input  logic signed [                   TargetWidth-1:0]             g1_i,
-    input  logic signed [                   TargetWidth-1:0]             g2_i,
+    input  logic signed [               TargetWidth-1:0]             g0_i,
+    input  logic signed [               TargetWidth-1:0]             g1_i,
+    input  logic signed [               TargetWidth-1:0]             g2_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only rg, rise and ta matter here
     input  rfl_side_t                                                eq_side_i,
@@ -54,6 +54,18 @@ module rfl_tim_pd
   typedef logic [MagWidth-1:0] mag_t;
   typedef logic [AbsWidth-1:0] abs_t;
   typedef logic signed [MirrorWidth-1:0] mirror_t;
+
+  function automatic abs_t magnitude(y_t value);
+    logic signed [AbsWidth-1:0] wide;
+    wide = AbsWidth'(value);
+    return abs_t'(wide < 0 ? -wide : wide);
+  endfunction
+
+  function automatic mag_t level_magnitude(logic [LevelWidth-1:0] level);
+    logic signed [LevelWidth-1:0] value;
+    value = $signed(level);
+    return mag_t'(value < 0 ? -value : value);
+  endfunction
 
   // ===========================================================================
   // Blanking
@@ -121,9 +133,7 @@ module rfl_tim_pd
       mag_q <= '0;
     end else begin
       for (int k = 0; k < Levels; k++) begin
-        mag_q[k] <= MagWidth'($unsigned(
-            $signed(level_sum[k]) < 0 ? -$signed(level_sum[k]) : $signed(level_sum[k])
-        ));
+        mag_q[k] <= level_magnitude(level_sum[k]);
       end
     end
   end
@@ -146,12 +156,8 @@ module rfl_tim_pd
     mirror_t mirror;
     logic    tie;
 
-    assign y_abs = $unsigned(
-        $signed(eq_y_i[l]) < 0 ? -AbsWidth'($signed(eq_y_i[l])) : AbsWidth'($signed(eq_y_i[l]))
-    );
-    assign yhat_abs = $unsigned(
-        $signed(eq_yhat_i[l]) < 0 ? -AbsWidth'($signed(eq_yhat_i[l])) : AbsWidth'($signed(eq_yhat_i[l]))
-    );
+    assign y_abs    = magnitude(y_t'(eq_y_i[l]));
+    assign yhat_abs = magnitude(y_t'(eq_yhat_i[l]));
     assign mirror = $signed({1'b0, y_abs, 1'b0}) - $signed(MirrorWidth'(yhat_abs));
 
     always_comb begin
