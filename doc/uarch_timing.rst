@@ -141,8 +141,8 @@ exactly midway between two level magnitudes. The slicer gives such a y the
 smaller magnitude. Because y is an integer and the levels of the reset
 target are multiples of 16, this happens to about 4 % of the samples at
 23 dB, and the bias toward the smaller level cuts the slope of the S-curve
-by about a fifth and its value at 0.3 T by almost half (section 8.5 of the
-acquisition note). A lane is a tie when ``|y| > |ŷ|`` and ``2|y| - |ŷ|``
+by about a fifth and its value at 0.3 T by a third to a half (section 8.5
+of the Timing Acquisition Note). A lane is a tie when ``|y| > |ŷ|`` and ``2|y| - |ŷ|``
 equals one of the four level magnitudes ``|G0 + G1 + G2|``,
 ``|G0 + G1 - G2|``, ``|G0 - G1 + G2|`` and ``|-G0 + G1 + G2|``. A tie takes
 y itself as its decision in both of its products, which is the mean of the
