@@ -1,0 +1,93 @@
+# =============================================================================
+# gls.mk : gate-level runs of the synthesized netlist
+# =============================================================================
+
+GLS_NETLIST   ?= $(SYNTH_RESULTS)/1_2_yosys.v
+GLS_DIR       := $(BUILD)/gls
+GLS_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS      = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+GLS_CASE      ?= main_4k
+
+GLS_RESET_TB  := dv/gls/rfl_gls_reset_tb.sv
+GLS_RESET_BIN := $(GLS_DIR)/reset/rfl_gls_reset.vvp
+
+GLS_TB_DIR     = $(GLS_DIR)/$(if $(GLS_WHOLE),tb_block,tb_units)
+GLS_TB_BIN    := $(GLS_TB_DIR)/obj/rfl_tb
+GLS_PKGS      := rtl/rfl_pkg.sv rtl/rfl_reg_pkg.sv rtl/rfl_sova_pkg.sv
+
+# Units run as gates inside the RTL top, or rfl_rdc for the whole netlist
+GLS_UNITS     ?= rfl_frontend rfl_equalizer rfl_framer rfl_outbuf rfl_sequencer \
+                 rfl_regs_file rfl_regs_counters rfl_regs_snapshot
+GLS_WHOLE     := $(filter rfl_rdc,$(GLS_UNITS))
+GLS_UNITS_V   := $(GLS_DIR)/units_netlist.v
+GLS_TOP_V     := $(GLS_DIR)/rfl_rdc_netlist.v
+GLS_RTL       := $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GLS_UNITS))),$(shell cat $(RTL_F)))
+GLS_SOURCES   := $(if $(GLS_WHOLE), \
+                   $(GLS_PKGS) dv/gls/rfl_rdc_gates.sv dv/gls/rfl_gls_bind.sv $(GLS_TOP_V), \
+                   $(GLS_RTL) $(foreach u,$(GLS_UNITS),dv/gls/units/$(u)_gates.sv) $(GLS_UNITS_V))
+
+.PHONY: gls gls-netlist
+
+gls: gls-reset gls-test
+
+gls-netlist:
+	@test -s $(GLS_NETLIST) || \
+	  { echo "gls: no netlist at $(GLS_NETLIST), run make synth first"; exit 1; }
+	@test -d $(GLS_CELL_DIR) || \
+	  { echo "gls: no ASAP7 cell models at $(GLS_CELL_DIR), set FLOW_HOME"; exit 1; }
+
+# =============================================================================
+# Reset from X in Icarus
+# =============================================================================
+
+# Specify blocks of the cell models are not used in a zero-delay run, so the
+# "ifnone" notices about them are dropped from the log
+gls-reset: gls-netlist
+	@mkdir -p $(GLS_DIR)/reset
+	/usr/bin/time -f 'iverilog %e s, %M kB' iverilog -g2012 -o $(GLS_RESET_BIN) \
+	  -s rfl_gls_reset_tb $(GLS_RESET_TB) $(GLS_NETLIST) $(GLS_CELLS) -f $(MODELS_F) \
+	  > $(GLS_DIR)/reset/build.log 2>&1 || { tail -40 $(GLS_DIR)/reset/build.log; exit 1; }
+	@grep -v 'sorry: ifnone' $(GLS_DIR)/reset/build.log || true
+	@test -s $(GLS_RESET_BIN)
+	/usr/bin/time -f 'vvp %e s, %M kB' vvp -n $(GLS_RESET_BIN) 2>&1 | tee $(GLS_DIR)/reset/run.log
+	@grep -q '^GLS RESET PASSED' $(GLS_DIR)/reset/run.log
+
+# =============================================================================
+# One top-level case in Verilator
+# =============================================================================
+
+# The netlist top is renamed so the shell can take the RTL name
+$(GLS_TOP_V): $(GLS_NETLIST)
+	@mkdir -p $(GLS_DIR)
+	sed 's/^module rfl_rdc(/module rfl_rdc_netlist(/' $< > $@
+	@grep -q '^module rfl_rdc_netlist(' $@
+
+$(GLS_UNITS_V): $(GLS_NETLIST) $(GLS_DIR)/units.txt syn/gls_units.awk
+	awk -v units='$(GLS_UNITS)' -f syn/gls_units.awk $(GLS_NETLIST) $(GLS_NETLIST) > $@ || \
+	  { rm -f $@; exit 1; }
+
+# Rewritten only when the unit list changes, so that the binary follows it
+$(GLS_DIR)/units.txt: FORCE
+	@mkdir -p $(GLS_DIR)
+	@echo '$(GLS_UNITS)' | cmp -s - $@ || echo '$(GLS_UNITS)' > $@
+
+.PHONY: FORCE
+FORCE:
+
+$(GLS_TB_BIN): $(GLS_SOURCES) $(GLS_DIR)/units.txt $(wildcard dv/tb/*) $(wildcard dv/models/*)
+	@mkdir -p $(GLS_TB_DIR)
+	@echo "gls-test: gates for $(GLS_UNITS), $$(grep -cE '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' \
+	  $(filter %.v,$(GLS_SOURCES))) cells"
+	/usr/bin/time -f 'verilator %e s, %M kB' $(TB_VERILATOR) $(TB_VFLAGS) -Wno-SPECIFYIGN \
+	  $(GLS_SOURCES) $(GLS_CELLS) -f $(TB_MODELS_F) -f dv/tb/tb.f \
+	  --Mdir $(GLS_TB_DIR)/obj -o rfl_tb > $(GLS_TB_DIR)/build.log 2>&1 || \
+	  { tail -40 $(GLS_TB_DIR)/build.log; exit 1; }
+	@tail -1 $(GLS_TB_DIR)/build.log
+
+# The case runs through the top-level case runner on the gate-level binary
+gls-test: gls-netlist $(GLS_TB_BIN)
+	@rm -rf $(GLS_TB_DIR)/cases
+	@/usr/bin/time -f 'case %e s, %M kB' $(MAKE) --no-print-directory -f dv/tests.mk \
+	  tb-case-$(GLS_CASE) TB_DIR=$(GLS_TB_DIR) LANES=8 TAPS=12 DEPTH=32
+	@grep -h 'sectors,\|FIR output\|TEST' $(GLS_TB_DIR)/cases/$(GLS_CASE)/run.log || true
+	@grep -q '^PASS ' $(GLS_TB_DIR)/cases/$(GLS_CASE)/result
