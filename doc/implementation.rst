@@ -167,6 +167,140 @@ hold slack, BC                               +29.4 ps
 core utilization after layout                42 %
 ===========================================  ==========================================
 
-The gate-level checks of the synthesized netlist (one top-level test, and
-reset from X in Icarus with every control output known) are not part of
-either target and have not been run.
+5. Gate-level simulation
+========================
+
+The netlist written by ``make synth`` is simulated at zero delay with the
+platform's RVT cell models (``verilog/stdcell``, with ``empty.v``) and the
+macro models of the testbench. The netlist is taken from the synthesis
+results in the build folder, or from ``GLS_NETLIST``, and both targets stop
+with a message when it is missing. Neither target is part of ``make ci``.
+
+5.1 Reset from X
+----------------
+
+``make gls-reset`` loads the whole block into Icarus Verilog 13. Every
+flop, latch and macro word starts unknown, and so do both resets. The inputs
+are held idle from time zero, with zero ADC samples, the read gate low,
+``tready`` high and no APB transfer. Both resets are asserted at 1 ns, held
+for 8 cycles of each clock and released, ``presetn_ni`` on the next
+``pclk_i`` edge after ``rst_ni``. After a further 256 ``clk_i`` cycles every
+control output is sampled on each of 64 ``clk_i`` cycles and must be 0 or 1
+on all of them. The control outputs must then hold their reset values of
+section 7.1 of the Riffle-RDC Interface Datasheet (``tvalid`` low, ``pready``
+high, ``irq_o`` low), and a read of ID must return 0x52464C01 without
+``pslverr``. The data outputs ``tdata`` and ``prdata`` are reported and not
+checked, because no transfer is under way.
+
+The outputs are listed below by class.
+
+==========  ========================================================  ================
+Class       Bits                                                      Check
+==========  ========================================================  ================
+control     ``tvalid``, ``tlast``, ``tuser[3:0]``, ``pready``,        known, reset
+            ``pslverr``, ``irq_o``                                    value
+data        ``tdata`` (48 bits), ``prdata`` (32 bits)                 reported
+==========  ========================================================  ================
+
+The results of ``make gls-reset`` on the present netlist are given in the
+following table.
+
+==========================================  ==================================================
+Figure                                      Result
+==========================================  ==================================================
+cells simulated                             541,700 standard cells and 50 macros, whole block
+simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
+control outputs                             all 9 known from the first ``clk_i`` cycle of
+                                            reset, and at their reset values after it
+data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
+                                            unknown while idle
+first APB read                              ID 0x52464C01, ``pslverr`` low
+compile, Icarus                             88 s, 5.9 GB
+run                                         124 s, 2.1 GB
+result                                      passes
+==========================================  ==================================================
+
+With ``rst_ni`` held unknown instead of asserted, the same bench reports
+``tvalid``, ``tlast`` and ``tuser`` unknown on every sampled cycle and fails.
+
+5.2 One top-level case
+----------------------
+
+``make gls-test`` runs one case of the top-level testbench (``GLS_CASE``,
+by default ``main_4k``) in Verilator, built as the tool notes describe for a
+netlist (``--timing``, ``--x-initial unique``, ``--x-assign unique``, run
+with ``+verilator+rand+reset+2``). The case is planned, generated and checked
+by the same case runner as ``make test-top``, so it must pass its own
+scoreboard, with every sector right and no bit error, and the bound FIR
+output check.
+
+The testbench is not changed. Each unit that runs as gates is replaced by a
+shell of the same name, parameters and struct ports under ``dv/gls/units``,
+which holds the unit's module from the hierarchical netlist. The netlist
+modules are cut out by ``syn/gls_units.awk``. The units run as gates by
+default are listed in the following table, with the cell counts of the
+netlist.
+
+=======================  ==========  ===========================================
+Unit (``GLS_UNITS``)     Cells       Note
+=======================  ==========  ===========================================
+``rfl_frontend``         17,471
+``rfl_equalizer``        74,940      the FIR output check binds to the shell
+``rfl_framer``           4,311       with ``rfl_framer_sync``
+``rfl_outbuf``           8,025       with ``rfl_ob_data``, 9 fakeram7_2048x39
+``rfl_sequencer``        5,638
+``rfl_regs_file``        7,520
+``rfl_regs_counters``    1,095
+``rfl_regs_snapshot``    2,931
+total                    121,931
+=======================  ==========  ===========================================
+
+The timing unit, the SOVA and the top level run as RTL. The timing unit
+stays RTL because the testbench's timing probe binds to its internal
+signals. Synthesis dissolves ``rfl_regs`` into the top level, so its
+descriptor FIFO and synchronizers stay RTL while its three submodules run
+as gates.
+
+``GLS_UNITS=rfl_rdc`` runs the whole netlist instead, through the shell
+``dv/gls/rfl_rdc_gates.sv`` and with the FIR output check bound to the
+netlist's equalizer module. On the build machine Verilator ran that build for
+15 minutes at 7.1 GB without finishing elaboration, and it was stopped, so the
+whole block has not been run in Verilator.
+
+The results of ``make gls-test`` on the present netlist are given in the
+following table.
+
+==========================================  ==================================================
+Figure                                      Result
+==========================================  ==================================================
+case                                        ``main_4k``, seed 4101, one read of 6 sectors of
+                                            4,096 bits
+cells simulated                             121,931 standard cells and 9 macros as gates, the
+                                            rest as RTL
+simulated time                              29,786 ``clk_i`` cycles
+Verilator build                             1,604 s, 3.3 GB
+run, with planning and waveform             226 s, 0.2 GB
+result                                      fails, see below
+==========================================  ==================================================
+
+The case fails. From ``clk_i`` cycle 1,925 the FIR output check sees the
+equalizer emit words that lag its expected words by two, with two all-zero
+words before them, and no sector leaves the AXI4-Stream port (0 of 6). With
+the equalizer kept as RTL (the other seven units as gates, 46,991 cells,
+built in 474 s) the same case stops at ``clk_i`` cycle 1,996 on the timing
+unit's assertion ``a_side_rg``, which finds the read gate low in a word whose
+other sideband bits are set. The RTL passes both checks, so the fault lies
+in the netlist of the frontend or the sequencer, or in Verilator's model of
+the ASAP7 sequential cells. It has not been isolated, and the case is a
+known issue.
+
+5.3 Not run
+-----------
+
+The following were not run.
+
+* The whole block in Verilator (``GLS_UNITS=rfl_rdc``). Verilator ran for
+  15 minutes at 7.1 GB without finishing elaboration and was stopped.
+* The timing unit and the SOVA as gates in a top-level case.
+* Any case other than ``main_4k``, and any build other than the default.
+* Simulation with delays (SDF) and simulation of a routed netlist.

@@ -88,6 +88,6 @@ $(GLS_TB_BIN): $(GLS_SOURCES) $(GLS_DIR)/units.txt $(wildcard dv/tb/*) $(wildcar
 gls-test: gls-netlist $(GLS_TB_BIN)
 	@rm -rf $(GLS_TB_DIR)/cases
 	@/usr/bin/time -f 'case %e s, %M kB' $(MAKE) --no-print-directory -f dv/tests.mk \
-	  tb-case-$(GLS_CASE) TB_DIR=$(GLS_TB_DIR) LANES=8 TAPS=12 DEPTH=32
+	  SHELL=$(SHELL) tb-case-$(GLS_CASE) TB_DIR=$(GLS_TB_DIR) LANES=8 TAPS=12 DEPTH=32
 	@grep -h 'sectors,\|FIR output\|TEST' $(GLS_TB_DIR)/cases/$(GLS_CASE)/run.log || true
 	@grep -q '^PASS ' $(GLS_TB_DIR)/cases/$(GLS_CASE)/result

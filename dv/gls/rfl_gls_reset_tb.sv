@@ -25,6 +25,7 @@ module rfl_gls_reset_tb;
   localparam int TuserHigh    = 3;
 
   localparam int PaddrLow     = 42;
+  localparam int PaddrWidth   = 12;
   localparam int PselBit      = 38;
   localparam int PenableBit   = 37;
   localparam int PwriteBit    = 36;
@@ -35,7 +36,7 @@ module rfl_gls_reset_tb;
   localparam int PslverrBit   = 0;
 
   localparam logic [31:0] IdValue = 32'h5246_4C01;
-  localparam logic [11:0] IdAddr  = 12'h000;
+  localparam logic [PaddrWidth-1:0] IdAddr = 12'h000;
 
   // ===========================================================================
   // Clocks and run length
@@ -137,8 +138,8 @@ module rfl_gls_reset_tb;
 
   // First clk cycle after reset assertion from which each control bit stayed
   // known, -1 while it is unknown
-  int  cycle;
-  bit  counting;
+  int cycle;
+  bit counting;
 
   initial begin
     counting = 1'b0;
@@ -166,10 +167,10 @@ module rfl_gls_reset_tb;
     errors++;
   endtask
 
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
+  task automatic apb_read(input logic [PaddrWidth-1:0] addr, output logic [31:0] data,
                           output logic slverr);
     @(negedge pclk);
-    apb_req[PaddrLow+:12] = addr;
+    apb_req[PaddrLow+:PaddrWidth] = addr;
     apb_req[PwriteBit]    = 1'b0;
     apb_req[PselBit]      = 1'b1;
     @(negedge pclk);

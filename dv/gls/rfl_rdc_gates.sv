@@ -31,11 +31,11 @@ module rfl_rdc
   // Flattened ports
   // ===========================================================================
 
-  logic [  $bits(adc_i)-1:0] adc;
+  logic [$bits(adc_i)-1:0] adc;
   logic [$bits(axis_req_o)-1:0] axis_req;
   logic [$bits(axis_rsp_i)-1:0] axis_rsp;
-  logic [ $bits(apb_req_i)-1:0] apb_req;
-  logic [ $bits(apb_rsp_o)-1:0] apb_rsp;
+  logic [$bits(apb_req_i)-1:0] apb_req;
+  logic [$bits(apb_rsp_o)-1:0] apb_rsp;
 
   assign adc        = adc_i;
   assign axis_rsp   = axis_rsp_i;

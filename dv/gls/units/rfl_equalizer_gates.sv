@@ -22,7 +22,7 @@ module rfl_equalizer
     output logic         [  MaxTaps-1:0][   TapWidth-1:0] taps_o
 );
 
-  \rfl_equalizer$rfl_rdc.u_equalizer  u_netlist (
+  \rfl_equalizer$rfl_rdc.u_equalizer u_netlist (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (valid_i),

@@ -31,7 +31,7 @@ module rfl_framer
 
   assign frag_status_o = rfl_frag_status_e'(frag_status);
 
-  \rfl_framer$rfl_rdc.u_framer  u_netlist (
+  \rfl_framer$rfl_rdc.u_framer u_netlist (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (valid_i),

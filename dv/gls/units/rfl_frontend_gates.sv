@@ -22,7 +22,7 @@ module rfl_frontend
     output logic                                          ta_event_o
 );
 
-  \rfl_frontend$rfl_rdc.u_frontend  u_netlist (
+  \rfl_frontend$rfl_rdc.u_frontend u_netlist (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .adc_i     (adc_i),

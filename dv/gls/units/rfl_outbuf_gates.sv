@@ -22,7 +22,7 @@ module rfl_outbuf
     output rfl_sector_stat_t                               stat_o
 );
 
-  \rfl_outbuf$rfl_rdc.u_outbuf  u_netlist (
+  \rfl_outbuf$rfl_rdc.u_outbuf u_netlist (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ob_valid_i        (ob_valid_i),

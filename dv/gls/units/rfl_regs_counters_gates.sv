@@ -16,7 +16,7 @@ module rfl_regs_counters
     output logic             [CounterCount-1:0][CountWidth-1:0] counters_o
 );
 
-  \rfl_regs_counters$rfl_rdc.u_regs.u_counters  u_netlist (
+  \rfl_regs_counters$rfl_rdc.u_regs.u_counters u_netlist (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),

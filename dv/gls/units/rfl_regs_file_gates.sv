@@ -30,7 +30,7 @@ module rfl_regs_file
     input  logic                               snapshot_update_i
 );
 
-  \rfl_regs_file$rfl_rdc.u_regs.u_file  u_netlist (
+  \rfl_regs_file$rfl_rdc.u_regs.u_file u_netlist (
       .pclk_i             (pclk_i),
       .prst_ni            (prst_ni),
       .apb_req_i          (apb_req_i),

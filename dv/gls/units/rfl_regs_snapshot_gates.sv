@@ -18,7 +18,7 @@ module rfl_regs_snapshot
     output logic          update_o
 );
 
-  \rfl_regs_snapshot$rfl_rdc.u_regs.u_snapshot  u_netlist (
+  \rfl_regs_snapshot$rfl_rdc.u_regs.u_snapshot u_netlist (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .crst_i    (crst_i),

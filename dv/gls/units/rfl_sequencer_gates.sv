@@ -34,7 +34,7 @@ module rfl_sequencer
     output logic                                  busy_o
 );
 
-  \rfl_sequencer$rfl_rdc.u_sequencer  u_netlist (
+  \rfl_sequencer$rfl_rdc.u_sequencer u_netlist (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .rd_gate_i         (rd_gate_i),
