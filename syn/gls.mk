@@ -6,6 +6,8 @@ GLS_NETLIST   ?= $(SYNTH_RESULTS)/1_2_yosys.v
 GLS_DIR       := $(BUILD)/gls
 GLS_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS      = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+GLS_VL_CELLS   = $(filter-out $(GLS_CELL_DIR)/asap7sc7p5t_SEQ_%,$(GLS_CELLS)) \
+                 dv/gls/rfl_gls_seq_cells.sv
 GLS_CASE      ?= main_4k
 
 GLS_RESET_TB  := dv/gls/rfl_gls_reset_tb.sv
@@ -74,12 +76,13 @@ $(GLS_DIR)/units.txt: FORCE
 .PHONY: FORCE
 FORCE:
 
-$(GLS_TB_BIN): $(GLS_SOURCES) $(GLS_DIR)/units.txt $(wildcard dv/tb/*) $(wildcard dv/models/*)
+$(GLS_TB_BIN): $(GLS_SOURCES) $(GLS_DIR)/units.txt dv/gls/rfl_gls_seq_cells.sv $(wildcard dv/tb/*) \
+               $(wildcard dv/models/*)
 	@mkdir -p $(GLS_TB_DIR)
 	@echo "gls-test: gates for $(GLS_UNITS), $$(grep -cE '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' \
 	  $(filter %.v,$(GLS_SOURCES))) cells"
 	/usr/bin/time -f 'verilator %e s, %M kB' $(TB_VERILATOR) $(TB_VFLAGS) -Wno-SPECIFYIGN \
-	  $(GLS_SOURCES) $(GLS_CELLS) -f $(TB_MODELS_F) -f dv/tb/tb.f \
+	  $(GLS_SOURCES) $(GLS_VL_CELLS) -f $(TB_MODELS_F) -f dv/tb/tb.f \
 	  --Mdir $(GLS_TB_DIR)/obj -o rfl_tb > $(GLS_TB_DIR)/build.log 2>&1 || \
 	  { tail -40 $(GLS_TB_DIR)/build.log; exit 1; }
 	@tail -1 $(GLS_TB_DIR)/build.log
