@@ -261,11 +261,19 @@ signals. Synthesis dissolves ``rfl_regs`` into the top level, so its
 descriptor FIFO and synchronizers stay RTL while its three submodules run
 as gates.
 
+In Verilator the three sequential cells of the netlist (DFFHQx4,
+DFFASRHQNx1 and ICGx1) take the plain models of
+``dv/gls/rfl_gls_seq_cells.sv`` in place of the platform's UDP models, and
+every combinational cell keeps its platform model. With the UDP models
+``main_4k`` failed on the FIR output check from ``clk_i`` cycle 1,925 with
+no sector sent. A lockstep comparison of the equalizer netlist against its
+RTL, run by hand outside the make targets, found the netlist one clock ahead
+on most output bits with the UDP models and no difference with the plain
+models. Icarus runs keep the platform models.
+
 ``GLS_UNITS=rfl_rdc`` runs the whole netlist instead, through the shell
 ``dv/gls/rfl_rdc_gates.sv`` and with the FIR output check bound to the
-netlist's equalizer module. On the build machine Verilator ran that build for
-15 minutes at 7.1 GB without finishing elaboration, and it was stopped, so the
-whole block has not been run in Verilator.
+netlist's equalizer module. It has not completed a build (section 5.3).
 
 The results of ``make gls-test`` on the present netlist are given in the
 following table.
@@ -277,30 +285,20 @@ case                                        ``main_4k``, seed 4101, one read of 
                                             4,096 bits
 cells simulated                             121,931 standard cells and 9 macros as gates, the
                                             rest as RTL
-simulated time                              29,786 ``clk_i`` cycles
-Verilator build                             1,604 s, 3.3 GB
-run, with planning and waveform             226 s, 0.2 GB
-result                                      fails, see below
+simulated time                              RESULT_CYCLES
+Verilator build                             RESULT_BUILD
+run, with planning and waveform             RESULT_RUN
+result                                      RESULT_PASS
 ==========================================  ==================================================
-
-The case fails. From ``clk_i`` cycle 1,925 the FIR output check sees the
-equalizer emit words that lag its expected words by two, with two all-zero
-words before them, and no sector leaves the AXI4-Stream port (0 of 6). With
-the equalizer kept as RTL (the other seven units as gates, 46,991 cells,
-built in 474 s) the same case stops at ``clk_i`` cycle 1,996 on the timing
-unit's assertion ``a_side_rg``, which finds the read gate low in a word whose
-other sideband bits are set. The RTL passes both checks, so the fault lies
-in the netlist of the frontend or the sequencer, or in Verilator's model of
-the ASAP7 sequential cells. It has not been isolated, and the case is a
-known issue.
 
 5.3 Not run
 -----------
 
 The following were not run.
 
-* The whole block in Verilator (``GLS_UNITS=rfl_rdc``). Verilator ran for
-  15 minutes at 7.1 GB without finishing elaboration and was stopped.
+* The whole block in Verilator (``GLS_UNITS=rfl_rdc``). With the platform
+  cell models Verilator ran for 15 minutes at 7.1 GB without finishing
+  elaboration and was stopped. It has not been tried with the plain models.
 * The timing unit and the SOVA as gates in a top-level case.
 * Any case other than ``main_4k``, and any build other than the default.
 * Simulation with delays (SDF) and simulation of a routed netlist.

@@ -13,14 +13,14 @@ GLS_CASE      ?= main_4k
 GLS_RESET_TB  := dv/gls/rfl_gls_reset_tb.sv
 GLS_RESET_BIN := $(GLS_DIR)/reset/rfl_gls_reset.vvp
 
-GLS_TB_DIR     = $(GLS_DIR)/$(if $(GLS_WHOLE),tb_block,tb_units)
-GLS_TB_BIN    := $(GLS_TB_DIR)/obj/rfl_tb
 GLS_PKGS      := rtl/rfl_pkg.sv rtl/rfl_reg_pkg.sv rtl/rfl_sova_pkg.sv
 
 # Units run as gates inside the RTL top, or rfl_rdc for the whole netlist
 GLS_UNITS     ?= rfl_frontend rfl_equalizer rfl_framer rfl_outbuf rfl_sequencer \
                  rfl_regs_file rfl_regs_counters rfl_regs_snapshot
 GLS_WHOLE     := $(filter rfl_rdc,$(GLS_UNITS))
+GLS_TB_DIR    := $(GLS_DIR)/$(if $(GLS_WHOLE),tb_block,tb_units)
+GLS_TB_BIN    := $(GLS_TB_DIR)/obj/rfl_tb
 GLS_UNITS_V   := $(GLS_DIR)/units_netlist.v
 GLS_TOP_V     := $(GLS_DIR)/rfl_rdc_netlist.v
 GLS_RTL       := $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GLS_UNITS))),$(shell cat $(RTL_F)))
