@@ -285,10 +285,12 @@ case                                        ``main_4k``, seed 4101, one read of 
                                             4,096 bits
 cells simulated                             121,931 standard cells and 9 macros as gates, the
                                             rest as RTL
-simulated time                              RESULT_CYCLES
-Verilator build                             RESULT_BUILD
-run, with planning and waveform             RESULT_RUN
-result                                      RESULT_PASS
+simulated time                              9,788 ``clk_i`` cycles
+Verilator build                             1,204 s, 2.6 GB
+run, with planning and waveform             6.7 s, 0.2 GB
+sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
+FIR output check                            6,578 words checked, no lane differs
+result                                      passes
 ==========================================  ==================================================
 
 5.3 Not run
