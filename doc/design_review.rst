@@ -24,13 +24,19 @@ DR-1   At +1,000 ppm with a 256-bit preamble, a      missed       DFT on the une
        frequency preset applied late left about 0.2               phase, frequency from a least-squares phase   (lock_plus, lock_minus, xfail)
        T of phase error at bit 256                                slope over every sub-window of the span, one
                                                                   combined correction
-DR-2   The loop, closed right after the phase jump,  missed       Phase-detector outputs of words interpolated  partly: make unit-timing checks the jump,
-       received detector outputs of words            target       before the jump are blanked                   the hold after it and that no read slips
-       interpolated before the jump and corrected                                                               after the jump; no directed
-       it a second time                                                                                         single-correction trace yet
-DR-3   A preamble AGC on the sum of magnitudes       missed       Power estimate (sum of squares over whole 2T  partly: make test-top (agc_phase_0 to
-       moves by 3 dB with the sampling phase         target       periods)                                      agc_phase_7, judged by the bits, as no
-                                                                                                                register reads the gain back)
+DR-2   The loop, closed right after the phase jump,  missed       Phase-detector outputs of words interpolated  make unit-timing: jump with the loop
+       received detector outputs of words            target       before the jump are blanked                   closed at once, noiseless 2T preamble at
+       interpolated before the jump and corrected                                                               ±1,000 ppm, P = 8 and 4. The probe trace
+       it a second time                                                                                         lands within 0.004 T and moves at most
+                                                                                                                0.049 T over the next 32 words against a
+                                                                                                                quarter of the jump. A copy with the
+                                                                                                                blanking forced off moved 0.28 to 0.34 T
+                                                                                                                and failed
+DR-3   A preamble AGC on the sum of magnitudes       missed       Power estimate (sum of squares over whole 2T  make test-targets (agc_phase over
+       moves by 3 dB with the sampling phase         target       periods)                                      agc_phase_0 to agc_phase_7, sampling phase
+                                                                                                                0 to 7/8 T): every settled preamble gain,
+                                                                                                                read by the gain probe, within 1.02 % of
+                                                                                                                the mean over the phases against ±2 %
 DR-4   The loop latency by the stage rule is 18      lesser       Budget set to 18 clocks, gains and jitter     make unit-timing, 16 clocks measured
        clocks, not the 14 assumed for the gains                   analysis use the measured figure
 DR-5   A long stall in a 64-sector read filled the   data loss    A sector refused from its first beat takes    make test-top (overflow, overflow_64,
@@ -165,6 +171,39 @@ CR-14  DC of 3 LSB plus a 3 LSB baseline drift over  missed       None yet. The 
 CR-15  At P = 4 the reset TA_ASSERT of 4 words       lesser       None yet. Firmware must program TA_ASSERT to  make test-targets (throughput_p4 programs
        spans only 16 bits, so runs in random data                 8 or more at P = 4                            TA_THRESH 24)
        can raise ta on plain data
+CR-16  lock_minus_p4 at P = 4: random backpressure   testbench    Sectors are taken in order and never before   make test-top (reads_held), make
+       held a sector past the next gate rise, and    defect       their fragment's data has arrived, and a      test-targets-long (lock_minus_p4, 937 bit
+       the scoreboard, which tied sectors to                      sector whose mark outcome is open is tied to  errors in 389,120)
+       fragments by time, counted 4,169 wrong bits                the candidate fragment whose written bits it
+       of 8,192                                                   matches
+CR-17  The PDNP metric scale 1.5 x the smallest      lesser       The training searches the scale over one      make ber-detector, loss 0.083 dB mean over
+       class variance rounded classes whose                       octave for the rounded weights that best      22.5 to 25 dB
+       variances differ by 10 % to shift-add                      keep the class ratios
+       weights 1.5 apart, a detector loss of 0.134
+       dB at 24.0 dB
+CR-18  The BER check ran the floating-point chain    missed       The floating-point chain with the             make test-targets (ber)
+       on its own records at ideal timing, not on    target       acquisition model's timing loop is replayed
+       the RTL's waveforms                                        on each BER case's own waveform, and three
+                                                                  waveforms are pooled at the points next to
+                                                                  1e-3
+CR-19  ber_230 at 23.0 dB, ω = 1: an integer y       data         A tie takes y itself as the phase detector's  make unit-timing (every used word sum
+       exactly between two level magnitudes went to  corruption   decision, the mean of its two levels          bit-exact against a reference with the tie
+       the smaller level, which cut the detector's                                                              rule), make test-targets (ber_230,
+       restoring force by about a fifth, and a 287                                                              jitter_minus)
+       ppm preset error walked the phase into a
+       slip at bit 4,297
+CR-20  The frontend's data-mode gain loop settles    lesser       None yet. The slips of lock_plus read 19 and  make test-targets (lock_plus, lock_minus,
+       at the minimum slicer error, which leaves y                lock_minus read 68 remain                     xfail)
+       at 0.96 of the level scale at 23 dB and
+       takes about 15 % more of the detector gain
+CR-21  wander_fast: a baseline drift of 3 LSB over   data         A DC trim of y in the equalizer with an       make test-top (wander_fast,
+       4,096 T gave 213 bit errors, because the      corruption   8-word loop, half of it added back to the     wander_fast_neg, wander_3k, wander_6lsb,
+       data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta, events_ta, ta_erase, also on 4 lanes);
+       of the zero-phase start's delay line                       preamble and for 255 words after an asperity  wander_2k still fails (xfail)
+CR-22  ber_240b at 24.0 dB: two detector errors      missed       None in the design, the tolerance is a        make test-targets (ber_240b, ber, xfail)
+       fell in the 16-bit mark, which the reset      target       register (0 to 2). With SYNC_TOL 2 the mark
+       SYNC_TOL of 1 refuses, so the read was lost                is found with 2 errors
+       and the BER check formed no curve
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold
