@@ -27,13 +27,14 @@ fragment.
 
 - Baseline-wander and DC correction, digital AGC with a phase-independent
   preamble power estimate that leaves out the residual DC, a decision-directed
-  gain loop through the data field, and thermal-asperity detection that
-  freezes the loops.
+  gain loop through the data field, a fast DC trim of the equalizer output
+  beside the data DC loop, and thermal-asperity detection that freezes the
+  loops.
 - Interpolated timing recovery: NCO over P + 1 candidate positions, cubic
-  Lagrange Farrow interpolator, Mueller-Muller phase detector, second-order
-  loop whose gains step down every 256 bits, and a zero-phase start that fits
-  a least-squares line to the preamble phase and applies phase and frequency
-  in one clock.
+  Lagrange Farrow interpolator, Mueller-Muller phase detector that takes the
+  midpoint at a slicer tie, second-order loop whose gains step down every
+  256 bits, and a zero-phase start that fits a least-squares line to the
+  preamble phase and applies phase and frequency in one clock.
 - Adaptive FIR of 8 to 16 taps (12 by default), P-parallel, LMS toward a
   programmable three-tap target with the cursor and its two neighbours held.
 - 16-state PDNP SOVA: eight pattern classes with two-tap predictors, 12-bit
@@ -84,6 +85,8 @@ its mark is removed. `.ci/run` installs the Python packages and runs
 | `make ber-detector` | the BER of the fixed-point detector against the floating-point detector on the same FIR outputs, quantization step by step | about 25 minutes, a measurement that fails only when a curve misses BER 1e-3 |
 | `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit, slow- and fast-corner timing, clock-gate and clock-crossing checks | about 40 minutes |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
+| `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
+| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build takes about 20 minutes |
 
 ## Parameter builds
 
@@ -108,7 +111,7 @@ Only figures that were measured are listed, each with the make target that
 measured it. Top-level figures are at the default build, ω = 1, 30 dB and
 PW50/T = 2 unless the row says otherwise. The offsets are ±1,000 ppm around
 ω_nom 1.0012, and 23.6 dB is the SNR at which the floating-point detector
-reaches BER 1e-3.
+reaches BER 1e-3 with ideal timing.
 
 | Figure | Result | Target | Make target |
 |--------|--------|--------|-------------|
@@ -118,30 +121,38 @@ reaches BER 1e-3.
 | ADC word to last beat of a sector, LDPC ready | 258 clocks at most | 320 | `make test-top` (throughput_4kib) |
 | Frequency offset ±1,000 ppm, 512-bit preamble | 0 bit errors | 0 | `make test-top` (offset_plus, offset_minus) |
 | Bit slips at ±1,000 ppm, 30 dB, 40 reads each with 18-bit runs mixed in, and two 40,960-bit reads of maximum runs | no slip, 0 bit errors | no slip | `make test-targets` (slip_plus, slip_minus, maxrun_plus, maxrun_minus) |
-| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 70 and 67 of 100 reads locked, one read slips at each offset | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
-| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0303 T at 0 ppm and 0.0275 T at +1,000 ppm; at -1,000 ppm one read slips and the other 29 give 0.033 T | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
-| Hard-decision BER 1e-3, RTL against the floating-point model on the same channel | 1e-3 at 23.99 dB in the RTL and 23.60 dB in the model, 0.38 dB apart, and the read at 23.0 dB slips | 0.25 dB | `make test-targets` (ber) |
+| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 77 and 75 of 100 reads locked, one read slips at each offset | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
+| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0282 T, 0.0247 T and 0.0305 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
+| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms | no curve: at 24.0 dB one of three reads misses its sync mark (ber_240b). The other 13 points run without a slip, and the 23.0 dB read no longer slips | 0.25 dB | `make test-targets` (ber) |
 | Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 6 LSB, phase drift at most 0.009 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
+| Preamble gain over the initial sampling phase, 8 phases 1/8 T apart, read by the gain probe | within 1.02 % of the mean | ±2 % | `make test-targets` (agc_phase) |
+| Gain after a 0.5 dB amplitude step | 0.64 of the step made up within 2,048 bits, then within 0.174 dB of the expected gain | at least half, 0.2 dB | `make test-targets` (agc_step) |
 | Main path on the builds P 4, taps 8 and 16, D 16 and 64 | 0 bit errors | 0 | `make test-builds` |
 | Farrow interpolator against an independent Lagrange model | bit-exact at ω 1, 1.0012, 1.37 | bit-exact | `make unit-timing` |
 | Timing loop latency, NCO decision to correction | 16 clocks | 18 | `make unit-timing` |
 | Zero-phase start frequency preset, noiseless preamble | within 20 ppm | none stated | `make unit-timing` |
+| Phase jump with the loop closed at once, noiseless 2T preamble at ±1,000 ppm, P 8 and 4 | one correction: landing within 0.004 T, at most 0.049 T of movement over the next 32 words | a quarter of the jump | `make unit-timing` |
+| Phase detector word sums against a reference with the slicer tie rule | bit-exact, 4,026 sums at P = 8 and 8,045 at P = 4 | bit-exact | `make unit-timing` |
 | SOVA against an independent fixed-point model, P 8 with D 16, 32, 64 and P 4 | bit-exact, 180 checks | bit-exact | `make unit-sova-ref` |
 | SOVA latency at the default build | 217 clocks | 224 (W + B/P + 16) | `make unit-sova-ref` |
 | SOVA block-edge LLRs against a continuous SOVA at BER 1e-3 | no LLR differs | at most 0.1 % in the edge bits | `make unit-sova-ref` |
+| Fixed-point detector against the floating-point PDNP Viterbi on the same FIR outputs, 22.5 to 25 dB | 0.083 dB mean loss | none stated | `make ber-detector` |
 | Output buffer: beat order and uniqueness in the beat FIFO, AXI4-Stream rules | proved unbounded | proved | `make formal-outbuf` |
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 50 and 48 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.76 % and 2.62 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 97.7 % and 95.9 %, every test-plan cover point hit, measured before the last AGC, timing and SOVA address changes | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted | 541,700 (SOVA 345,530, equalizer 74,940, timing 72,889, frontend 17,471) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
+| RTL line and branch coverage over the top-level cases | @COV@ | 90 % | `make coverage` |
+| ASAP7 cells after synthesis, default build, macros not counted, RTL before the equalizer's DC trim and the detector's tie rule | 541,700 (SOVA 345,530, equalizer 74,940, timing 72,889, frontend 17,471) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, slow corner, 2,500 ps | +868.4 ps (SOVA branch metrics), every unit positive | 0 or more | `make synth` |
 | Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,394.4, +1,269.5, +1,294.2, +1,219.9 and +1,851.7 ps of slack | 0 or more | `make synth` |
 | Clock-gate enables (37 ICGx1 cells) | setup +1,668.5 ps (WC), +2,182.3 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
 | Worst clock-domain crossing against its 2,500 ps bound | +1,596.7 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
 | Layout of the frontend alone, 42 % utilization | every net routed, 0 DRC violations, setup +675.7 ps (WC), +1,279.9 ps (BC), hold +39.0 ps (WC), +29.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
-| Mutants drawn across the units (deliberate test bugs) | 30 rows: 25 killed, 3 proved equivalent, 2 waived (m32, m33) | every row killed, equivalent or waived | `make mutants` |
+| Layout of one SOVA engine (26,491 cells), 43 % utilization | every net routed, 0 DRC violations, setup +655.1 ps (WC), +844.8 ps (BC), hold +58.8 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
+| Whole netlist from X in Icarus, 541,700 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
+| main_4k with eight units as gates (121,931 cells and 9 macros) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
+| Mutants drawn across the units (deliberate test bugs) | @MUT@ | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
 
@@ -150,46 +161,62 @@ its reason. Expected failures are marked xfail in the cases files with the
 same reasons.
 
 - Bit slips at the BER operating point, an open data-corruption defect. At
-  23.6 dB and ±1,000 ppm one read in 100 slips in the RTL at each offset
-  (lock_plus, lock_minus) and one in 30 at -1,000 ppm (jitter_minus), and the
-  read at 23.0 dB of the BER curve slips. The floating-point model slips 6 of
-  400 reads with maximum-run data (`acquisition.py --data maxrun`). A preset
-  error of 900 ppm, four times the frequency estimator's RMS error at that
-  SNR, is not pulled in: 15 of 40 model reads slip. The loop delay (16
-  clocks in the RTL, 18 words in the model) limits both. With the delay cut
-  to 2 words the model shows no slip, so a shorter loop path is the fix, and
-  it is not built. At 30 dB no read slips in any case.
-- Timing lock within 256 preamble bits is missed at 23.6 dB: 70 and 67 of 100
-  RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`), and
-  50 and 48 in the floating-point model (`make test-acq`). The acquisition
-  gains were raised to cut slips, which cost lock. In the model the same gains
-  lock about 60 of 100 reads at 30 dB, because the detector slope doubles
-  between 23.6 and 30 dB and the loop rings. At P = 4, 81 of 100 reads lock
-  at each offset and none slips (`make test-targets-long`). In lock_minus_p4
-  the scoreboard counts 4,169 wrong bits in the 8,192 it checked, which is
-  not explained yet.
-- RMS timing jitter at 23.6 dB is 0.0303 T at 0 ppm, just above the 3 %
-  target, and at -1,000 ppm one of 30 reads slips and the rest give 0.033 T.
-  At +1,000 ppm it is 0.0275 T (`make test-targets`).
-- The BER target is missed: the RTL reaches BER 1e-3 at 23.99 dB and the
-  floating-point model at 23.60 dB, 0.38 dB apart against 0.25 dB
-  (`make test-targets`, ber). The model is run on the same channel model and
-  SNR with its own records and its own training, not on the RTL's waveforms.
-- A baseline drift of 3 LSB over 4,096 T with 3 LSB of DC gives 158 bit
-  errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_fast). The
-  data DC loop's round trip is about 33 words, 16 of them the zero-phase
-  start delay line, and a faster loop is worse. The same drift over 8,192 T
-  passes.
+  23.6 dB and ±1,000 ppm one read in 100 still slips at each offset
+  (lock_plus read 19, lock_minus read 68, `make test-targets`), after
+  pulling in preset errors of -575 and -562 ppm, near three times the RMS
+  error of the frequency estimate. The phase detector now takes y itself at
+  a slicer tie, which removed the slips of jitter_minus and of the 23.0 dB
+  BER read. The frontend's data-mode gain loop still leaves y at 0.96 of the
+  level scale and so takes about 15 % of the detector gain, and the gain
+  steps are counted 32 words ahead of the word the loop corrects. Following
+  the model's gear timing removed both slips in a trial build but locked
+  only 64 and 54 reads, so it was not taken. The floating-point model slips
+  6 of 400 maximum-run reads whatever the loop latency from 18 down to 8
+  words (`acquisition.py --data maxrun --latency L`), so a shorter loop path
+  alone is no fix. At 30 dB no read slips in any case.
+- Timing lock within 256 preamble bits is missed at 23.6 dB: 77 and 75 of 100
+  RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`), 81
+  and 81 at P = 4 (`make test-targets-long`), and 50 and 48 in the
+  floating-point model (`make test-acq`). The frequency estimate from a
+  256-bit preamble has about 225 ppm RMS error at this SNR, and the first
+  correction of the loop arrives 144 bits after the jump. Model runs with
+  loop latencies down to 8 words lock at most 355 of 400 reads.
+- RMS timing jitter at -1,000 ppm is 0.0305 T at 23.6 dB, above the 3 % target
+  (`make test-targets`, jitter_minus).
+- The BER target is missed. At 24.0 dB one of the three reads (ber_240b)
+  misses its sync mark, because two detector errors fall in the 16-bit mark
+  and the reset SYNC_TOL is 1, so the BER check forms no curve
+  (`make test-targets`, ber). With SYNC_TOL 2 the mark of that read is found
+  with 2 errors (a single run with `+sync_tol=2`), and the testbench then
+  fails the run on STATUS.SYNC_ERRS, which it expects to be 0 even when it
+  counts bit errors. Over the other twelve BER cases, `ber_check.py` run by
+  hand on their folders put BER 1e-3 at 24.16 dB in the RTL and 23.88 dB in
+  the floating-point chain replayed on the same waveforms, 0.28 dB apart
+  against 0.25 dB. The fixed-point detector accounts for 0.083 dB of it
+  (`make ber-detector`). The RTL's LMS and decision-directed gain bring no
+  measurable BER gain on these waveforms.
+- A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 435 bit
+  errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_2k). The
+  equalizer's DC trim fixed the same drift over 4,096 T. The trim's gain,
+  share, limit and rest after an asperity are fixed values with no register.
 - At P = 4 the reset TA_ASSERT of 4 words spans 16 bits, so runs in random
   data can raise `ta` on plain data. Firmware must program TA_ASSERT to 8 or
   more, or raise TA_THRESH, at P = 4. The 64-sector case at P = 4 runs with
   TA_THRESH 24.
-- No register reads the AGC gain back, so the gain bounds of the interface
-  datasheet (section 10.1) are checked only through the bit errors, the taps
-  and the timing phase, and DR-3 only through the bits at eight sampling
-  phases.
+- The preamble gain loop does not finish in 256 bits from a GAIN_INIT 30 %
+  below the settled gain: it ends 8 to 9 % low (agc_low cases of
+  `make test-top`). The datasheet states no bound for that case.
 - LMS_MU must be 10 or more in closed loop. At 9 the main_32k scenario shows
   2 bit errors.
+- The PDNP training now scales the metrics so that the shift-add weights keep
+  the class ratios, which makes the path-metric differences and the LLRs
+  about a third smaller at the same LLR_SCALE. No test checks the LLR
+  magnitudes that the LDPC decoder sees, and LLR_SCALE was not retuned.
+- In reads whose mark may be found or missed (the lock and jitter cases),
+  the scoreboard ties each sector to the candidate fragment whose written
+  bits it matches best, so a sector framed from the wrong one of two such
+  fragments would not be caught there. The cases with a certain mark
+  outcome check the order strictly.
 - The frontend-to-timing latency is 26 clocks against a budget of 8, because
   of the zero-phase start's 16-word delay line. The end-to-end latency stays
   within its budget.
@@ -199,11 +226,28 @@ same reasons.
 - The timing unit synthesizes to 72,889 cells, 13 % over its budget of
   64,406, because of the zero-phase start's least-squares solve and its
   longer delay line (reason in the timing note, section 7).
-- Layout: only the frontend has been laid out (`make pnr UNIT=rfl_frontend`).
-  The equalizer (76k cells) and the timing unit (65k) need more memory than
-  the build machine has, and the SOVA engine, framer, output buffer, register
-  file and sequencer were not run. The whole block, the netlist test and the
-  reset from X in Icarus were not run.
+- `make synth`, the layouts and the gate-level runs used the RTL from before
+  the equalizer's DC trim and the phase detector's tie rule, and were not
+  run again. The tie test adds a compare and a multiplexer ahead of the
+  detector's products.
+- Layout: the frontend and one SOVA engine have been laid out
+  (`make pnr UNIT=rfl_frontend`, `make pnr UNIT=rfl_sova_engine`). The
+  output buffer failed in detailed placement (DPL-0036) on its one attempt,
+  which was not looked into. The equalizer (76k cells) and the timing unit
+  (65k) need more memory than the build machine has, and the framer, register
+  file and sequencer were not run. The whole block was not laid out.
+- Gate-level: `make gls-test` runs main_4k with eight units as gates
+  (121,931 of 541,700 cells). The timing unit stays RTL because the
+  testbench's probe binds to its internal signals, and the SOVA was not run
+  as gates. A Verilator build of the whole netlist did not finish
+  elaboration in 15 minutes. Verilator runs use the project's own models of
+  the sequential cells (`dv/gls/rfl_gls_seq_cells.sv`), because with the
+  platform's models the equalizer netlist ran one clock ahead of its RTL.
+  No run used delays (SDF) or a routed netlist.
+- The reset of one FIFO side asserting inside the running side's setup
+  window (review finding DR-17) is covered only in part: the edge cases
+  sweep the reset over ten clock offsets around a pop, and a zero-delay
+  simulation cannot show a setup violation.
 - The macro libraries are read once, so the fast corner times the macros
   with their one NLDM view.
 - The output buffer takes 9 fakeram7_2048x39 macros at P = 8, not the 6 of
@@ -211,11 +255,7 @@ same reasons.
 - The formal proof of the whole output buffer is bounded at depth 15. A
   one-beat sector can take the flags of a later sector, which is outside the
   specified sector range (at least 512 beats) and is not reachable in use.
-- `make mutants` takes about 23 minutes and `make coverage` about 6, so both
-  stay outside `make ci`, which therefore does not check the mutant table or
-  the coverage. Rows m32 and m33 survive and are waived with their reasons in
-  the table.
-- The coverage figures were measured before the last AGC, timing and SOVA
-  address changes and were not rerun.
-- Not built yet: a directed single-correction trace of the zero-phase start
-  (DR-2).
+- Rows m32 and m33 of the mutant table survive and are waived with their
+  reasons in the table. `make ci` takes about @CITIME@ minutes on the 8-core
+  build machine, past the half hour it aims at, most of it the mutant rows'
+  testbench builds.
