@@ -139,8 +139,9 @@ one engine, since its engines are identical and its shared parts are small.
 Unit (``UNIT``)        Cells     Layout
 =====================  ========  ==================================================
 ``rfl_frontend``       16.0k     run, passes
-``rfl_sova_engine``    28.5k     not run
-``rfl_outbuf``         7.9k      not run, with 9 fakeram7_2048x39
+``rfl_sova_engine``    26.5k     run, passes
+``rfl_outbuf``         7.9k      run once, fails in detailed placement (DPL-0036),
+                                 with 9 fakeram7_2048x39
 ``rfl_regs``           11.5k     not run, both clocks
 ``rfl_sequencer``      5.6k      not run
 ``rfl_framer``         4.3k      not run
@@ -166,6 +167,26 @@ setup slack, BC                              +1,279.9 ps
 hold slack, BC                               +29.4 ps
 core utilization after layout                42 %
 ===========================================  ==========================================
+
+One SOVA engine was laid out with ``make pnr UNIT=rfl_sova_engine`` from the
+RTL before the equalizer's DC trim and the detector's tie rule, neither of
+which touches the engine. Synthesis of the engine alone gave 26,491 cells
+and 3,623 um² of cells. The results are given in the following table.
+
+===========================================  ==========================================
+Check                                        Result
+===========================================  ==========================================
+nets routed                                  all
+router DRC violations                        0
+setup slack, WC                              +655.1 ps (to ``fetch_o``)
+hold slack, WC                               +58.8 ps
+setup slack, BC                              +844.8 ps
+hold slack, BC                               +2.4 ps (delay RAM write data)
+core utilization after layout                43 %
+===========================================  ==========================================
+
+The output buffer was run once with ``make pnr UNIT=rfl_outbuf`` and stopped
+in detailed placement with DPL-0036. The cause was not looked into.
 
 5. Gate-level simulation
 ========================
