@@ -567,16 +567,17 @@ x_flags               OVERFLOW by TRUNCATED
 x_split_stalled       split by stalled
 ====================  ==================================================================
 
-``make coverage`` is part of ``make ci``. Its last run reached 96.7 % of
-the RTL lines (607 of 628) and 95.9 % of the branches (650 of 678), with 50
-property lines excluded, and hit every bin of these points. The per-file
-figures are given in the following table, for the files below 100 %.
+``make coverage`` is part of ``make ci``. Its last run, inside the
+``make ci`` run on the present RTL, reached 96.5 % of the RTL lines (629 of
+652) and 95.8 % of the branches (669 of 698), with 50 property lines
+excluded, and hit every bin of these points. The per-file figures are given
+in the following table, for the files below 100 %.
 
 =====================  ===============  ===============
 RTL file               Lines            Branches
 =====================  ===============  ===============
-rfl_equalizer.sv       52 of 56         49 of 54
-rfl_frontend.sv        60 of 64         62 of 64
+rfl_equalizer.sv       68 of 74         63 of 68
+rfl_frontend.sv        59 of 63         60 of 62
 rfl_ob_data.sv         9 of 9           25 of 26
 rfl_outbuf.sv          17 of 17         55 of 56
 rfl_regs_file.sv       135 of 139       40 of 40
@@ -585,10 +586,12 @@ rfl_sova_acs.sv        12 of 12         22 of 24
 rfl_sova_side_fifo.sv  3 of 3           8 of 10
 rfl_tim_horner.sv      11 of 11         4 of 6
 rfl_tim_loop.sv        6 of 6           6 of 8
+rfl_tim_pd.sv          20 of 20         23 of 24
 rfl_tim_zps.sv         34 of 42         59 of 70
 =====================  ===============  ===============
 
-The run took 664 s of wall-clock time with ``JOBS=2``, while other jobs
+An earlier run, before the equalizer's DC trim and the detector's tie rule,
+took 664 s of wall-clock time with ``JOBS=2``, while other jobs
 held the load average of the 8-core machine above 15. It used 896 s of
 processor time. On the machine alone with ``JOBS=8`` it is expected to take
 about 5 minutes, most of them in the two testbench builds, but this was not
