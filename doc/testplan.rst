@@ -743,9 +743,12 @@ equivalent  m03, m04, m08, m35
 waived      m32, m33
 ==========  =====================================================
 
-The run took 3,227 s of wall-clock time (54 minutes), while other jobs held
-the load average of the 8-core machine between 16 and 29. The time per row
-is given in the following table, with the baseline of each test.
+The same verdicts came out of the ``make mutants`` step of a ``make ci``
+run on a clean clone of the present RTL, with the default four slots, in
+764 s. The run before it, with three slots while other jobs held the load
+average of the 8-core machine between 16 and 29, took 3,227 s (54 minutes).
+The time per row of that run is given in the following table, with the
+baseline of each test.
 
 =================  ====  ===============  =============
 Test               Rows  Baseline (s)     Per row (s)

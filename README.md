@@ -152,7 +152,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of one SOVA engine (26,491 cells), 43 % utilization | every net routed, 0 DRC violations, setup +655.1 ps (WC), +844.8 ps (BC), hold +58.8 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
 | Whole netlist from X in Icarus, 541,700 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with eight units as gates (121,931 cells and 9 macros) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
-| Mutants drawn across the units (deliberate test bugs) | @MUT@ | every row killed, equivalent or waived | `make mutants` |
+| Mutants drawn across the units (deliberate test bugs) | 30 rows: 24 killed, 4 proved equivalent (m03, m04, m08, m35), 2 waived (m32, m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
 
@@ -256,6 +256,6 @@ same reasons.
   one-beat sector can take the flags of a later sector, which is outside the
   specified sector range (at least 512 beats) and is not reachable in use.
 - Rows m32 and m33 of the mutant table survive and are waived with their
-  reasons in the table. `make ci` takes about @CITIME@ minutes on the 8-core
+  reasons in the table. `make ci` takes about 49 minutes on the 8-core
   build machine, past the half hour it aims at, most of it the mutant rows'
   testbench builds.
