@@ -256,6 +256,6 @@ same reasons.
   one-beat sector can take the flags of a later sector, which is outside the
   specified sector range (at least 512 beats) and is not reachable in use.
 - Rows m32 and m33 of the mutant table survive and are waived with their
-  reasons in the table. `make ci` takes about 49 minutes on the 8-core
-  build machine, past the half hour it aims at, most of it the mutant rows'
-  testbench builds.
+  reasons in the table. `make ci` took 49 minutes on a clean clone on the
+  8-core build machine, past the half hour it aims at. Most of it is
+  `make test`, and `make mutants` took 13 minutes.
