@@ -62,32 +62,21 @@ $(TGT_DIR)/%/result:
 	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,$*))"; \
 	printf '%-6s %-16s seed %-6s %s\n' $$result $$name $$seed "$$summary" > $@
 
-# The BER check over the simulations named in its line, with the model
-# replaying their waveforms JOBS at a time
-$(TGT_DIR)/ber/result:
-	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "ber"'); \
-	expect=$$3; shift 5; mkdir -p $(@D); \
-	points=; for c in "$$@"; do points="$$points $(abspath $(TGT_DIR))/$$c"; done; \
-	if (cd dv/py && $(TB_PYTHON) ber_check.py --jobs $(JOBS) $$points) > $(@D)/ber.log 2>&1; \
-	then result=PASS; else result=FAIL; fi; \
-	if [ "$$expect" = xfail ]; then \
-	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
-	fi; \
-	summary="$$(tail -1 $(@D)/ber.log)"; \
-	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,ber))"; \
-	printf '%-6s %-16s %s\n' $$result ber "$$summary" > $@
+# Checks that read the simulations named in their line: the BER against the
+# model replaying their waveforms JOBS at a time, and the preamble gain over
+# the initial sampling phase
+TGT_CHECK_ber       = ber_check.py --jobs $(JOBS)
+TGT_CHECK_agc_phase = agc_phase_check.py
 
-# The preamble gain over the initial sampling phase, from the simulations
-# named in its line
-$(TGT_DIR)/agc_phase/result:
-	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "agc_phase"'); \
+$(TGT_DIR)/ber/result $(TGT_DIR)/agc_phase/result: $(TGT_DIR)/%/result:
+	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "$*"'); \
 	expect=$$3; shift 5; mkdir -p $(@D); \
 	cases=; for c in "$$@"; do cases="$$cases $(abspath $(TGT_DIR))/$$c"; done; \
-	if (cd dv/py && $(TB_PYTHON) agc_phase_check.py $$cases) > $(@D)/agc_phase.log 2>&1; \
+	if (cd dv/py && $(TB_PYTHON) $(TGT_CHECK_$*) $$cases) > $(@D)/$*.log 2>&1; \
 	then result=PASS; else result=FAIL; fi; \
 	if [ "$$expect" = xfail ]; then \
 	  if [ $$result = FAIL ]; then result=XFAIL; else result=XPASS; fi; \
 	fi; \
-	summary="$$(tail -1 $(@D)/agc_phase.log)"; \
-	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,agc_phase))"; \
-	printf '%-6s %-16s %s\n' $$result agc_phase "$$summary" > $@
+	summary="$$(tail -1 $(@D)/$*.log)"; \
+	[ $$result = XFAIL ] && summary="$$($(call tgt_reason,$*))"; \
+	printf '%-6s %-16s %s\n' $$result $* "$$summary" > $@
