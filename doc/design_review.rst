@@ -204,6 +204,13 @@ CR-22  ber_240b at 24.0 dB: two detector errors      missed       None in the de
        fell in the 16-bit mark, which the reset      target       register (0 to 2). With SYNC_TOL 2 the mark
        SYNC_TOL of 1 refuses, so the read was lost                is found with 2 errors
        and the BER check formed no curve
+CR-25  A case that counted bit errors still          missed       Reset SYNC_TOL 2, which the mark's least      make test-targets (ber_240b finds its mark
+       expected STATUS.SYNC_ERRS 0, so a read whose  target       distance of 5 to the preamble allows. A       with 2 detector errors, ber), make test-top
+       mark held detector errors failed. At the                   probe at the framer's input gives the         (regs), make sync-mark
+       reset SYNC_TOL of 1, 7.1e-3 of reads at                    decisions in the mark, and such a case
+       23.6 dB lose their mark, because the                       expects the distance of the specified
+       detector's errors come mostly in pairs                     search on them. The BER cases program
+                                                                  SYNC_TOL 2
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold

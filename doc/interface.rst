@@ -232,6 +232,63 @@ The TRUNCATED flag is set only on a sector that was open when the read was
 aborted. An abort between sectors closes nothing. The TA flag is set on every
 sector that holds at least one bit of a word whose sideband had ``ta`` set.
 
+4.6 Sync-mark tolerance
+-----------------------
+
+A read misses its mark when the detector makes more than SYNC_TOL errors in
+the mark's bits. A window of the search that lies at distance d from the mark
+matches falsely when d - SYNC_TOL detector errors fall on the right bits.
+Because the earliest match wins, a false match before the mark misframes the
+read even when the mark itself is clean. A false match after the mark can
+only follow a miss.
+
+The following table gives the distance between the reset mark (0xA1B7,
+SYNC_LEN 16) and the windows that end s bits before the mark's last bit, over
+a preamble of whole 1100 periods. The late row counts only the mark bits of a
+window that ends s bits after the mark's last bit, because its other bits are
+data.
+
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+s      1    2    3    4    5    6    7    8    9    10   11   12   13   14   15   16
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+early  9    8    6    9    8    7    8    8    11   9    6    11   9    6    7    11
+late   8    7    5    7    6    5    5    3    5    5    2    3    1    1    0
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+
+Windows wholly inside the preamble have distances 7, 5, 9 and 11 at the four
+phases of the period, so the least distance d_min to any window before the
+mark is 5. SYNC_TOL must not exceed (d_min - 1)/2. A false early match then
+needs at least as many detector errors as a miss, and at bits fixed by the
+pattern rather than anywhere in the mark. A mark programmed in SYNC_PATTERN must be checked against the
+preamble in the same way. The reset mark allows SYNC_TOL 2, which is the
+reset value.
+
+At the operating point (23.6 dB, detector BER about 1e-3) the errors of the
+PR channel come in bursts, mostly pairs, so a tolerance of 1 saves few reads
+over 0. The following table gives the chance per read of a miss, of a false
+match before the mark and of a false match in the data after a miss. The
+model figures come from one million bits of the floating-point chain at
+23.6 dB (BER 9.8e-4). The RTL figures come from the RTL's own errors in the
+three BER reads at 24.0 dB (1.47 million bits, BER 1.5e-3), whose bursts are
+longer. A read is lost on a miss or an early match.
+
+========  =======  =======  ==========  ==========  ==========  =======  =======
+SYNC_TOL  Miss     Miss     Early       Early       Late after  Lost     Lost
+          (model)  (RTL)    (model)     (RTL)       a miss      (model)  (RTL)
+========  =======  =======  ==========  ==========  ==========  =======  =======
+0         8.1e-3   1.1e-2   below 3e-6  below 2e-6  0.005       8.1e-3   1.1e-2
+1         7.1e-3   1.0e-2   below 3e-6  below 2e-6  0.068       7.1e-3   1.0e-2
+2         1.8e-4   1.0e-3   below 3e-6  7.5e-6      0.44        1.8e-4   1.0e-3
+========  =======  =======  ==========  ==========  ==========  =======  =======
+
+Where a record held no early match, the table gives the bound of three in
+the record's length. SYNC_TOL 2 loses 10 to 40 times fewer reads than 1. After
+a missed mark at SYNC_TOL 2, the data hold a match inside the window in 44 %
+of reads, so such a read is misframed rather than ended with SYNC_TIMEOUT,
+and the LDPC decoder fails its sectors. The misframed share of all reads is
+still lower than at 1 (4.4e-4 against 6.8e-4 in the RTL). The figures are
+measured by ``make sync-mark``.
+
 5. Internal interfaces
 ======================
 
@@ -336,7 +393,7 @@ Offset    Name              Access  Reset        Fields
 0x034     CNT_DISCARD       RO      0x0          discarded descriptors
 0x040     SECTOR_BITS       CFG     0x8000       [15:0] 4,096 to 40,960, multiple of P
 0x044     SYNC_PATTERN      CFG     0x0000A1B7   [31:0] mark, last SYNC_LEN bits used
-0x048     SYNC_CTRL         CFG     0x110        [5:0] SYNC_LEN (8 to 32), [9:8] SYNC_TOL (0 to 2)
+0x048     SYNC_CTRL         CFG     0x210        [5:0] SYNC_LEN (8 to 32), [9:8] SYNC_TOL (0 to 2)
 0x04C     SYNC_WINDOW       CFG     0x02400100   [15:0] SYNC_WIN_START, [31:16] SYNC_WIN_END
 0x060     ACQ_DFT           CFG     0x01000010   [15:0] ACQ_DFT_START, [31:16] ACQ_DFT_END
 0x064     ACQ_TRACK         CFG     0x100        [15:0] ACQ_TRACK

@@ -24,7 +24,7 @@ test-lock-snr: $(TB_BIN)
 	    if [ ! -s $$f ]; then line="$$line $$c no count (run failed)"; both=0; status=1; continue; fi; \
 	    read -r locked total required passed < $$f; \
 	    line="$$line $$c $$locked of $$total"; \
-	    [ "$$passed" = 1 ] || line="$$line (run failed)"; \
+	    [ "$$passed" = 1 ] || [ $$locked -lt $$required ] || line="$$line (failed another check)"; \
 	    { [ "$$passed" = 1 ] && [ $$locked -ge $$required ]; } || both=0; \
 	  done; \
 	  echo "$$line" | tee -a $(LOCK_DIR)/summary.txt; \
@@ -55,9 +55,9 @@ $(LOCK_DIR)/%/count:
 	printf '%-10s %5s dB  locked %s\n' $$name $$snr "$$(echo $$count | awk '{print $$1 " of " $$2}')"
 
 # Sync-mark distances and read loss per SYNC_TOL, from the floating-point
-# chain at the operating point and from the RTL dumps of the 23.5 dB BER
+# chain at the operating point and from the RTL dumps of the 24.0 dB BER
 # cases, which make test-targets leaves in its folders
-SYNC_CASES ?= $(addprefix $(abspath $(BUILD))/targets/,ber_235 ber_235b ber_235c)
+SYNC_CASES ?= $(addprefix $(abspath $(BUILD))/targets/,ber_240 ber_240b ber_240c)
 
 .PHONY: sync-mark
 sync-mark:

@@ -267,7 +267,7 @@ package rfl_reg_pkg;
     cfg.sector_bits           = 16'h8000;
     cfg.sync_pattern          = 32'h0000_A1B7;
     cfg.sync_len              = 6'd16;
-    cfg.sync_tol              = 2'd1;
+    cfg.sync_tol              = 2'd2;
     cfg.sync_win_start        = 16'h0100;
     cfg.sync_win_end          = 16'h0240;
     cfg.acq_dft_start         = 16'h0010;

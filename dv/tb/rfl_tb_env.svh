@@ -712,10 +712,20 @@ class rfl_tb_env;
     apb.read(RegStatus, data);
     rfl_tb_log::check(!data[StatusChanReset], "STATUS.CHAN_RESET set at the end");
     rfl_tb_log::check(!data[StatusCfgLocked], "STATUS.CFG_LOCKED set after every read finished");
-    if (model.reads.size() > 0)
-      rfl_tb_log::check(data[5:4] == 2'(model.sync_errs),
-                        $sformatf("STATUS.SYNC_ERRS %0d, expected %0d", data[5:4],
-                                  model.sync_errs));
+    // With detector errors counted the mark itself can hold errors, so the
+    // expected distance comes from the framer's own input decisions
+    if (model.reads.size() > 0) begin
+      int expected_errs;
+      expected_errs = model.sync_errs;
+      if (sb.count_errors) begin
+        rfl_tb_mark_check marks;
+        marks         = new(sc);
+        expected_errs = marks.expected(model.sync_errs);
+        rfl_tb_log::check(rfl_tb_mark_log::start.size() > 0, "mark probe saw no fragment");
+      end
+      rfl_tb_log::check(data[5:4] == 2'(expected_errs),
+                        $sformatf("STATUS.SYNC_ERRS %0d, expected %0d", data[5:4], expected_errs));
+    end
 
     // clear the events and counters
     apb.write(RegIrqStatus, events);

@@ -184,6 +184,7 @@ package rfl_tb_pkg;
   `include "rfl_tb_coverage.svh"
   `include "rfl_tb_scoreboard.svh"
   `include "rfl_tb_timing_check.svh"
+  `include "rfl_tb_mark_check.svh"
   `include "rfl_tb_tap_watch.svh"
   `include "rfl_tb_gain_check.svh"
   `include "rfl_tb_env.svh"

@@ -190,6 +190,16 @@ bind rfl_timing rfl_tb_timing_probe #(
   .inst_mu   (inst_mu)
 );
 
+bind rfl_framer rfl_tb_mark_probe #(
+  .Lanes(Cfg.lanes)
+) u_mark_probe (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .valid_i(valid_i),
+  .llr_i  (llr_i),
+  .side_i (side_i)
+);
+
 bind rfl_frontend rfl_tb_gain_probe u_gain_probe (
   .clk_i   (clk_i),
   .rst_ni  (rst_ni),

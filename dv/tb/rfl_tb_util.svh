@@ -156,7 +156,7 @@ class rfl_tb_regmap;
       RegBuild:       value = {8'd0, 8'(depth), 8'(taps), 8'(lanes)};
       RegSectorBits:  value = 32'h8000;
       RegSyncPattern: value = 32'h0000A1B7;
-      RegSyncCtrl:    value = 32'h110;
+      RegSyncCtrl:    value = 32'h210;
       RegSyncWindow:  value = 32'h02400100;
       RegAcqDft:      value = 32'h01000010;
       RegAcqTrack:    value = 32'h100;
