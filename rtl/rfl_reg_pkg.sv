@@ -189,7 +189,7 @@ package rfl_reg_pkg;
   localparam logic [ApbDataWidth-1:0] StatusReset      = 32'h0000_0004;
   localparam logic [ApbDataWidth-1:0] SectorBitsReset  = 32'h0000_8000;
   localparam logic [ApbDataWidth-1:0] SyncPatternReset = 32'h0000_A1B7;
-  localparam logic [ApbDataWidth-1:0] SyncCtrlReset    = 32'h0000_0110;
+  localparam logic [ApbDataWidth-1:0] SyncCtrlReset    = 32'h0000_0210;
   localparam logic [ApbDataWidth-1:0] SyncWindowReset  = 32'h0240_0100;
   localparam logic [ApbDataWidth-1:0] AcqDftReset      = 32'h0100_0010;
   localparam logic [ApbDataWidth-1:0] AcqTrackReset    = 32'h0000_0100;
