@@ -63,6 +63,7 @@ TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
 -include dv/targets.mk
+-include dv/ber_loss.mk
 -include dv/formal/outbuf/formal.mk
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
