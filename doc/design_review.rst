@@ -204,6 +204,12 @@ CR-22  ber_240b at 24.0 dB: two detector errors      missed       None in the de
        fell in the 16-bit mark, which the reset      target       register (0 to 2). With SYNC_TOL 2 the mark
        SYNC_TOL of 1 refuses, so the read was lost                is found with 2 errors
        and the BER check formed no curve
+CR-26  36 reads of 40,960-bit sectors at 22.5        missed       None yet. The loss table splits the gap by    not met: make ber-loss
+       to 25.5 dB, ω = 1: the RTL reaches BER 1e-3   target       stage, and the two LMS rows hold 0.161 dB,
+       0.290 dB after the floating-point chain on                 mostly in reads sampled near mid-sample,
+       the same waveforms (90 % interval 0.264 to                 where the free taps walk with the data-mode
+       0.314 dB), against 0.25 dB                                 gain. LMS_MU from 10 to 15 and a slower
+                                                                  data-mode gain do not close it. Open
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold

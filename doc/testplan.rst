@@ -980,3 +980,178 @@ data-mode AGC was set running through the data field. They lock 23 of 30 at
 lock 12 of 30, so the slips do not come from the frequency offset. Writing
 ACQ_DFT = 0x01000010 and LOOP_GAINS = 0xC786, the settings of the timing
 acquisition note, or LMS_MU = 15 changed the count by at most two reads.
+
+9. BER gap and loss table
+=========================
+
+The gap between the RTL and the floating-point chain at BER 1e-3 is measured
+with its interval by ``make ber-loss``, which runs outside ``make ci``. The
+same target splits the gap into one share per stage. The testbench is built
+a second time with ``rfl_tb_eq_record`` bound to ``rfl_equalizer`` on the
+signals that the equalizer checker of section 3.4 uses. For every run it
+writes the equalizer input words with their DC trim, the output words, the
+taps whenever they change and, at the end, the instants of the timing probe.
+The gain probe's trace and the sector dump with its LLRs are written as in
+the other cases.
+
+9.1 Cases
+---------
+
+The cases are listed in ``dv/tests/cases/ber_loss.cases``. Twelve of them
+repeat the seeds of the BER cases of the target set that deliver data, so
+they run on the same waveforms, and 24 more reads of 12 sectors are added
+at 23.5, 24.0 and 24.5 dB. Every read is one fragment of 40,960-bit sectors
+at ω = 1. Every run passed, no read slipped and every sync mark was found.
+The points are given in the following table.
+
+======  =====  =======  ==========
+SNR     Reads  Sectors  Bits
+(dB)
+======  =====  =======  ==========
+22.5    1      8        327,680
+23.0    1      8        327,680
+23.5    11     120      4,915,200
+24.0    10     120      4,915,200
+24.5    11     144      5,898,240
+25.0    1      16       655,360
+25.5    1      24       983,040
+======  =====  =======  ==========
+
+9.2 Rows of the loss table
+--------------------------
+
+The first row is the floating-point chain of the BER check (section 8.2),
+run on each case's own waveform. Each later row puts one RTL stage into the
+chain and keeps the ones above it, so the last row is the RTL and the shares
+add up to the gap. Every row is counted over the same data bits and cut into
+the RTL's sectors. Up to the ``dc_trim`` row the bits are decided by the
+floating-point PDNP Viterbi with the tables of the floating-point training.
+The rows are defined in the following table.
+
+=========  ======================================================================
+Row        Detector input
+=========  ======================================================================
+model      ADC samples times the trained gain, instants of the timing model's
+           loop, floating-point Farrow, taps fitted by least squares to the
+           target levels over the data field with the held taps kept in their
+           trained ratio
+gain       ADC samples times the gain of each word from the gain probe, with
+           the timing model's loop run again on them
+instants   the instants of the timing probe in place of the model's loop
+dc         the mean over 256 interpolants of the difference between the RTL's
+           equalizer input words and the row above, added to it, which stands
+           for the frontend's DC correction
+frontend   the RTL's equalizer input words, which adds the frontend's and the
+           Farrow's rounding
+fir_quant  the fitted taps rounded to signed 2.8 and the output rule of the
+           interface datasheet, section 10.1, without the trim
+lms_mean   the RTL's taps averaged over the data field and rounded, with the
+           decision delay of the trained taps
+lms        the RTL's taps of each word
+dc_trim    the RTL's equalizer output words
+detector   the RTL's decisions from the sector dump
+=========  ======================================================================
+
+Two figures check the record. The output rule with the recorded taps and
+trim gives the recorded output on every sample whose taps held still, and
+the SOVA model of the detector microarchitecture on the recorded output, with
+the block phase fitted once per case, gives the RTL's LLR on 18,022,313 of
+18,022,400 bits. The 87 others were not looked into.
+
+9.3 Gap and shares
+------------------
+
+Each crossing of 1e-3 is interpolated on log BER between the points on either
+side, as in the BER check. The interval comes from a bootstrap of 2,000
+draws. In each draw the sectors of every SNR point are drawn with
+replacement, the same draw for every row, and the crossings are found again.
+The 5th and 95th percentiles give the 90 % interval. The results are given in
+the following table.
+
+=========  ==========  =========  ==================
+Row        SNR at      Share      90 % interval
+           1e-3 (dB)   (dB)       (dB)
+=========  ==========  =========  ==================
+model      23.874
+gain       23.879      +0.005     -0.002 to +0.013
+instants   23.881      +0.003     -0.003 to +0.008
+dc         23.890      +0.009     +0.003 to +0.015
+frontend   23.901      +0.011     +0.004 to +0.018
+fir_quant  23.939      +0.037     +0.026 to +0.049
+lms_mean   23.995      +0.056     +0.038 to +0.078
+lms        24.099      +0.105     +0.079 to +0.124
+dc_trim    24.122      +0.023     +0.008 to +0.038
+detector   24.164      +0.041     +0.027 to +0.056
+gap        24.164      +0.290     +0.264 to +0.314
+=========  ==========  =========  ==================
+
+The RTL needs 0.290 dB more SNR than the floating-point chain, against the
+0.25 dB target, and the whole interval lies above the target. With the crossing taken from a straight line through log BER at
+23.5, 24.0 and 24.5 dB, the gap is 0.286 dB (0.267 to 0.308 dB). Drawing
+whole reads in place of sectors keeps the spread between reads in the
+interval and widens it to 0.211 to 0.340 dB.
+
+The LMS rows hold 0.161 dB of the gap, more than any other stage. Their
+loss sits in the reads whose sampling phase is within a quarter sample of
+mid-sample (16 of the 32 reads at 23.5 to 24.5 dB). There the mean RTL taps
+raise the errors by 12 % and their motion by a further 14 %, against 3 % and
+9 % in the other reads. In those reads the free taps next to the held ones
+move by 2 to 4 LSB RMS over the data field (taps 2, 3, 7 and 8). In the
+four of them that were looked at (ber_loss cases bl_240c, bl_240e, bl_240i
+and bl_245h), tap 2 walks from between -1 and 2 to between 10 and 14, and
+the walk follows the data-mode gain with a correlation of 0.73 to 0.80. The floating-point chain fits its taps to the
+whole data field at once, so it has no such walk. The step size is not the
+lever. The ten reads at 24.0 dB were run again outside the case list, on
+their own waveforms and registers, with ``+lms_mu`` or with MU_DD changed in
+the register file. The errors are given in the following table.
+
+=====================  ==============
+Setting                Bit errors
+=====================  ==============
+reset (LMS_MU 12)      5,956
+LMS_MU 10              10,876
+LMS_MU 11              6,908
+LMS_MU 14              5,932
+LMS_MU 15              6,086
+AGC_CTRL.MU_DD 15      6,635
+=====================  ==============
+
+The detector's share of 0.041 dB on these waveforms is smaller than the
+0.083 dB mean loss of ``make ber-detector``, which is measured at ideal
+timing on the model's own records. The two were not reconciled. The mean
+squared error of the detector input rises by 0.19 dB from the model row to
+the ``dc_trim`` row at 24.0 dB, 0.08 dB of it in the two LMS rows.
+
+9.4 LLR magnitudes
+------------------
+
+The LLRs of the sector dumps were sorted by magnitude, and each magnitude
+was compared with the share of its bits decided wrongly. At LLR_SCALE 4 the
+LLR equals the SOVA's five-bit reliability, which is the path-metric
+difference limited to 31. Over the 36 reads, 99.80 % of the LLRs sit at 31.
+The bits below 31 give the following calibration.
+
+=========  ==========  ========  ===========
+\|LLR|     Bits        Errors    ln(right /
+                                  wrong)
+=========  ==========  ========  ===========
+1 to 4     4,996       2,365     0.11
+5 to 8     4,386       1,931     0.24
+9 to 12    4,592       1,791     0.45
+13 to 16   4,670       1,693     0.56
+17 to 20   4,496       1,488     0.70
+21 to 24   5,114       1,413     0.96
+25 to 28   4,970       1,332     1.00
+29 to 30   2,761       616       1.25
+31         17,986,415  13,261    7.21
+=========  ==========  ========  ===========
+
+Below 31 one LSB stands for 0.040 nat (0.037 to 0.045 in every group), so 31
+stands for 1.24 nats on that scale, while the bits at 31 are worth 7.21
+nats. With the limit of 31 lifted in the SOVA model, the path-metric
+difference has a median of 447 and a first percentile of 90, at 0.036 to
+0.046 nat per unit from 8 to 255. The limit of the soft output is therefore
+the width of the reliability, not LLR_SCALE. A value above 4 would merge the
+reliabilities from 124 / LLR_SCALE up into 31 (at 6, the 12,845 bits from 21
+to 30, with 3,361 errors), and a value below 4 would merge neighbouring
+values. At 4 the map is one to one, so the reset value stays 4.
