@@ -21,7 +21,6 @@ import argparse
 import math
 import os
 import pickle
-import re
 import sys
 from concurrent.futures import ProcessPoolExecutor
 from dataclasses import dataclass
@@ -39,29 +38,30 @@ from replay import (EDGE_BITS, MARGIN_WORDS, OMEGA_NOM, ReplayChannel, adapt, bi
 from scenario import lay_out, read_scenario
 from training import Training, round_half_up, target_levels
 
-MARGIN_DB  = 0.25
-REPLICAS   = 2000
-SEED       = 11
-PERCENTILE = (5, 95)
-GROUP      = 4          # LLR magnitudes pooled per calibration point
-ALIGN_SPAN = 2000       # interpolants compared to place the probe's instants
-DC_SPAN    = 256        # samples in the mean that stands for the DC correction
+MARGIN_DB     = 0.25
+REPLICAS      = 2000
+SEED          = 11
+PERCENTILE    = (5, 95)
+GROUP         = 4        # LLR magnitudes pooled per calibration point
+ALIGN_SPAN    = 2000     # interpolants compared to place the probe's instants
+DC_SPAN       = 256      # samples in the mean that stands for the DC correction
 UNCAPPED_BITS = 81920
-DELTA_BINS = (1, 8, 16, 24, 32, 48, 64, 96, 128, 192, 256, 1 << 20)
-FIT_SPAN   = (23.4, 24.6)
-DEPTH      = 32
-CHUNK_BLOCKS = 256
+DELTA_BINS    = (1, 8, 16, 24, 32, 48, 64, 96, 128, 192, 256, 1 << 20)
+FIT_SPAN      = (23.4, 24.6)
+DEPTH         = 32
+CHUNK_BLOCKS  = 256
 
 ROWS = (
-    ("model",    "floating-point chain of replay.py on the case's waveform"),
-    ("gain",     "RTL gain per word (gain probe) in place of the trained gain"),
-    ("instants", "RTL sampling instants (timing probe), float Farrow"),
-    ("dc",       "slow part of the RTL's interpolant error added (DC correction)"),
-    ("frontend", "RTL equalizer input words (frontend and Farrow arithmetic)"),
+    ("model",     "floating-point chain of replay.py on the case's waveform"),
+    ("gain",      "RTL gain of each word (gain probe) for the trained gain"),
+    ("instants",  "RTL sampling instants (timing probe), float Farrow"),
+    ("dc",        "slow part of the RTL's interpolant error (DC correction)"),
+    ("frontend",  "RTL equalizer input words (frontend, Farrow arithmetic)"),
     ("fir_quant", "fitted taps rounded to 2.8, output rounded to 8 bits"),
-    ("lms",      "RTL taps of each word (LMS) in place of the fitted taps"),
-    ("dc_trim",  "RTL equalizer output (DC trim applied)"),
-    ("detector", "RTL SOVA decisions (the RTL itself)"),
+    ("lms_mean",  "RTL taps averaged over the data field, rounded to 2.8"),
+    ("lms",       "RTL taps of each word (LMS) in place of their mean"),
+    ("dc_trim",   "RTL equalizer output (DC trim applied)"),
+    ("detector",  "RTL SOVA decisions (the RTL itself)"),
 )
 
 
@@ -214,6 +214,7 @@ class Case:
     model_match: int       # LLRs where the SOVA model on the RTL's y agrees
     model_checked: int
     delta: np.ndarray      # uncapped reliability of the first UNCAPPED_BITS bits
+    power: np.ndarray      # mean squared error of y on the target levels, per row but the last
 
 
 def measure(case_dir):
@@ -230,6 +231,8 @@ def measure(case_dir):
     if sum(len(s) for s in rtl) != int(found[-1][0]):
         raise ValueError(f"{name}: case.dump and run.log disagree on the bit count")
     record = read_record(os.path.join(case_dir, "case.eq"))
+    if len(record.starts) != 1:
+        raise ValueError(f"{name}: the timing probe saw {len(record.starts)} fragment starts")
     gains = read_gain(os.path.join(case_dir, "case.gain"))
     notes = []
 
@@ -255,7 +258,16 @@ def measure(case_dir):
         taps, _ = adapt(z, levels_of(nearest)[rows - fit.delay], rows, fit.taps)
         return start, taps, slipped
 
+    medium = layout.a[first - layout.first_bit - 2:first - layout.first_bit + len(data)]
+    wanted = target_levels(medium, scn.target)[2:]
     rows = []
+    power = []
+
+    def judge(y, start):
+        """Error flags of the float detector on y, and the squared error of y on the data."""
+        seen = np.asarray(y[start:start + len(data)], dtype=np.float64)
+        power.append(float(np.sum((seen - wanted[:len(seen)]) ** 2)) / max(len(seen), 1))
+        rows.append(flags_of(y, start, scn, fit, data))
 
     # model and RTL gain, each with the model's timing loop
     x_model = samples * fit.gain
@@ -267,7 +279,7 @@ def measure(case_dir):
         start, taps, slipped = fitted(z, positions)
         if slipped:
             notes.append(f"model loop slipped in row {ROWS[len(rows)][0]}")
-        rows.append(flags_of(float_fir(z, taps, fit.delay), start, scn, fit, data))
+        judge(float_fir(z, taps, fit.delay), start)
 
     # RTL instants with the float Farrow on the RTL-gain samples
     positions = record.positions + rise * LANES
@@ -277,7 +289,7 @@ def measure(case_dir):
     start, taps, slipped = fitted(z, positions)
     if slipped:
         notes.append("RTL instants slip against the medium bits")
-    rows.append(flags_of(float_fir(z, taps, fit.delay), start, scn, fit, data))
+    judge(float_fir(z, taps, fit.delay), start)
 
     # RTL equalizer input: place the instants in the recorded stream
     middle = start + len(data) // 2
@@ -293,15 +305,14 @@ def measure(case_dir):
 
     # slow part of that difference alone, then all of it
     start, taps, _ = fitted(z[:len(z_rtl)] + slow, positions[:len(z_rtl)])
-    rows.append(flags_of(float_fir(z[:len(z_rtl)] + slow, taps, fit.delay), start, scn, fit,
-                         data))
+    judge(float_fir(z[:len(z_rtl)] + slow, taps, fit.delay), start)
     start, taps, _ = fitted(z_rtl.astype(np.float64), positions[:len(z_rtl)])
-    rows.append(flags_of(float_fir(z_rtl, taps, fit.delay), start, scn, fit, data))
+    judge(float_fir(z_rtl, taps, fit.delay), start)
 
     # fitted taps in 2.8 and the 8-bit output rule
     quantized = np.clip(round_half_up(256.0 * taps), -512, 511)
     y = integer_fir(z_rtl, quantized)[fit.delay:]
-    rows.append(flags_of(y, start, scn, fit, data))
+    judge(y, start)
 
     # RTL taps of every word, no trim, then with the trim
     stream = np.arange(len(record.z))
@@ -317,8 +328,15 @@ def measure(case_dir):
     notes.append(f"equalizer output rule: {differ} of {int(steady.sum())} samples with steady "
                  f"taps differ from the recorded output")
     delay = registers.delay
+    data_words = np.arange(offset + start, offset + start + len(data)) // LANES
+    held = np.searchsorted(record.tap_words, data_words, side="right") - 1
+    mean_taps = round_half_up(record.taps[np.maximum(held, 0)].mean(axis=0))
+    spread = record.taps[np.maximum(held, 0)].std(axis=0)
+    notes.append(f"RTL taps over the data field: mean {' '.join(str(int(v)) for v in mean_taps)}, "
+                 f"RMS movement {' '.join(f'{v:.1f}' for v in spread)} LSB")
+    judge(integer_fir(record.z, mean_taps)[offset + delay:].astype(np.float64), start)
     for y in (y_lms, record.y):
-        rows.append(flags_of(y[offset + delay:].astype(np.float64), start, scn, fit, data))
+        judge(y[offset + delay:].astype(np.float64), start)
 
     # RTL decisions
     flat = np.concatenate(rtl)
@@ -337,7 +355,7 @@ def measure(case_dir):
     match = int(np.sum(model_llr[valid] == llrs[valid]))
     delta = uncapped(record.y, tables, offset + delay + start, phase, min(UNCAPPED_BITS, len(data)))
     return Case(name, scn.snr_db, [len(s) for s in rtl], errors, notes, np.abs(llrs), flat,
-                match, int(valid.sum()), delta)
+                match, int(valid.sum()), delta, np.array(power))
 
 
 def uncapped(y, tables, first, phase, count):
@@ -522,6 +540,23 @@ def print_table(pool, replicas):
     return points
 
 
+def print_power(cases):
+    print()
+    print("Mean squared error of the detector input y on the target levels over the data bits,")
+    print("pooled over the cases of each SNR, in LSB^2 and in dB above the model row")
+    snrs = sorted({c.snr_db for c in cases})
+    print(f"{'row':10s} " + " ".join(f"{snr:>13.2f}" for snr in snrs))
+    pooled = {}
+    for snr in snrs:
+        group = [c for c in cases if c.snr_db == snr]
+        bits = np.array([sum(c.sector_bits) for c in group], dtype=np.float64)
+        pooled[snr] = np.sum([c.power * b for c, b in zip(group, bits)], axis=0) / bits.sum()
+    for row, (name, _) in enumerate(ROWS[:-1]):
+        print(f"{name:10s} " + " ".join(
+            f"{pooled[snr][row]:6.2f} {10 * math.log10(pooled[snr][row] / pooled[snr][0]):+6.2f}"
+            for snr in snrs))
+
+
 def print_llrs(cases):
     print()
     print("RTL LLR magnitudes at LLR_SCALE 4 (case.dump), error rate of each magnitude and")
@@ -620,6 +655,7 @@ def main(argv):
     print_points(points)
     replicas = bootstrap(points, args.replicas, SEED)
     snrs = print_table(points, replicas)
+    print_power(cases)
     by_read = bootstrap(points, args.replicas, SEED + 1, by_read=True)
     print()
     print("The same gap with whole reads drawn in place of sectors, which keeps the spread")
