@@ -18,7 +18,7 @@ $(BL_TB): $(TB_SOURCES) dv/ber_loss/rfl_tb_eq_record.sv
 
 # One case: plan, waveform and trained registers, run with the sector dump and
 # the equalizer record
-$(BL_DIR)/cases/%/result: $(BL_TB)
+$(BL_DIR)/cases/%/result: $(BL_TB) $(BL_CASES)
 	@line=$$(grep -E '^$*[[:space:]]' $(BL_CASES) | head -n 1); \
 	read -r name seed args <<< "$${line%%#*}"; \
 	dir=$(@D); rm -rf $$dir; mkdir -p $$dir; \
