@@ -1118,6 +1118,12 @@ LMS_MU 15              6,086
 AGC_CTRL.MU_DD 15      6,635
 =====================  ==============
 
+A start nearer the walk's end helps only in part. With FIR_TAP written with
+each read's own taps at the end of its data field, the four mid-sample reads
+bl_240c, bl_240e, bl_240i and bl_240k give 2,968 errors instead of 3,203
+(2,093 in the model row), and the near-sample reads bl_240f and bl_240g give
+782 instead of 801.
+
 The detector's share of 0.041 dB on these waveforms is smaller than the
 0.083 dB mean loss of ``make ber-detector``, which is measured at ideal
 timing on the model's own records. The two were not reconciled. The mean
