@@ -64,12 +64,13 @@ module rfl_tb_eq_record #(
     end
   end
 
-  // Instants of the timing probe, one line per fragment start
+  // Instants of the timing probe, with a marker line where a fragment starts
   final begin
     if (fd != 0) begin
       foreach (rfl_tb_timing_log::position[n]) begin
-        foreach (rfl_tb_timing_log::start[f])
-        if (rfl_tb_timing_log::start[f] == n) $fwrite(fd, "f %0d\n", f);
+        foreach (rfl_tb_timing_log::start[f]) begin
+          if (rfl_tb_timing_log::start[f] == n) $fwrite(fd, "f %0d\n", f);
+        end
         $fwrite(fd, "p %0.6f\n", rfl_tb_timing_log::position[n]);
       end
       $fclose(fd);
