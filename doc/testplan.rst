@@ -1058,7 +1058,10 @@ Two figures check the record. The output rule with the recorded taps and
 trim gives the recorded output on every sample whose taps held still, and
 the SOVA model of the detector microarchitecture on the recorded output, with
 the block phase fitted once per case, gives the RTL's LLR on 18,022,313 of
-18,022,400 bits. The 87 others were not looked into.
+18,022,400 bits. In bl_240 the two that differ are the first two bits of a
+block (data bits 425,728 and 425,729), which the model decides the other way
+with reliability 6, while the RTL decides them as written with 31. The other
+85 were not looked into.
 
 9.3 Gap and shares
 ------------------
