@@ -994,8 +994,7 @@ taps whenever they change and, at the end, the instants of the timing probe.
 The gain probe's trace and the sector dump with its LLRs are written as in
 the other cases. With three slots, on the 8-core machine at a load average
 of 17 to 30, the 36 runs took about 9 minutes and the analysis 23 to 28
-minutes.
-The target fails when the gap at the point estimate exceeds 0.25 dB.
+minutes. The target fails when the gap at the point estimate exceeds 0.25 dB.
 
 9.1 Cases
 ---------
