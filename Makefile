@@ -64,6 +64,7 @@ TESTS :=
 -include dv/tests.mk
 -include dv/targets.mk
 -include dv/lock_sweep.mk
+-include dv/ber_loss.mk
 -include dv/formal/outbuf/formal.mk
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
