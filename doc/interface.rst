@@ -564,9 +564,11 @@ sine baseline wander of 3 LSB and a period of 4,096 T or 8,192 T, a
 The gain starts each read at AGC_CTRL.GAIN_INIT. Over the first ACQ_TRACK
 bits it drives the mean y² of the frontend output towards AGC_TARGET, with
 AGC_CTRL.MU_PRE. The power is taken per word with the square of the word's
-mean removed, so a DC error does not count as signal. For the rest of the fragment it descends the squared slicer
-error with AGC_CTRL.MU_DD, while the LMS adapts. Both loops hold while
-``ta`` is set, and later fragments of a read keep the gain.
+mean removed, so a DC error does not count as signal. For the rest of the
+fragment it drives the correlation of the slicer error e with the decision ŷ
+to zero with AGC_CTRL.MU_DD, while the LMS adapts, which holds y at the level
+scale of the target. Both loops hold while ``ta`` is set, and later fragments
+of a read keep the gain.
 
 The following table gives the bounds that the gain and the adaptation meet
 at the default build. They hold with the trained FIR_TAP, GAIN_INIT and

@@ -93,7 +93,7 @@ a shared 8 x 8 multiplier per lane:
   limited to ±P·T, so the power error of one word counts at most one target
   either way.
 * Data (``rg`` and not ``pre`` of the output word, and a usable feedback
-  word): E = -Σ e·y over the lanes of the feedback word, with y = ŷ + e.
+  word): E = -Σ e·ŷ over the lanes of the feedback word.
 
 A preamble word spans whole 2T periods, so (Σ y)² / P (truncated) is exactly
 the power of the DC left in the word, and E measures the tone alone. The word
@@ -103,11 +103,37 @@ while the DC loop is still settling. On case wander_b (3 LSB of DC and
 wander) the gain then fell to 1,427 in the first 24 words against about 1,900
 settled.
 
-The data error is the gradient of the squared slicer error with respect to the
-gain, which is the cost the LMS descends as well, so the two loops share one
-equilibrium. An error of -Σ e·ŷ would differ from it by Σ e². It would then
-raise the gain while the LMS shrinks the free taps, and the gain would drift
-for as long as the LMS runs.
+The data error is zero forcing on the decisions. It settles where e is
+uncorrelated with ŷ, which holds y at the level scale of the target, the scale
+that the slicer, the detector's branch values and the phase detector assume.
+The gradient of the squared slicer error, -Σ e·y, settles where E[e·y] = 0
+instead. That shrinks y with the noise by about E[ŷ²] / (E[ŷ²] + E[e²]),
+which is 0.96 at 23.6 dB, and it was the data error of the design before
+this one. The level scale of y against the target levels of the written bits
+is given in the following table for both errors, over data bits 8,192 to
+40,959 of one sector (cases agc_level_236 and agc_level_300 of make
+test-targets, the squared-error figures from a build of the earlier
+frontend).
+
+=======  ===============  ==============
+SNR      -Σ e·y           -Σ e·ŷ
+=======  ===============  ==============
+23.6 dB  0.946            0.993
+30 dB    0.981            0.998
+=======  ===============  ==============
+
+The LMS still descends the squared error, so at a fixed gain it shrinks the
+response through the free taps, and the gain rises to make up for it. With
+the cursor and both its neighbours held, the free taps reach the level at
+the main cursor only through the residual ISI, so the two loops meet at a
+fixed point rather than drifting apart. It is reached at the pace of the
+slowest LMS modes. On a read of 64 sectors of 32,768 bits at 30 dB (the
+scenario of case throughput_4kib), the gain rose 9 % above its value at the
+end of the preamble over the first 262,144 bits and then held within +1.9 %
+and -1.6 % of its mean, with no bit error. The adapted taps moved from their
+loaded values by at most 19 LSB. With -Σ e·y the same read rose 7 %, held
+within +1.3 % and -1.5 %, and moved the taps by at most 16 LSB. These two
+runs added ``+tap_watch`` to the case's line, outside the make targets.
 
 The data loop runs for the whole data field, while the LMS adapts, so the
 gain follows amplitude changes during a long read. This relies on the
@@ -141,10 +167,10 @@ ends ACQ_TRACK at 1,692 instead of 1,517, against 1,895 trained, and both
 cases are free of errors. The gains in this section were read from a trace of
 the gain accumulator added to a scratch build, not from a make target.
 
-On data the loop gain per word is about (E[y²] / G)·2^(k - MU - 11), with G
-in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[y²] of
-about 380, G of about 1,900 and MU_DD = 4) this is 1/160, so the gain settles
-with a time constant of about 160 words (1,300 bits).
+On data the loop gain per word is about (E[ŷ²] / G)·2^(k - MU - 11), with G
+in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[ŷ²] of
+384 for the target (8, 16, 8), G of about 1,900 and MU_DD = 4) this is 1/160,
+so the gain settles with a time constant of about 160 words (1,300 bits).
 
 1.4 Amplitude tracking
 ----------------------
@@ -187,6 +213,13 @@ above its value at the end of the preamble, and then held within ±1 %. With
 tap C - 1 adapted and the data loop running, the same read drifted by 20 % in
 gain and 0.19 T in phase, and tap C - 1 by 26 LSB.
 
+The runs above used the data error -Σ e·y. With the zero-forcing error of
+section 1.3, cases agc_ramp_up, agc_ramp_down and agc_step of make
+test-targets moved the adapted taps by at most 3, 4 and 7 LSB and the mean
+phase by 0.0003, 0.0027 and 0.0091 T, without a bit error. In agc_step the
+gain made up 0.64 of the step within 2,048 bits and stayed within 0.148 dB
+of the compensating gain from 8,192 bits after the step on.
+
 1.5 Phase independence of the preamble power
 --------------------------------------------
 
@@ -222,9 +255,8 @@ holds the GAIN_INIT reset value and the DC estimate holds 0.
 A step is applied only while ``ta`` of the word in stage 3 is clear, so both
 loops hold while ``ta`` is set and outside ``rg``. The equalizer feedback
 (``eq_valid_i``, ``eq_err_i``, ``eq_yhat_i``, ``eq_trim_i`` and
-``eq_side_i``) is registered once, and y = ŷ + e is formed in front of that
-register. The sum is exact in eight bits because e = y - ŷ. The trim is
-delayed one more clock to meet the half-word sums of e. A feedback word is usable when it is valid and its sideband has ``rg``
+``eq_side_i``) is registered once. The trim is delayed one more clock to
+meet the half-word sums of e. A feedback word is usable when it is valid and its sideband has ``rg``
 set and ``pre`` and ``ta`` clear. The same registered feedback word feeds the
 DC sum and the AGC products in the same clock. Words whose frontend side is
 in the preamble never use feedback, so a preamble and the tail of the previous

@@ -270,7 +270,7 @@ module rfl_frontend
   // ===========================================================================
 
   logic [Lanes-1:0][YWidth-1:0] eq_err_q;
-  logic [Lanes-1:0][YWidth-1:0] eq_y_q;
+  logic [Lanes-1:0][YWidth-1:0] eq_yhat_q;
   logic signed [TrimWidth-1:0] eq_trim_q;
   logic eq_valid_q;
   logic eq_rg_q;
@@ -278,12 +278,12 @@ module rfl_frontend
   logic eq_ta_q;
   logic eq_usable;
 
-  // y is rebuilt as yhat + e, which is exact in eight bits because e = y - yhat.
+  // error, decisions and trim
   always_ff @(posedge clk_i) begin
     eq_err_q  <= eq_err_i;
     eq_trim_q <= $signed(eq_trim_i);
     for (int unsigned l = 0; l < Lanes; l++) begin
-      eq_y_q[l] <= eq_yhat_i[l] + eq_err_i[l];
+      eq_yhat_q[l] <= eq_yhat_i[l];
     end
   end
 
@@ -520,10 +520,10 @@ module rfl_frontend
   logic agc_pre_s1_q;
   logic agc_dd_s1_q;
 
-  // x * x on the preamble, e * y on data
+  // x * x on the preamble, e * yhat on data
   //
-  // The data error uses y, not yhat, so that the gain descends the same squared error as the LMS.
-  // With yhat the two loops disagree by E[e^2], and the gain ratchets up while the free taps shrink.
+  // The data error is zero forcing on the decisions, so the gain holds y at the target's level
+  // scale. Descending e * y instead would shrink y with the noise, by E[y^2] / (E[y^2] + E[e^2]).
   // The data loop keeps running while the LMS adapts. It relies on the equalizer holding the
   // cursor and both its neighbours, which leaves the LMS no lever on the main-cursor amplitude.
   always_ff @(posedge clk_i) begin
@@ -531,7 +531,7 @@ module rfl_frontend
       if (side_o.pre) begin
         agc_prod_q[l] <= AgcProdWidth'($signed(data_o[l])) * AgcProdWidth'($signed(data_o[l]));
       end else begin
-        agc_prod_q[l] <= AgcProdWidth'($signed(eq_err_q[l])) * AgcProdWidth'($signed(eq_y_q[l]));
+        agc_prod_q[l] <= AgcProdWidth'($signed(eq_err_q[l])) * AgcProdWidth'($signed(eq_yhat_q[l]));
       end
     end
   end
