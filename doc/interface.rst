@@ -594,6 +594,9 @@ of the sector                                          before the step scaled by
                                                        the step
 gain that the preamble loop settles to on a 2T         within ±2 % of its mean
 preamble, over the initial sampling phase              over the phase
+level scale of y against the target levels of the      within ±2 % of 1.0
+written bits (section 10.5), from data bit 8,192 to
+the end of the sector, at 30 dB and also at 23.6 dB
 =====================================================  ===========================
 
 10.2 Thermal asperity
@@ -715,6 +718,20 @@ frontend input. The bounds of section 10.1 are read from it as follows.
 * From 8,192 bits after the step to the last data bit, the gain of every
   word is compared with the gain before the step divided by the amplitude
   ratio of the step.
+
+The level scale is read from the equalizer output at the frontend's feedback
+ports, y = ``eq_yhat_i`` + ``eq_err_i``, taken lane by lane from every word
+with ``eq_valid_i`` and ``eq_side_i.rg`` from the word with
+``eq_side_i.rise`` on. The j-th y of a fragment is the FIR output of the
+j-th interpolant of the fragment in the order of section 10.4. Each
+interpolant is given the written bit whose instant lies nearest to its
+sampling position, after the mean offset over the fragment is taken off.
+For a lag m, y is compared with L = G0·a_{k+1} + G1·a_k + G2·a_{k-1}, where k
+is the bit of the interpolant m places earlier. The level scale is
+s = Σ y·L / Σ L² over every y whose bits k - 1 to k + 1 lie in the data
+field from data bit 8,192 on, with m from 0 to 20 chosen for the largest
+correlation Σ y·L / (Σ y²·Σ L²)^½. At least half of those data bits must be
+matched.
 
 10.6 Zero-phase start
 ---------------------

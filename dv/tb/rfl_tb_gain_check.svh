@@ -26,6 +26,22 @@ class rfl_tb_gain_log;
   static function int at(int f, int word);
     return gain[start[f]+word];
   endfunction
+
+  // Equalizer output y of every lane, fragment by fragment
+  static int y[$];
+  static int y_start[$];
+
+  static function void start_level_fragment();
+    y_start.push_back(y.size());
+  endfunction
+
+  static function void add_y(int value);
+    y.push_back(value);
+  endfunction
+
+  static function int y_count(int f);
+    return (f + 1 < y_start.size() ? y_start[f+1] : y.size()) - y_start[f];
+  endfunction
 endclass
 
 // =============================================================================
@@ -40,6 +56,12 @@ class rfl_tb_gain_check;
   // by the latency table).
   localparam int  SettleWords = 24;
   localparam real GainOne     = 256.0;
+
+  // Level scale: data bits left out after the sync mark, the bound around 1.0
+  // and the lags of y behind the interpolant of its main cursor bit
+  localparam int  LevelSkipBits = 8192;
+  localparam real LevelBound    = 0.02;
+  localparam int  LevelLagMax   = 20;
 
   // Step bounds
   localparam int  StepBeforeBits = 2048;
@@ -259,6 +281,106 @@ class rfl_tb_gain_check;
   endfunction
 
   // ===========================================================================
+  // Level scale
+  // ===========================================================================
+
+  // Least-squares scale of y against the target levels of the written bits.
+  // Each interpolant takes its nearest bit, so a slip carries the bits along.
+  function void level(int f);
+    rfl_tb_frag frag;
+    longint     k0;
+    int         lo;
+    int         count;
+    int         data_lo;
+    int         data_hi;
+    int         bit_of[$];
+    real        time_of[$];
+    real        guess;
+    real        best_corr;
+    real        best_scale;
+    int         best_lag;
+    int         best_count;
+    bit         checked;
+
+    frag    = sc.frags[f];
+    checked = $test$plusargs("check_level");
+    data_lo = int'(frag.preamble_bits + frag.sync_len);
+    data_hi = data_lo + int'(frag.data_bits);
+    if (f >= rfl_tb_timing_log::start.size() || f >= rfl_tb_gain_log::y_start.size() ||
+        data_hi - data_lo <= LevelSkipBits) begin
+      if (checked)
+        rfl_tb_log::error($sformatf("level scale: fragment %0d has no figure", f));
+      return;
+    end
+
+    // nearest bit of every interpolant, rounded about the mean offset
+    k0    = place.first_bit(frag.rise_clock);
+    lo    = rfl_tb_timing_log::start[f];
+    count = (f + 1 < rfl_tb_timing_log::start.size() ? rfl_tb_timing_log::start[f+1] :
+             rfl_tb_timing_log::position.size()) - lo;
+    if (count > rfl_tb_gain_log::y_count(f)) count = rfl_tb_gain_log::y_count(f);
+    guess = 0.0;
+    for (int n = 0; n < count; n++) begin
+      real t;
+      t = (real'(frag.rise_clock * sc.lanes) + rfl_tb_timing_log::position[lo+n]) / place.omega +
+          place.phase - real'(k0);
+      time_of.push_back(t);
+      guess += t - $floor(t + 0.5);
+    end
+    if (count > 0) guess /= real'(count);
+    foreach (time_of[n]) bit_of.push_back(int'($floor(time_of[n] - guess + 0.5)));
+
+    // lag of best correlation
+    best_corr  = 0.0;
+    best_scale = 0.0;
+    best_lag   = -1;
+    best_count = 0;
+    for (int lag = 0; lag <= LevelLagMax; lag++) begin
+      real sum_yl;
+      real sum_ll;
+      real sum_yy;
+      int  used;
+      sum_yl = 0.0;
+      sum_ll = 0.0;
+      sum_yy = 0.0;
+      used   = 0;
+      for (int n = lag; n < count; n++) begin
+        int  k;
+        real target_level;
+        real y;
+        k = bit_of[n-lag];
+        if (k - 1 < data_lo + LevelSkipBits || k + 1 >= data_hi) continue;
+        target_level = real'(sc.g0) * (frag.medium_bit(k + 1) ? 1.0 : -1.0) +
+                       real'(sc.g1) * (frag.medium_bit(k) ? 1.0 : -1.0) +
+                       real'(sc.g2) * (frag.medium_bit(k - 1) ? 1.0 : -1.0);
+        y      = real'(rfl_tb_gain_log::y[rfl_tb_gain_log::y_start[f]+n]);
+        sum_yl += y * target_level;
+        sum_ll += target_level * target_level;
+        sum_yy += y * y;
+        used++;
+      end
+      if (used > 0 && sum_ll > 0.0 && sum_yy > 0.0 &&
+          sum_yl / $sqrt(sum_ll * sum_yy) > best_corr) begin
+        best_corr  = sum_yl / $sqrt(sum_ll * sum_yy);
+        best_scale = sum_yl / sum_ll;
+        best_lag   = lag;
+        best_count = used;
+      end
+    end
+
+    rfl_tb_log::info($sformatf(
+        "GAIN level scale fragment %0d: %0.4f over %0d data bits from bit %0d, lag %0d, correlation %0.4f",
+        f, best_scale, best_count, LevelSkipBits, best_lag, best_corr));
+    if (checked) begin
+      rfl_tb_log::check(best_count >= (data_hi - data_lo - LevelSkipBits) / 2, $sformatf(
+                        "level scale: fragment %0d, only %0d data bits matched", f, best_count));
+      rfl_tb_log::check(best_scale >= 1.0 - LevelBound && best_scale <= 1.0 + LevelBound,
+                        $sformatf("level scale: fragment %0d, %0.4f outside 1.0 +- %0.2f", f,
+                                  best_scale, LevelBound));
+    end
+  endfunction
+
+  // ===========================================================================
   // All fragments
   // ===========================================================================
 
@@ -269,10 +391,13 @@ class rfl_tb_gain_check;
                                  rfl_tb_gain_log::start.size(), sc.frags.size()));
       if ($test$plusargs("check_gain_step"))
         rfl_tb_log::error("gain step: fragment count differs, no figure taken");
+      if ($test$plusargs("check_level"))
+        rfl_tb_log::error("level scale: fragment count differs, no figure taken");
       return;
     end
     foreach (sc.frags[f]) begin
       preamble(f);
+      if ($test$plusargs("check_level") || $test$plusargs("level_report")) level(f);
       if (sc.frags[f].step_db != 0.0) step(f);
       if (sc.frags[f].ramp_db != 0.0) ramp(f);
     end

@@ -190,9 +190,15 @@ bind rfl_timing rfl_tb_timing_probe #(
   .inst_mu   (inst_mu)
 );
 
-bind rfl_frontend rfl_tb_gain_probe u_gain_probe (
+bind rfl_frontend rfl_tb_gain_probe #(
+  .Lanes(Cfg.lanes)
+) u_gain_probe (
   .clk_i   (clk_i),
   .rst_ni  (rst_ni),
   .side_i  (side_i),
-  .gain_acc(gain_acc_q)
+  .gain_acc(gain_acc_q),
+  .eq_valid(eq_valid_i),
+  .eq_side (eq_side_i),
+  .eq_yhat (eq_yhat_i),
+  .eq_err  (eq_err_i)
 );
