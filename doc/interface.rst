@@ -548,7 +548,9 @@ taps are loaded from FIR_TAP at ``rst_ni`` (reset values), at the capture of
 every read, and on CTRL.FIR_RELOAD from the values captured at the last read
 start. LMS adapts every tap except the held taps C - 1, C and
 C + 1 (C = N/2 - 1), from ACQ_LMS bits after the gate rise, outside the
-preamble and while ``ta`` is clear. The slicer gives ŷ, the nearest of the
+preamble and while ``ta`` is clear. Each update also pulls an adapted tap
+back towards its loaded value by 2^-15 of the distance between them, rounded
+towards minus infinity in units of 2^-12 of the tap LSB. The slicer gives ŷ, the nearest of the
 eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
 
 The DC estimate of the frontend starts each read at 0. Over the first

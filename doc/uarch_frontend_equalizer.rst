@@ -124,16 +124,30 @@ SNR      -Σ e·y           -Σ e·ŷ
 
 The LMS still descends the squared error, so at a fixed gain it shrinks the
 response through the free taps, and the gain rises to make up for it. With
-the cursor and both its neighbours held, the free taps reach the level at
-the main cursor only through the residual ISI, so the two loops meet at a
-fixed point rather than drifting apart. It is reached at the pace of the
-slowest LMS modes. On a read of 64 sectors of 32,768 bits at 30 dB (the
-scenario of case throughput_4kib), the gain rose 9 % above its value at the
-end of the preamble over the first 262,144 bits and then held within +1.9 %
-and -1.6 % of its mean, with no bit error. The adapted taps moved from their
-loaded values by at most 19 LSB. With -Σ e·y the same read rose 7 %, held
-within +1.3 % and -1.5 %, and moved the taps by at most 16 LSB. These two
-runs added ``+tap_watch`` to the case's line, outside the make targets.
+the cursor and both its neighbours held, the free taps reach the level at the
+main cursor only through the residual ISI, and the pull is slow, at the pace
+of the slowest LMS modes. The two loops then meet at a fixed point instead of
+drifting apart, and the equalizer's leak (section 2.3) keeps that point near
+the loaded taps. The following table compares the designs on a read of 64
+sectors of 32,768 bits at 30 dB (the scenario of case throughput_4kib). The
+gain is taken against its value at the end of the preamble, from bit 262,144
+to the end of the read. None of the runs had a bit error.
+
+=============================  ==========  ==========  ================
+Figure over the read           -Σ e·y      -Σ e·ŷ      -Σ e·ŷ, leak
+                                                       2^-15
+=============================  ==========  ==========  ================
+mean gain                      +6.8 %      +9.4 %      +8.1 %
+gain around that mean          +1.3 %,     +1.9 %,     +1.0 %,
+                               -1.5 %      -1.6 %      -1.4 %
+largest move of an adapted     16 LSB      19 LSB      12 LSB
+tap
+level scale from bit 8,192     0.985       0.999       1.000
+=============================  ==========  ==========  ================
+
+The gain rose over the first 262,144 bits in every run, and the first column
+is the design before this one. These runs added ``+tap_watch`` and
+``+level_report`` to the case's line and were not made by a make target.
 
 The data loop runs for the whole data field, while the LMS adapts, so the
 gain follows amplitude changes during a long read. This relies on the
@@ -361,11 +375,15 @@ One lane is adapted per valid word, in turn 0, 1, ..., P - 1, counted over
 valid words from reset. For that lane every tap other than the held taps
 C - 1, C and C + 1 (C = N/2 - 1) updates as
 
-  acc_i ← sat(acc_i - ((e·x[n-i] << 12) >>> LMS_MU))
+  acc_i ← sat(acc_i - ((e·x[n-i] << 12) >>> LMS_MU) - ((acc_i - 4096·v_i) >>> 15))
 
 where acc_i is the signed tap with 12 more fraction bits (22 bits, saturating
-at the 2.8 range) and w_i = floor(acc_i / 4096). The step is subtracted
-because e is defined as y - ŷ. The held taps keep their loaded values. A word
+at the 2.8 range), w_i = floor(acc_i / 4096) and v_i is the tap's loaded
+value. The step is subtracted because e is defined as y - ŷ. The last term
+leaks 2^-15 of the tap's distance from its loaded value per update, and it is
+formed from the accumulator of the clock before. The shift rounds towards
+minus infinity, so a tap below its loaded value is pulled up by at least one
+accumulator LSB per update, while one less than 8 LSB above it is not pulled. The held taps keep their loaded values. A word
 adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``ta``
 clear. Its update is written 7 clocks after the word was sampled at the
 input, so the first input word to see it is sampled 8 clocks after.
@@ -375,6 +393,18 @@ amplitude of the equalized response at the target's main cursor and its
 symmetry about that cursor, which belong to the AGC and the timing loop. The
 LMS shapes the rest of the response only, so neither loop has a partner that
 can absorb its correction.
+
+The free taps drift slowly towards a smaller response, because the LMS
+descends the squared error while the gain holds y at the level scale
+(section 1.3), and the gain follows them upwards. The leak bounds that drift
+over a long read. Its time constant of 32,768 updates is five times that of
+the slowest LMS mode at the reset LMS_MU of 12 (6,100 updates, section 2.4),
+so the LMS still corrects the taps for the sampling phase that the timing
+loop settles to. A leak of 2^-10 held the taps within 4 LSB over a read of
+64 sectors, but it raised the bit errors of cases ber_240c, ber_245c, ber_250
+and ber_255 of make test-targets from 1,746 in all to 2,893, and a leak of
+2^-13 to 2,059. With 2^-15 they had 1,702, against 1,708 without a leak.
+These leaks were scratch builds.
 
 2.4 Step size
 -------------

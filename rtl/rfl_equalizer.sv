@@ -455,6 +455,13 @@ module rfl_equalizer
   // LMS: products, step and accumulators
   // ===========================================================================
 
+  // An adapted tap leaks 2^-15 of its distance from its loaded value per update. The leak bounds
+  // the slow pull of the LMS towards a smaller response, which the zero-forcing gain follows
+  // upwards over a long read. It stays well below the slowest LMS mode, because a leak of 2^-10
+  // took the LMS off its sampling-phase correction and cost bit errors.
+  localparam int unsigned LeakShift = 15;
+  localparam int unsigned LeakWidth = TapAccWidth + 1;
+
   y_t lms_err;
   logic lms_adapt;
   logic lms_valid_s1_q;
@@ -499,15 +506,21 @@ module rfl_equalizer
     end else begin : g_adapted
       lms_prod_t lms_prod_q;
       lms_step_t lms_step_q;
+      tap_acc_t tap_loaded;
+      logic signed [LeakWidth-1:0] leak_q;
       logic signed [TapSumWidth-1:0] tap_sum;
 
+      assign tap_loaded = $signed({cfg_i.fir_tap[i], TapFracWidth'(0)});
+
+      // The leak is taken from the accumulator one clock late, which is harmless at its rate.
       always_ff @(posedge clk_i) begin
         lms_prod_q <= LmsProdWidth'(lms_err) * LmsProdWidth'(lms_x_pipe_q[LmsDelay-1][i]);
         lms_step_q <= (LmsStepWidth'(lms_prod_q) <<< TapFracWidth) >>> cfg_i.lms_mu;
+        leak_q     <= (LeakWidth'(tap_acc_q[i]) - LeakWidth'(tap_loaded)) >>> LeakShift;
       end
 
       // e = y - yhat, so the descent step is subtracted
-      assign tap_sum = TapSumWidth'(tap_acc_q[i]) - TapSumWidth'(lms_step_q);
+      assign tap_sum = TapSumWidth'(tap_acc_q[i]) - TapSumWidth'(lms_step_q) - TapSumWidth'(leak_q);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin

@@ -525,7 +525,8 @@ module rfl_frontend
   // The data error is zero forcing on the decisions, so the gain holds y at the target's level
   // scale. Descending e * y instead would shrink y with the noise, by E[y^2] / (E[y^2] + E[e^2]).
   // The data loop keeps running while the LMS adapts. It relies on the equalizer holding the
-  // cursor and both its neighbours, which leaves the LMS no lever on the main-cursor amplitude.
+  // cursor and both its neighbours and leaking its other taps towards their loaded values,
+  // which leaves the LMS only a weak and bounded lever on the main-cursor amplitude.
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (side_o.pre) begin
