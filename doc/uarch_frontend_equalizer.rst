@@ -113,13 +113,13 @@ this one. The level scale of y against the target levels of the written bits
 is given in the following table for both errors, over data bits 8,192 to
 40,959 of one sector (cases agc_level_236 and agc_level_300 of make
 test-targets, the squared-error figures from a build of the earlier
-frontend).
+frontend). The present design also leaks the adapted taps (section 2.3).
 
 =======  ===============  ==============
 SNR      -Σ e·y           -Σ e·ŷ
 =======  ===============  ==============
-23.6 dB  0.946            0.993
-30 dB    0.981            0.998
+23.6 dB  0.9459           0.9937
+30 dB    0.9811           0.9985
 =======  ===============  ==============
 
 The LMS still descends the squared error, so at a fixed gain it shrinks the
@@ -127,8 +127,8 @@ response through the free taps, and the gain rises to make up for it. With
 the cursor and both its neighbours held, the free taps reach the level at the
 main cursor only through the residual ISI, and the pull is slow, at the pace
 of the slowest LMS modes. The two loops then meet at a fixed point instead of
-drifting apart, and the equalizer's leak (section 2.3) keeps that point near
-the loaded taps. The following table compares the designs on a read of 64
+drifting apart, and the equalizer's leak (section 2.3) pulls that point back
+towards the loaded taps. The following table compares the designs on a read of 64
 sectors of 32,768 bits at 30 dB (the scenario of case throughput_4kib). The
 gain is taken against its value at the end of the preamble, from bit 262,144
 to the end of the read. None of the runs had a bit error.
@@ -148,6 +148,14 @@ level scale from bit 8,192     0.985       0.999       1.000
 The gain rose over the first 262,144 bits in every run, and the first column
 is the design before this one. These runs added ``+tap_watch`` and
 ``+level_report`` to the case's line and were not made by a make target.
+
+The trained taps are the least-squares solution at the trained gain, which
+already shrinks y with the noise, and the preamble loop returns to about that
+gain. The data loop therefore starts each read below the level scale and
+closes the gap with its time constant of about 1,300 bits. In cases lock_plus
+and lock_minus (23.6 dB) the last gain of a read was 5.0 % and 2.0 % above
+the settled preamble gain on average over the 100 reads. Read 19 of
+lock_plus and read 68 of lock_minus still slip in that stretch.
 
 The data loop runs for the whole data field, while the LMS adapts, so the
 gain follows amplitude changes during a long read. This relies on the
@@ -228,11 +236,14 @@ tap C - 1 adapted and the data loop running, the same read drifted by 20 % in
 gain and 0.19 T in phase, and tap C - 1 by 26 LSB.
 
 The runs above used the data error -Σ e·y. With the zero-forcing error of
-section 1.3, cases agc_ramp_up, agc_ramp_down and agc_step of make
-test-targets moved the adapted taps by at most 3, 4 and 7 LSB and the mean
-phase by 0.0003, 0.0027 and 0.0091 T, without a bit error. In agc_step the
-gain made up 0.64 of the step within 2,048 bits and stayed within 0.148 dB
-of the compensating gain from 8,192 bits after the step on.
+section 1.3 and the leak of section 2.3, cases agc_ramp_up, agc_ramp_down and
+agc_step of make test-targets moved the adapted taps by at most 3, 4 and 7
+LSB and the mean phase by 0.0016, 0.0016 and 0.0103 T, without a bit error.
+In agc_step the gain made up 0.63 of the step within 2,048 bits and stayed
+within 0.156 dB of the compensating gain from 8,192 bits after the step on.
+Over the twelve BER cases of make test-targets that find their sync mark
+(ber_225 to ber_255 without ber_240b), the bit errors were 8,522 in all,
+against 8,589 with -Σ e·y.
 
 1.5 Phase independence of the preamble power
 --------------------------------------------
@@ -400,11 +411,12 @@ descends the squared error while the gain holds y at the level scale
 over a long read. Its time constant of 32,768 updates is five times that of
 the slowest LMS mode at the reset LMS_MU of 12 (6,100 updates, section 2.4),
 so the LMS still corrects the taps for the sampling phase that the timing
-loop settles to. A leak of 2^-10 held the taps within 4 LSB over a read of
-64 sectors, but it raised the bit errors of cases ber_240c, ber_245c, ber_250
-and ber_255 of make test-targets from 1,746 in all to 2,893, and a leak of
-2^-13 to 2,059. With 2^-15 they had 1,702, against 1,708 without a leak.
-These leaks were scratch builds.
+loop settles to. A faster leak costs bit errors. Cases ber_240c, ber_245c,
+ber_250 and ber_255 of make test-targets had 1,746 bit errors in all with
+-Σ e·y and no leak, and 1,708 with -Σ e·ŷ and no leak. A leak of 2^-10 held
+the taps within 4 LSB over a read of 64 sectors but raised the four cases to
+2,893, and a leak of 2^-13 gave 2,059. With 2^-15 they had 1,702. The leaks
+of 2^-10 and 2^-13 were scratch builds.
 
 2.4 Step size
 -------------
