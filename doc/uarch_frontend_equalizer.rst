@@ -93,7 +93,7 @@ a shared 8 x 8 multiplier per lane:
   limited to ±P·T, so the power error of one word counts at most one target
   either way.
 * Data (``rg`` and not ``pre`` of the output word, and a usable feedback
-  word): E = -Σ e·y over the lanes of the feedback word, with y = ŷ + e.
+  word): E = -Σ e·ŷ over the lanes of the feedback word.
 
 A preamble word spans whole 2T periods, so (Σ y)² / P (truncated) is exactly
 the power of the DC left in the word, and E measures the tone alone. The word
@@ -103,11 +103,59 @@ while the DC loop is still settling. On case wander_b (3 LSB of DC and
 wander) the gain then fell to 1,427 in the first 24 words against about 1,900
 settled.
 
-The data error is the gradient of the squared slicer error with respect to the
-gain, which is the cost the LMS descends as well, so the two loops share one
-equilibrium. An error of -Σ e·ŷ would differ from it by Σ e². It would then
-raise the gain while the LMS shrinks the free taps, and the gain would drift
-for as long as the LMS runs.
+The data error is zero forcing on the decisions. It settles where e is
+uncorrelated with ŷ, which holds y at the level scale of the target, the scale
+that the slicer, the detector's branch values and the phase detector assume.
+The gradient of the squared slicer error, -Σ e·y, settles where E[e·y] = 0
+instead. That shrinks y with the noise by about E[ŷ²] / (E[ŷ²] + E[e²]),
+which is 0.96 at 23.6 dB, and it was the data error of the design before
+this one. The level scale of y against the target levels of the written bits
+is given in the following table for both errors, over data bits 8,192 to
+40,959 of one sector (cases agc_level_236 and agc_level_300 of make
+test-targets, the squared-error figures from a build of the earlier
+frontend). The present design also leaks the adapted taps (section 2.3).
+
+=======  ===============  ==============
+SNR      -Σ e·y           -Σ e·ŷ
+=======  ===============  ==============
+23.6 dB  0.9459           0.9937
+30 dB    0.9811           0.9985
+=======  ===============  ==============
+
+The LMS still descends the squared error, so at a fixed gain it shrinks the
+response through the free taps, and the gain rises to make up for it. With
+the cursor and both its neighbours held, the free taps reach the level at the
+main cursor only through the residual ISI, and the pull is slow, at the pace
+of the slowest LMS modes. The two loops then meet at a fixed point instead of
+drifting apart, and the equalizer's leak (section 2.3) pulls that point back
+towards the loaded taps. The following table compares the designs on a read of 64
+sectors of 32,768 bits at 30 dB (the scenario of case throughput_4kib). The
+gain is taken against its value at the end of the preamble, from bit 262,144
+to the end of the read. None of the runs had a bit error.
+
+=============================  ==========  ==========  ================
+Figure over the read           -Σ e·y      -Σ e·ŷ      -Σ e·ŷ, leak
+                                                       2^-15
+=============================  ==========  ==========  ================
+mean gain                      +6.8 %      +9.4 %      +8.1 %
+gain around that mean          +1.3 %,     +1.9 %,     +1.0 %,
+                               -1.5 %      -1.6 %      -1.4 %
+largest move of an adapted     16 LSB      19 LSB      12 LSB
+tap
+level scale from bit 8,192     0.985       0.999       1.000
+=============================  ==========  ==========  ================
+
+The gain rose over the first 262,144 bits in every run, and the first column
+is the design before this one. These runs added ``+tap_watch`` and
+``+level_report`` to the case's line and were not made by a make target.
+
+The trained taps are the least-squares solution at the trained gain, which
+already shrinks y with the noise, and the preamble loop returns to about that
+gain. The data loop therefore starts each read below the level scale and
+closes the gap with its time constant of about 1,300 bits. In cases lock_plus
+and lock_minus (23.6 dB) the last gain of a read was 5.0 % and 2.0 % above
+the settled preamble gain on average over the 100 reads. Read 19 of
+lock_plus and read 68 of lock_minus still slip in that stretch.
 
 The data loop runs for the whole data field, while the LMS adapts, so the
 gain follows amplitude changes during a long read. This relies on the
@@ -141,10 +189,10 @@ ends ACQ_TRACK at 1,692 instead of 1,517, against 1,895 trained, and both
 cases are free of errors. The gains in this section were read from a trace of
 the gain accumulator added to a scratch build, not from a make target.
 
-On data the loop gain per word is about (E[y²] / G)·2^(k - MU - 11), with G
-in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[y²] of
-about 380, G of about 1,900 and MU_DD = 4) this is 1/160, so the gain settles
-with a time constant of about 160 words (1,300 bits).
+On data the loop gain per word is about (E[ŷ²] / G)·2^(k - MU - 11), with G
+in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[ŷ²] of
+384 for the target (8, 16, 8), G of about 1,900 and MU_DD = 4) this is 1/160,
+so the gain settles with a time constant of about 160 words (1,300 bits).
 
 1.4 Amplitude tracking
 ----------------------
@@ -187,6 +235,16 @@ above its value at the end of the preamble, and then held within ±1 %. With
 tap C - 1 adapted and the data loop running, the same read drifted by 20 % in
 gain and 0.19 T in phase, and tap C - 1 by 26 LSB.
 
+The runs above used the data error -Σ e·y. With the zero-forcing error of
+section 1.3 and the leak of section 2.3, cases agc_ramp_up, agc_ramp_down and
+agc_step of make test-targets moved the adapted taps by at most 3, 4 and 7
+LSB and the mean phase by 0.0016, 0.0016 and 0.0103 T, without a bit error.
+In agc_step the gain made up 0.63 of the step within 2,048 bits and stayed
+within 0.156 dB of the compensating gain from 8,192 bits after the step on.
+Over the twelve BER cases of make test-targets that find their sync mark
+(ber_225 to ber_255 without ber_240b), the bit errors were 8,522 in all,
+against 8,589 with -Σ e·y.
+
 1.5 Phase independence of the preamble power
 --------------------------------------------
 
@@ -222,9 +280,8 @@ holds the GAIN_INIT reset value and the DC estimate holds 0.
 A step is applied only while ``ta`` of the word in stage 3 is clear, so both
 loops hold while ``ta`` is set and outside ``rg``. The equalizer feedback
 (``eq_valid_i``, ``eq_err_i``, ``eq_yhat_i``, ``eq_trim_i`` and
-``eq_side_i``) is registered once, and y = ŷ + e is formed in front of that
-register. The sum is exact in eight bits because e = y - ŷ. The trim is
-delayed one more clock to meet the half-word sums of e. A feedback word is usable when it is valid and its sideband has ``rg``
+``eq_side_i``) is registered once. The trim is delayed one more clock to
+meet the half-word sums of e. A feedback word is usable when it is valid and its sideband has ``rg``
 set and ``pre`` and ``ta`` clear. The same registered feedback word feeds the
 DC sum and the AGC products in the same clock. Words whose frontend side is
 in the preamble never use feedback, so a preamble and the tail of the previous
@@ -329,11 +386,15 @@ One lane is adapted per valid word, in turn 0, 1, ..., P - 1, counted over
 valid words from reset. For that lane every tap other than the held taps
 C - 1, C and C + 1 (C = N/2 - 1) updates as
 
-  acc_i ← sat(acc_i - ((e·x[n-i] << 12) >>> LMS_MU))
+  acc_i ← sat(acc_i - ((e·x[n-i] << 12) >>> LMS_MU) - ((acc_i - 4096·v_i) >>> 15))
 
 where acc_i is the signed tap with 12 more fraction bits (22 bits, saturating
-at the 2.8 range) and w_i = floor(acc_i / 4096). The step is subtracted
-because e is defined as y - ŷ. The held taps keep their loaded values. A word
+at the 2.8 range), w_i = floor(acc_i / 4096) and v_i is the tap's loaded
+value. The step is subtracted because e is defined as y - ŷ. The last term
+leaks 2^-15 of the tap's distance from its loaded value per update, and it is
+formed from the accumulator of the clock before. The shift rounds towards
+minus infinity, so a tap below its loaded value is pulled up by at least one
+accumulator LSB per update, while one less than 8 LSB above it is not pulled. The held taps keep their loaded values. A word
 adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``ta``
 clear. Its update is written 7 clocks after the word was sampled at the
 input, so the first input word to see it is sampled 8 clocks after.
@@ -343,6 +404,19 @@ amplitude of the equalized response at the target's main cursor and its
 symmetry about that cursor, which belong to the AGC and the timing loop. The
 LMS shapes the rest of the response only, so neither loop has a partner that
 can absorb its correction.
+
+The free taps drift slowly towards a smaller response, because the LMS
+descends the squared error while the gain holds y at the level scale
+(section 1.3), and the gain follows them upwards. The leak bounds that drift
+over a long read. Its time constant of 32,768 updates is five times that of
+the slowest LMS mode at the reset LMS_MU of 12 (6,100 updates, section 2.4),
+so the LMS still corrects the taps for the sampling phase that the timing
+loop settles to. A faster leak costs bit errors. Cases ber_240c, ber_245c,
+ber_250 and ber_255 of make test-targets had 1,746 bit errors in all with
+-Σ e·y and no leak, and 1,708 with -Σ e·ŷ and no leak. A leak of 2^-10 held
+the taps within 4 LSB over a read of 64 sectors but raised the four cases to
+2,893, and a leak of 2^-13 gave 2,059. With 2^-15 they had 1,702. The leaks
+of 2^-10 and 2^-13 were scratch builds.
 
 2.4 Step size
 -------------
