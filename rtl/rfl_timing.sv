@@ -51,8 +51,10 @@ module rfl_timing
 
   // Gear-down: from ACQ_GEAR bits on, KI grows by one shift every
   // GearStepBits and KP by one every two steps, until both reach their
-  // tracking values
+  // tracking values. The bits are those of the words whose detector sums
+  // the loop takes, so the gear follows the word at the phase detector.
   localparam int unsigned GearStepBits = 256;
+  localparam int unsigned PdDepth = 2;
   localparam int unsigned ShiftWidth = 4;
   localparam int unsigned GearWidth = ShiftWidth + 2;
 
@@ -76,62 +78,6 @@ module rfl_timing
 
   always_ff @(posedge clk_i) begin
     in_data_q <= data_i;
-  end
-
-  // ===========================================================================
-  // Gear shift
-  // ===========================================================================
-
-  // Bits since the gate rise, counted at the input register, against the
-  // bit count of the next step. Counting stops once the tracking gains are
-  // reached, so neither counter wraps. The gear is held from reset to the
-  // first rise, where the acquisition gains are loaded.
-  logic [BitCountWidth:0] gear_bits_q;
-  logic [BitCountWidth:0] gear_next_q;
-  logic [  GearWidth-1:0] gear_step_q;
-  logic                   gear_track_q;
-  logic [ ShiftWidth-1:0] gear_kp_q;
-  logic [ ShiftWidth-1:0] gear_ki_q;
-  logic                   gear_due;
-  logic [  GearWidth-1:0] gear_step_next;
-  logic [  GearWidth-1:0] gear_kp_sum;
-  logic [  GearWidth-1:0] gear_ki_sum;
-  logic [ ShiftWidth-1:0] gear_kp;
-  logic [ ShiftWidth-1:0] gear_ki;
-
-  assign gear_due       = gear_bits_q >= gear_next_q;
-  assign gear_step_next = gear_step_q + GearWidth'(gear_due);
-
-  always_comb begin
-    gear_kp_sum = GearWidth'(cfg_i.kp_acq) + (gear_step_next >> 1);
-    gear_ki_sum = GearWidth'(cfg_i.ki_acq) + gear_step_next;
-    gear_kp     = gear_kp_sum >= GearWidth'(cfg_i.kp_trk) ? cfg_i.kp_trk : ShiftWidth'(gear_kp_sum);
-    gear_ki     = gear_ki_sum >= GearWidth'(cfg_i.ki_trk) ? cfg_i.ki_trk : ShiftWidth'(gear_ki_sum);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gear_bits_q  <= '0;
-      gear_next_q  <= '0;
-      gear_step_q  <= '0;
-      gear_track_q <= 1'b1;
-      gear_kp_q    <= '0;
-      gear_ki_q    <= '0;
-    end else if (in_valid_q && in_side_q.rise) begin
-      gear_bits_q  <= (BitCountWidth + 1)'(Lanes);
-      gear_next_q  <= (BitCountWidth + 1)'(cfg_i.acq_gear);
-      gear_step_q  <= '0;
-      gear_track_q <= 1'b0;
-      gear_kp_q    <= cfg_i.kp_acq;
-      gear_ki_q    <= cfg_i.ki_acq;
-    end else if (in_valid_q && !gear_track_q) begin
-      gear_bits_q  <= gear_bits_q + (BitCountWidth + 1)'(Lanes);
-      gear_next_q  <= gear_next_q + (gear_due ? (BitCountWidth + 1)'(GearStepBits) : '0);
-      gear_step_q  <= gear_step_next;
-      gear_track_q <= gear_kp == cfg_i.kp_trk && gear_ki == cfg_i.ki_trk;
-      gear_kp_q    <= gear_kp;
-      gear_ki_q    <= gear_ki;
-    end
   end
 
   // ===========================================================================
@@ -346,6 +292,83 @@ module rfl_timing
   );
 
   // ===========================================================================
+  // Gear shift
+  // ===========================================================================
+
+  // The words into the phase detector are followed to its second stage, and
+  // the gains of each word are registered there, so they reach the loop
+  // filter with the word's sum. A word at bit b from the rise takes step
+  // n = 1 + (b - ACQ_GEAR) / GearStepBits once b reaches ACQ_GEAR. Counting
+  // stops once the tracking gains are reached, so neither counter wraps.
+  logic [    PdDepth-1:0] pd_word_q;
+  logic [    PdDepth-1:0] pd_rise_q;
+  logic [BitCountWidth:0] gear_bits_q;
+  logic [BitCountWidth:0] gear_next_q;
+  logic [  GearWidth-1:0] gear_step_q;
+  logic                   gear_track_q;
+  logic [ ShiftWidth-1:0] gear_kp_q;
+  logic [ ShiftWidth-1:0] gear_ki_q;
+  logic                   gear_word;
+  logic                   gear_rise;
+  logic [BitCountWidth:0] gear_bits;
+  logic [BitCountWidth:0] gear_next;
+  logic [  GearWidth-1:0] gear_step;
+  logic                   gear_due;
+  logic [  GearWidth-1:0] gear_step_next;
+  logic [  GearWidth-1:0] gear_kp_sum;
+  logic [  GearWidth-1:0] gear_ki_sum;
+  logic [ ShiftWidth-1:0] gear_kp;
+  logic [ ShiftWidth-1:0] gear_ki;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_word_q <= '0;
+      pd_rise_q <= '0;
+    end else begin
+      pd_word_q <= {pd_word_q[PdDepth-2:0], eq_valid_i};
+      pd_rise_q <= {pd_rise_q[PdDepth-2:0], eq_valid_i && eq_side_i.rise};
+    end
+  end
+
+  assign gear_word      = pd_word_q[PdDepth-1];
+  assign gear_rise      = pd_rise_q[PdDepth-1];
+  assign gear_bits      = gear_rise ? '0 : gear_bits_q;
+  assign gear_next      = gear_rise ? (BitCountWidth + 1)'(cfg_i.acq_gear) : gear_next_q;
+  assign gear_step      = gear_rise ? '0 : gear_step_q;
+  assign gear_due       = gear_bits >= gear_next;
+  assign gear_step_next = gear_step + GearWidth'(gear_due);
+
+  always_comb begin
+    gear_kp_sum = GearWidth'(cfg_i.kp_acq) + (gear_step_next >> 1);
+    gear_ki_sum = GearWidth'(cfg_i.ki_acq) + gear_step_next;
+    gear_kp     = gear_kp_sum >= GearWidth'(cfg_i.kp_trk) ? cfg_i.kp_trk : ShiftWidth'(gear_kp_sum);
+    gear_ki     = gear_ki_sum >= GearWidth'(cfg_i.ki_trk) ? cfg_i.ki_trk : ShiftWidth'(gear_ki_sum);
+    if (gear_step_next == '0) begin
+      gear_kp = cfg_i.kp_acq;
+      gear_ki = cfg_i.ki_acq;
+    end
+  end
+
+  // The gear is held from reset to the first rise
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_bits_q  <= '0;
+      gear_next_q  <= '0;
+      gear_step_q  <= '0;
+      gear_track_q <= 1'b1;
+      gear_kp_q    <= '0;
+      gear_ki_q    <= '0;
+    end else if (gear_word && (gear_rise || !gear_track_q)) begin
+      gear_bits_q  <= gear_bits + (BitCountWidth + 1)'(Lanes);
+      gear_next_q  <= gear_next + (gear_due ? (BitCountWidth + 1)'(GearStepBits) : '0);
+      gear_step_q  <= gear_step_next;
+      gear_track_q <= gear_kp == cfg_i.kp_trk && gear_ki == cfg_i.ki_trk;
+      gear_kp_q    <= gear_kp;
+      gear_ki_q    <= gear_ki;
+    end
+  end
+
+  // ===========================================================================
   // Loop filter
   // ===========================================================================
 
@@ -405,7 +428,7 @@ module rfl_timing
   // The gear returns to the acquisition gains only at a fragment start
   property p_gear_hold;
     @(posedge clk_i) disable iff (!rst_ni)
-    gear_track_q && !(in_valid_q && in_side_q.rise) |=> gear_track_q && $stable(
+    gear_track_q && !(gear_word && gear_rise) |=> gear_track_q && $stable(
         gear_kp_q
     ) && $stable(
         gear_ki_q
@@ -417,7 +440,7 @@ module rfl_timing
   // Every step moves the shifts by at most one
   property p_gear_step;
     @(posedge clk_i) disable iff (!rst_ni)
-    !(in_valid_q && in_side_q.rise) && !gear_track_q |=> gear_ki_q <= $past(
+    !(gear_word && gear_rise) && !gear_track_q |=> gear_ki_q <= $past(
         gear_ki_q
     ) + 1'b1 || gear_ki_q == cfg_i.ki_trk;
   endproperty

@@ -301,20 +301,64 @@ module tb_timing;
   real    max_err_pull = 0.0;
   int     rate_errs = 0;
   bit     overflowed = 0;
-  int     gear_word = -1;
+  bit     gear_check = 0;
   int     pd_last_y = 0;
   int     pd_last_decision = 0;
   int     pd_ref_cycle                 [$];
   longint pd_ref_value                 [$];
   bit     pd_ref_tie                   [$];
+  int     pd_ref_bit                   [$];
+  int     eq_rise_index = -1;
   int     pd_checked = 0;
   int     pd_mismatches = 0;
   int     pd_ties = 0;
-  int     gear_fed = -1;
   int     gear_errors = 0;
   int     gear_acq_words = 0;
   int     gear_mid_words = 0;
   int     gear_trk_words = 0;
+
+  // Gear rule of the datasheet: the sum of a word at bit b after the rise
+  // takes the acquisition gains below ACQ_GEAR, then step
+  // n = 1 + (b - ACQ_GEAR) / 256 with the shifts min(KP_ACQ + n / 2, KP_TRK)
+  // and min(KI_ACQ + n, KI_TRK). The gains are read where the loop filter
+  // takes the sum.
+  task automatic check_gear(int bit_count);
+    int steps = 0;
+    int want_kp;
+    int want_ki;
+    if (bit_count < 0) begin
+      fail("phase detector sum ahead of the first rise");
+      return;
+    end
+    if (bit_count >= int'(cfg.acq_gear)) begin
+      steps = 1 + (bit_count - int'(cfg.acq_gear)) / GearStepBits;
+    end
+    want_kp = int'(cfg.kp_acq);
+    want_ki = int'(cfg.ki_acq);
+    if (steps > 0) begin
+      want_kp = int'(cfg.kp_acq) + steps / 2;
+      want_ki = int'(cfg.ki_acq) + steps;
+      if (want_kp > int'(cfg.kp_trk)) want_kp = int'(cfg.kp_trk);
+      if (want_ki > int'(cfg.ki_trk)) want_ki = int'(cfg.ki_trk);
+    end
+    if (!u_dut.u_loop.err_valid_i) fail("phase detector sum not at the loop filter");
+    if (int'(u_dut.u_loop.kp_i) != want_kp || int'(u_dut.u_loop.ki_i) != want_ki) begin
+      gear_errors++;
+      if (gear_errors < 4) begin
+        fail($sformatf(
+             "bit %0d: gains KP %0d KI %0d, expected %0d %0d",
+             bit_count,
+             u_dut.u_loop.kp_i,
+             u_dut.u_loop.ki_i,
+             want_kp,
+             want_ki
+             ));
+      end
+    end
+    if (steps == 0) gear_acq_words++;
+    else if (want_kp == int'(cfg.kp_trk) && want_ki == int'(cfg.ki_trk)) gear_trk_words++;
+    else gear_mid_words++;
+  endtask
 
   function automatic real phase_error(longint pos);
     real t = (real'(pos) / real'(One) - offset_now) / omega_now;
@@ -331,6 +375,7 @@ module tb_timing;
         void'(pd_ref_cycle.pop_front());
         void'(pd_ref_value.pop_front());
         void'(pd_ref_tie.pop_front());
+        void'(pd_ref_bit.pop_front());
       end
       if (u_dut.u_pd.err_valid_o) begin
         if (pd_ref_cycle.size() == 0 || pd_ref_cycle[0] != cycle - PdLatency) begin
@@ -338,11 +383,12 @@ module tb_timing;
         end else begin
           pd_checked++;
           if (pd_ref_tie[0]) pd_ties++;
+          if (gear_check) check_gear(pd_ref_bit[0]);
           if (longint'(u_dut.u_pd.err_o) != pd_ref_value[0]) begin
             pd_mismatches++;
             if (pd_mismatches < 5) begin
-              fail($sformatf("phase detector sum %0d, expected %0d", u_dut.u_pd.err_o,
-                             pd_ref_value[0]));
+              fail($sformatf(
+                   "phase detector sum %0d, expected %0d", u_dut.u_pd.err_o, pd_ref_value[0]));
             end
           end
         end
@@ -394,40 +440,6 @@ module tb_timing;
       end
       if (u_dut.u_repack.overflow) overflowed = 1;
       if (rate_err) rate_errs++;
-
-      // Gear: the first step applies from the second clock after the word at
-      // ACQ_GEAR bits is applied to the input, then one every GearStepBits.
-      // The gains are checked where the loop filter uses them.
-      if (gear_word >= 0) begin
-        automatic int steps = 0;
-        automatic int want_kp;
-        automatic int want_ki;
-        if (gear_fed >= 0 && cycle >= gear_fed + 2) begin
-          steps = 1 + (cycle - gear_fed - 2) / (GearStepBits / Lanes);
-        end
-        want_kp = int'(cfg.kp_acq) + steps / 2;
-        want_ki = int'(cfg.ki_acq) + steps;
-        if (want_kp > int'(cfg.kp_trk)) want_kp = int'(cfg.kp_trk);
-        if (want_ki > int'(cfg.ki_trk)) want_ki = int'(cfg.ki_trk);
-        if (u_dut.u_loop.err_valid_i
-            && (int'(u_dut.u_loop.kp_i) != want_kp || int'(u_dut.u_loop.ki_i) != want_ki)) begin
-          gear_errors++;
-          if (gear_errors < 4) begin
-            fail($sformatf(
-                 "gains KP %0d KI %0d, expected %0d %0d",
-                 u_dut.u_loop.kp_i,
-                 u_dut.u_loop.ki_i,
-                 want_kp,
-                 want_ki
-                 ));
-          end
-        end
-        if (u_dut.u_loop.err_valid_i) begin
-          if (steps == 0) gear_acq_words++;
-          else if (want_kp == int'(cfg.kp_trk) && want_ki == int'(cfg.ki_trk)) gear_trk_words++;
-          else gear_mid_words++;
-        end
-      end
 
       // Output words against the model
       if (valid_out) begin
@@ -484,13 +496,15 @@ module tb_timing;
         end
         if (w.valid) begin
           eq_index++;
+          if (w.side.rise) eq_rise_index = eq_index;
           // Move one sample onto the midpoint above its level, where the
           // slicer has a tie
           if (tie_period > 0 && !ideal_eq && eq_index % tie_period == 0) begin
             automatic int lane = (eq_index / tie_period) % Lanes;
             automatic int yhat = int'($signed(eq_yhat[lane]));
-            automatic int y = yhat >= G0 + G1 + G2 ? yhat - G0 :
-                              yhat <= -(G0 + G1 + G2) ? yhat + G0 : yhat + G0;
+            automatic
+            int
+            y = yhat >= G0 + G1 + G2 ? yhat - G0 : yhat <= -(G0 + G1 + G2) ? yhat + G0 : yhat + G0;
             eq_y[lane]    = YWidth'(y);
             eq_yhat[lane] = YWidth'(slice(y));
           end
@@ -519,6 +533,7 @@ module tb_timing;
             pd_ref_cycle.push_back(cycle);
             pd_ref_value.push_back(sum);
             pd_ref_tie.push_back(tie);
+            pd_ref_bit.push_back(eq_rise_index < 0 ? -1 : (eq_index - eq_rise_index) * Lanes);
           end
         end
       end else begin
@@ -527,7 +542,6 @@ module tb_timing;
 
       // Next input word
       if (feed_index < word_side.size()) begin
-        if (feed_index == gear_word) gear_fed = cycle;
         valid_in = 1'b1;
         side_in  = word_side[feed_index];
         for (int j = 0; j < Lanes; j++) data_in[j] = SampleWidth'(samples[feed_index*Lanes+j]);
@@ -602,35 +616,36 @@ module tb_timing;
     pd_ref_cycle.delete();
     pd_ref_value.delete();
     pd_ref_tie.delete();
+    pd_ref_bit.delete();
     pd_last_y        = 0;
     pd_last_decision = 0;
-    cycle          = 0;
-    nco_words      = 0;
-    feed_index     = 0;
-    eq_index       = 0;
-    out_count      = 0;
-    marked_word    = -1;
-    latency_from   = -1;
-    ideal_eq       = 0;
-    last_omega     = -1;
-    max_err_after  = 0.0;
-    jump_err       = 1.0;
-    preset_ppm     = 1.0e6;
-    slips          = 0;
-    last_bit_known = 0;
-    max_err_pull   = 0.0;
-    hold_from      = -1;
-    checked        = 0;
-    mismatches     = 0;
-    rate_errs      = 0;
-    overflowed     = 0;
-    open_next      = 0;
-    gear_word      = -1;
-    gear_fed       = -1;
-    gear_errors    = 0;
-    gear_acq_words = 0;
-    gear_mid_words = 0;
-    gear_trk_words = 0;
+    cycle            = 0;
+    nco_words        = 0;
+    feed_index       = 0;
+    eq_index         = 0;
+    out_count        = 0;
+    marked_word      = -1;
+    latency_from     = -1;
+    ideal_eq         = 0;
+    last_omega       = -1;
+    max_err_after    = 0.0;
+    jump_err         = 1.0;
+    preset_ppm       = 1.0e6;
+    slips            = 0;
+    last_bit_known   = 0;
+    max_err_pull     = 0.0;
+    hold_from        = -1;
+    checked          = 0;
+    mismatches       = 0;
+    rate_errs        = 0;
+    overflowed       = 0;
+    open_next        = 0;
+    gear_check       = 0;
+    eq_rise_index    = -1;
+    gear_errors      = 0;
+    gear_acq_words   = 0;
+    gear_mid_words   = 0;
+    gear_trk_words   = 0;
     trace_pos.delete();
     trace_word.delete();
     probe_word = -1;
@@ -717,7 +732,7 @@ module tb_timing;
     end
     for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
     for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
-    gear_word = rise_word + int'(cfg.acq_gear) / Lanes;
+    gear_check = 1;
 
     // A forced preset error replaces the measured preset by the true
     // frequency offset moved by preset_offset ppm
@@ -755,7 +770,6 @@ module tb_timing;
     if (rate_errs != 0) fail("rate error at omega = 1");
     if (mismatches != 0) fail($sformatf("%0d Farrow mismatches", mismatches));
     if (checked < (preamble_bits + data_bits) / 2) fail("too few interpolants checked");
-    if (gear_fed < 0) fail("the word at ACQ_GEAR was never applied");
     if (gear_acq_words == 0 || gear_mid_words == 0 || gear_trk_words == 0) begin
       fail($sformatf(
            "%0d words with acquisition gains, %0d between, %0d with tracking gains",
@@ -944,8 +958,8 @@ module tb_timing;
     test_zps(0.25, 1.0, 320, 1600, 0);
     tie_period = 0;
 
-    $display("phase detector: %0d word sums checked, %0d mismatches, %0d with a slicer tie", pd_checked,
-             pd_mismatches, pd_ties);
+    $display("phase detector: %0d word sums checked, %0d mismatches, %0d with a slicer tie",
+             pd_checked, pd_mismatches, pd_ties);
     if (pd_checked < 1000) fail("too few phase detector sums checked");
     if (pd_ties == 0) fail("no slicer tie reached the phase detector");
     if (errors != 0) $fatal(1, "tb_timing: %0d errors", errors);
