@@ -564,9 +564,11 @@ sine baseline wander of 3 LSB and a period of 4,096 T or 8,192 T, a
 The gain starts each read at AGC_CTRL.GAIN_INIT. Over the first ACQ_TRACK
 bits it drives the mean y² of the frontend output towards AGC_TARGET, with
 AGC_CTRL.MU_PRE. The power is taken per word with the square of the word's
-mean removed, so a DC error does not count as signal. For the rest of the fragment it descends the squared slicer
-error with AGC_CTRL.MU_DD, while the LMS adapts. Both loops hold while
-``ta`` is set, and later fragments of a read keep the gain.
+mean removed, so a DC error does not count as signal. For the rest of the
+fragment it drives the correlation of the slicer error e with the decision ŷ
+to zero with AGC_CTRL.MU_DD, while the LMS adapts, which holds y at the level
+scale of the target. Both loops hold while ``ta`` is set, and later fragments
+of a read keep the gain.
 
 The following table gives the bounds that the gain and the adaptation meet
 at the default build. They hold with the trained FIR_TAP, GAIN_INIT and
@@ -592,6 +594,9 @@ of the sector                                          before the step scaled by
                                                        the step
 gain that the preamble loop settles to on a 2T         within ±2 % of its mean
 preamble, over the initial sampling phase              over the phase
+level scale of y against the target levels of the      within ±2 % of 1.0
+written bits (section 10.5), from data bit 8,192 to
+the end of the sector, at 30 dB and also at 23.6 dB
 =====================================================  ===========================
 
 10.2 Thermal asperity
@@ -713,6 +718,20 @@ frontend input. The bounds of section 10.1 are read from it as follows.
 * From 8,192 bits after the step to the last data bit, the gain of every
   word is compared with the gain before the step divided by the amplitude
   ratio of the step.
+
+The level scale is read from the equalizer output at the frontend's feedback
+ports, y = ``eq_yhat_i`` + ``eq_err_i``, taken lane by lane from every word
+with ``eq_valid_i`` and ``eq_side_i.rg`` from the word with
+``eq_side_i.rise`` on. The j-th y of a fragment is the FIR output of the
+j-th interpolant of the fragment in the order of section 10.4. Each
+interpolant is given the written bit whose instant lies nearest to its
+sampling position, after the mean offset over the fragment is taken off.
+For a lag m, y is compared with L = G0·a_{k+1} + G1·a_k + G2·a_{k-1}, where k
+is the bit of the interpolant m places earlier. The level scale is
+s = Σ y·L / Σ L² over every y whose bits k - 1 to k + 1 lie in the data
+field from data bit 8,192 on, with m from 0 to 20 chosen for the largest
+correlation Σ y·L / (Σ y²·Σ L²)^½. At least half of those data bits must be
+matched.
 
 10.6 Zero-phase start
 ---------------------
