@@ -121,7 +121,8 @@ about ±0.35 T, so a loop that is pushed that far can hang or slip.
 
 The gains are geared down in steps rather than switched. From ACQ_GEAR bits
 on, KI moves one shift toward its tracking value every 256 bits and KP one
-shift every two steps. A single switch halves the proportional gain while
+shift every two steps. The bits are those of the word whose detector sum
+the loop takes, in the model and in the timing unit alike. A single switch halves the proportional gain while
 the integrator may still carry a large preset error, and the phase error
 then doubles.
 
@@ -186,13 +187,18 @@ KP 6 and KI 7 to 1,536 bits or lowering the tracking gains changed the slips
 little. In the reads that slip, the loop at KP 6 never pulls the preset
 error in, and the phase drifts through the whole data field.
 
-The reset setting is KP 5, KI 6 with the gear-down from 768 bits and the
-tracking gains KP 7, KI 9. It removes the max-run slips but 6 of 400 reads
-(section 8.2), pulls in 750 ppm with 3 slips of 40 and keeps the jitter
-within its limit. At 30 dB it slips in none of the runs of section 8, but
-the acquisition peaks of KP 5 at the higher detector slope exceed 0.10 T in
-about 40 % of reads, where the earlier setting locked all 52 reads of the
-lock column.
+The reset setting is KP 5, KI 6 with the gear-down from 608 bits and the
+tracking gains KP 7, KI 10. It was chosen on the RTL, first by slips and
+then by the lock count, with every passing target case kept (section 8.6),
+because the RTL slipped in random data where the model did not. In the
+model it slips in 20 of the 400 maximum-run reads of section 8.2, against 6
+for the earlier setting of 768 bits and KI 9, so it trades maximum-run slips
+in the model for random-data slips in the RTL. In the RTL that
+setting either slipped (while the gear counted 256 bits early) or broke the
+jitter limit (once counted on the measured word). The tracking KI of 10
+lowers the jitter of the data field, and KP 7 holds the reads with the
+largest preset errors. At 30 dB the acquisition peaks of KP 5 at the higher
+detector slope still exceed 0.10 T in some reads (section 8.7).
 
 1.6 Settings
 ------------
@@ -207,8 +213,8 @@ DFT span               16 to 256 bits   ACQ_DFT = 0x01000010
 sub-window             16 samples       fixed in the timing unit
 delay to the Farrow    20 clocks        fixed in the timing unit
 acquisition gains      KP 5, KI 6       LOOP_GAINS[7:0] = 0x65
-tracking gains         KP 7, KI 9       LOOP_GAINS[15:8] = 0x97
-gear-down start        768 bits         ACQ_GEAR = 0x300
+tracking gains         KP 7, KI 10      LOOP_GAINS[15:8] = 0xA7
+gear-down start        640 bits         ACQ_GEAR = 0x280
 gear step              256 bits         fixed in the timing unit
 ZPS trim               0                ZPS_TRIM = 0x00
 blanking               jump plus 2      words after the jump, fixed in the timing unit
@@ -433,14 +439,17 @@ and the settings of section 1.6 (``acquisition.py --snr 23.6 --trials 200
 SNR     Offset      Slipped        Locked         Preset error RMS
 (dB)    (ppm)       (of 200)       (of 200)       (ppm)
 ======  ==========  =============  =============  =================
-23.6    +1,000      3              135            236
-23.6    -1,000      3              137            213
+23.6    +1,000      13             157            236
+23.6    -1,000      7              173            213
 30.0    +1,000      0              192            137
 30.0    -1,000      0              196            115
 ======  ==========  =============  =============  =================
 
 The requirement of no slip is met at 30 dB and missed at the operating
-point by 6 reads of 400. A run of 16 bits carries no timing information, and at 23.6 dB the
+point by 20 reads of 400. Every slipped read is listed by
+``acquisition.py --list-slips``. They slip between bits 1,367 and 4,349
+after preset errors of -662 to +568 ppm, 15 of the 20 below the true ω. The
+earlier setting (768 bits, tracking KI 9) slipped 3 and 3 reads. A run of 16 bits carries no timing information, and at 23.6 dB the
 detector slope is already half of that at 30 dB, so a residual frequency
 error from the preset drifts the phase through the runs until it passes
 the peak of the S-curve. The acquisition gains of KP 6 and KI 7 slipped 30
@@ -588,13 +597,77 @@ ber_230       slips at bit 4,297,    no slip,               no slip,
               161,082 bit errors     1,623 bit errors       1,027 bit errors
 ============  =====================  =====================  ======================
 
-The two reads that still slip had preset errors of -575 and -562 ppm, near
-three times the RMS error of the estimate. The RTL steps its gains down on
-the bit count of the word at its input register, which is 32 words (256
-bits) ahead of the word whose detector sum the loop filter takes, whereas
-the model steps on the measured word. A scratch build that counted the gear
-on the measured word slipped in none of lock_plus, lock_minus, jitter_zero,
-jitter_minus and ber_230. It locked 64 and 54 reads of 100 in the lock cases
-and raised the jitter to 0.0312 T in jitter_zero and 0.0344 T in
-jitter_minus, because the acquisition gains then run further into the data
-field. That change was therefore not carried into the RTL.
+The two reads that still slipped had preset errors of -575 and -562 ppm,
+near three times the RMS error of the estimate. The RTL stepped its gains
+down on the bit count of the word at its input register, which is 32 words
+(256 bits) ahead of the word whose detector sum the loop filter takes,
+whereas the model steps on the measured word. Section 8.6 gives the RTL
+after that was changed.
+
+8.6 Gear start and tracking gains in the RTL
+--------------------------------------------
+
+The timing unit now counts the gear on the words whose detector sums the
+loop takes, as the model does (section 3.6 of the Timing Recovery Unit
+note). The frontend's data-mode gain loop now holds y at the level scale,
+which raises the detector gain. The reset gear start and gains were chosen
+again on the RTL, slips first and the lock count second, keeping every
+target case that passed. The table gives the slipped reads and the jitter
+of the target cases at 23.6 dB for each setting tried. The acquisition gains
+are KP 5 and KI 6 in every row, and the rows marked 0.96 ran with y at 0.96
+of the level scale, before the frontend change.
+
+========  ========  ======  ===========  ===========  ===========  =======================
+ACQ_GEAR  Tracking  y       lock_plus    lock_minus   slip_*_236   Jitter zero, plus,
+(bits)    KP, KI    scale   locked       locked       slipped      minus (T)
+                            (slipped)    (slipped)    reads
+========  ========  ======  ===========  ===========  ===========  =======================
+512       7, 9      0.96    79 (1)       75 (1)       2, 0         0.0284, 0.0252, 0.0307
+640       7, 9      0.96    70 (0)       62 (0)       0, 0         0.0299, 0.0258, 0.0333
+768       7, 9      0.96    63 (0)       53 (0)       0, 0         0.0312, 0.0272, 0.0346
+768       7, 9      1       65 (0)       54 (0)       0, 0         0.0316, 0.0277, 0.0343
+640       7, 9      1       68 (0)       60 (0)       0, 0         0.0307, 0.0262, 0.0325
+640       7, 8      1       69 (0)       57 (0)       1, 0         0.0341, not run, 0.0368
+640       8, 9      1       not run      not run      not run      0.0306, not run, 0.0338
+640       8, 10     1       66 (0)       66 (1)       1, 0         0.0278, 0.0236, 0.0298
+768       7, 10     1       not run      52 (0)       not run      0.0307, not run, 0.0340
+640       7, 10     1       67 (0)       63 (0)       0, 0         0.0288, 0.0244, 0.0310
+576       7, 10     1       69 (0)       68 (0)       1, 0         0.0276, 0.0239, 0.0289
+608       7, 10     1       68 (0)       66 (0)       1, 0         0.0283, 0.0245, 0.0294
+========  ========  ======  ===========  ===========  ===========  =======================
+
+The last row is the reset setting, measured with ``make test-targets``. The
+other rows ran the same case lines on builds whose reset ACQ_GEAR was
+changed, with LOOP_GAINS written through the testbench option
+``+loop_gains``. ACQ_GEAR of 512 bits counted at the detector is close to
+the earlier reset of 768 bits counted at the input, and it slipped reads 19
+and 68 of the lock cases and reads 25 and 29 of slip_plus_236.
+
+A later gear start removes those slips but raises the jitter, because the
+acquisition gains run further into the data field, and the frontend change
+raises it again. The jitter of the data field follows the tracking KI more
+than any other setting. At 640 bits, KI 8, 9 and 10 gave 0.0341, 0.0307 and
+0.0288 T in jitter_zero. KP 8 in tracking slipped read 68 of lock_minus,
+whose residual frequency error needs KP 7 to be held, and KI 8 slipped read
+25 of slip_plus_236. Gear steps of 128 bits instead of 256 raised the
+jitter of jitter_zero to 0.0323 T at 640 bits and 0.0334 T at 768 bits.
+
+With KP 7 and KI 10, a start at 640 bits slips in none of the four cases,
+but read 0 of maxrun_minus at 30 dB then peaks at 0.1029 T at bit 801, so
+that case, which passed before, would miss its lock check. Starts at 576
+and 608 bits keep maxrun_minus within 0.10 T, and both slip read 29 of
+slip_plus_236, the only RTL slip left among the target cases. The reset
+start is 608 bits, the nearer of the two to 640 bits. Read 29 slips at bit
+3,301 after a preset error of -315 ppm, read from a probe of the frequency
+preset added to a scratch build, which no make target repeats.
+
+8.7 Detector slope at the two ends
+----------------------------------
+
+The detector slope at 30 dB is twice that at 23.6 dB (section 1.5), so a
+set of shifts that pulls in fast enough at the operating point overshoots
+at 30 dB. With the reset setting, slip_plus and slip_minus lock SLIP30 reads
+of 40 at 30 dB, and no read slips. Scaling the shifts by a detector slope
+measured in each read, or giving the detector better decisions than the
+symbol slicer of the equalizer, would let the acquisition gains rise at the
+operating point without the overshoot at 30 dB. Neither was built.

@@ -177,11 +177,14 @@ so every later unit sees it as a gap.
 The acquisition schedule is a set of bit counts from the rise of the read
 gate, all multiples of P. It drives the sideband bits listed in section 5.2.
 The timing loop closes at its zero-phase correction with the acquisition
-gains. From ACQ_GEAR bits after the rise, counted at the timing unit's
-input, the gains are geared down in steps of 256 bits. At step n (n = 1 at
-ACQ_GEAR) the shifts are min(KI_ACQ + n, KI_TRK) and
-min(KP_ACQ + floor(n/2), KP_TRK). They hold once both reach their tracking
-values.
+gains, which are then geared down in steps of 256 bits. The gear counts the
+bits of the words whose phase detector sums the loop takes, that is the
+interpolated words at the equalizer output, P bits to a word, with bit 0 the
+first bit of the word that carries ``rise``. The sum of a word whose first
+bit is bit b takes KP_ACQ and KI_ACQ while b < ACQ_GEAR, and otherwise the
+shifts of step n = 1 + floor((b - ACQ_GEAR)/256), which are
+min(KI_ACQ + n, KI_TRK) and min(KP_ACQ + floor(n/2), KP_TRK). They hold once
+both reach their tracking values.
 
 4.4 Back half
 -------------
@@ -342,9 +345,9 @@ Offset    Name              Access  Reset        Fields
 0x064     ACQ_TRACK         CFG     0x100        [15:0] ACQ_TRACK
 0x068     ACQ_LMS           CFG     0x200        [15:0] ACQ_LMS
 0x06C     ACQ_TA            CFG     0x80         [15:0] ACQ_TA
-0x070     ACQ_GEAR          CFG     0x300        [15:0] ACQ_GEAR
+0x070     ACQ_GEAR          CFG     0x260        [15:0] ACQ_GEAR
 0x080     OMEGA_NOM         CFG     0x1000000    [25:0] ω_nom, unsigned 2.24
-0x084     LOOP_GAINS        CFG     0x9765       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
+0x084     LOOP_GAINS        CFG     0xA765       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,
                                                  [15:12] KI_TRK (right shifts)
 0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
 0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T

@@ -18,7 +18,7 @@ The unit is built from the modules below.
 ====================  ==========================================================
 Module                Function
 ====================  ==========================================================
-``rfl_timing``        input register, 16-word input delay, gear, loop state
+``rfl_timing``        input register, 16-word input delay, loop state, gear
 ``rfl_tim_zps``       DFT, CORDIC use, phase and slope estimate, jump
 ``rfl_tim_cordic``    pipelined vectoring CORDIC, 11 iterations, 6 stages
 ``rfl_tim_subfilt``   Farrow sub-filters for every base sample (shift-add)
@@ -152,11 +152,14 @@ and the tie test sits in front of the products, so it adds no latency.
 3.6 Loop filter
 ---------------
 
-A counter at the input register counts the bits of every word from the word
-with ``rise``. The acquisition gains (KP_ACQ, KI_ACQ) apply until the word at
-ACQ_GEAR bits has been registered. From the next cycle on the gains are
-geared down in steps of 256 bits. Step n (n = 1 at ACQ_GEAR, n = 2 at
-ACQ_GEAR + 256 bits, and so on) uses
+The gear follows the words into the phase detector. Their valid and
+``rise`` flags are delayed to the detector's second stage, where a counter
+counts P bits per word from the word with ``rise`` (bit 0) and the shifts of
+the word are registered, so they reach the loop filter in the cycle that
+carries the word's sum. The sum of a word whose first bit is bit b takes the
+acquisition gains (KP_ACQ, KI_ACQ) while b < ACQ_GEAR, and from there the
+gains are geared down in steps of 256 bits. Step n = 1 + floor((b -
+ACQ_GEAR)/256) uses
 
 * ``Ki = min(KI_ACQ + n, KI_TRK)``
 * ``Kp = min(KP_ACQ + floor(n/2), KP_TRK)``
@@ -167,9 +170,11 @@ damping of the loop, so no step leaves a large phase transient. The gear
 returns to the acquisition gains at the next ``rise``, and ACQ_GEAR = 0
 starts the steps at the first word. The loop is open until the jump
 (section 3.8), so in practice the acquisition gains run from the jump to
-ACQ_GEAR. With the reset gains (KP 5, KI 6 to KP 7, KI 9) and ACQ_GEAR of
-768 bits the steps are KP 5 KI 7 from bit 768, KP 6 KI 8 from bit 1,024,
-KP 6 KI 9 from bit 1,280 and KP 7 KI 9 from bit 1,536.
+ACQ_GEAR. Note that a count at the input register would run 32 words ahead
+of the word whose sum the loop takes and cut the acquisition gains short by
+256 bits. With the reset gains (KP 5, KI 6 to KP 7, KI 10) and ACQ_GEAR of
+608 bits the steps are KP 5 KI 7 from bit 608, KP 6 KI 8 from bit 864,
+KP 6 KI 9 from bit 1,120 and KP 7 KI 10 from bit 1,376.
 With err the word error, the loop filter computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
@@ -310,9 +315,9 @@ Cycle  Event
 57     first output word of post-jump instants only (approximate)
 67     first ω update from a settled word (approximate)
 68     first NCO cycle using it (word of bit 384)
-96     word of bit 768 (ACQ_GEAR) on ``data_i``
-98     first gear step (KP 5, KI 7) in the loop filter
-194    last gear step (KP 7, KI 9) in the loop filter
+96     word of bit 608 (ACQ_GEAR) at the NCO
+111    first gear step (KP 5, KI 7) in the loop filter (approximate)
+207    last gear step (KP 7, KI 10) in the loop filter (approximate)
 =====  ==========================================================================
 
 5. Probe signals
@@ -354,8 +359,11 @@ Slips after the jump, every closed-loop run     none, each instant samples the n
 Pull-in of a preset forced ±750 ppm off         no slip, peak 0.15 T, within 0.03 T from
                                                 400 clocks after the jump, ``lock_o`` set
 Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
-Gear steps, every closed-loop run               gains of every used word, acquisition,
-                                                intermediate and tracking gains used
+Gear steps, every closed-loop run               gains at the loop filter of every used
+                                                word against the rule of section 3.6 on
+                                                the word's bit at the phase detector,
+                                                acquisition, intermediate and tracking
+                                                gains used
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule of section 3.5, 4,026
                                                 sums, 13 with a tie (ties injected in

@@ -57,8 +57,8 @@ class Setup:
     kp_acq: int = 5
     ki_acq: int = 6
     kp_trk: int = 7
-    ki_trk: int = 9
-    track: int = 768
+    ki_trk: int = 10
+    track: int = 608
     gear_step: int = 256
     trim: float = 0.0
     cordic: int = 0
@@ -105,6 +105,7 @@ class Trial:
     jump_error: float = 0.0
     ppm_error: float = 0.0
     slipped: bool = False
+    slip_bit: int = -1
 
     @property
     def locked(self):
@@ -348,6 +349,9 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     data = bits >= preamble + SYNC_LEN
 
     result.slipped = bool(bits[0] != preamble or np.any(np.diff(bits) != 1))
+    if result.slipped:
+        result.slip_bit = int(preamble if bits[0] != preamble
+                              else bits[np.argmax(np.diff(bits) != 1)])
     result.offset = float(np.mean(error[data]))
     centred = error - result.offset
     worst = int(np.argmax(np.abs(centred)))
@@ -402,7 +406,7 @@ def timeline(setup):
 # Command line
 # =============================================================================
 
-def print_lock(channel, setup, ppms, count, first_seed, omega_nom):
+def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=False):
     print(f"{'ppm':>6s} {'locked':>8s} {'peak_med':>9s} {'peak_max':>9s} {'jit_mean':>9s} "
           f"{'jit_max':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s} {'slipped':>8s}")
     for ppm in ppms:
@@ -418,6 +422,11 @@ def print_lock(channel, setup, ppms, count, first_seed, omega_nom):
               f"{np.mean(jitter):9.4f} {np.max(jitter):8.4f} {np.mean(offset):+8.4f} "
               f"{np.sqrt(np.mean(jump ** 2)):9.4f} {np.sqrt(np.mean(preset ** 2)):10.0f} "
               f"{slipped:4d}/{count:<3d}")
+        if list_slips:
+            for r in results:
+                if r.slipped:
+                    print(f"  slip: ppm {ppm:+.0f} seed {r.seed} bit {r.slip_bit} "
+                          f"preset error {r.ppm_error:+.0f} ppm")
 
 
 def print_jitter(setup, snrs, count, first_seed):
@@ -490,6 +499,8 @@ def main(argv):
     parser.add_argument("--preamble", type=int, default=PREAMBLE, help="bits, lock counted from its end")
     parser.add_argument("--latency", type=int, default=LOOP_DELAY, help="loop clocks")
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
+    parser.add_argument("--list-slips", action="store_true",
+                        help="print the seed, first slipped bit and preset error of every slip")
     parser.add_argument("--jitter-snr", help="list of SNRs for the jitter table at omega = 1")
     parser.add_argument("--slope", action="store_true",
                         help="detector slope with the loop open, at omega = 1")
@@ -520,7 +531,8 @@ def main(argv):
           f"DFT {setup.dft_start}..{setup.dft_end} in {setup.window}-sample windows, "
           f"jump at clock {setup.jump_clock()} (word {setup.jump_word()}), gains {args.gains}, "
           f"gear {setup.track} step {setup.gear_step}, data {setup.data}")
-    print_lock(channel, setup, numbers(args.ppm), args.trials, args.seed, args.omega_nom)
+    print_lock(channel, setup, numbers(args.ppm), args.trials, args.seed, args.omega_nom,
+               args.list_slips)
     return 0
 
 
