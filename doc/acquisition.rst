@@ -187,13 +187,13 @@ KP 6 and KI 7 to 1,536 bits or lowering the tracking gains changed the slips
 little. In the reads that slip, the loop at KP 6 never pulls the preset
 error in, and the phase drifts through the whole data field.
 
-The reset setting is KP 5, KI 6 with the gear-down from 608 bits and the
+The reset setting is KP 5, KI 6 with the gear-down from 640 bits and the
 tracking gains KP 7, KI 10. It was chosen on the RTL, first by slips and
-then by the lock count, with every passing target case kept (section 8.6),
-because the RTL slipped in random data where the model did not. In the
-model it slips in 20 of the 400 maximum-run reads of section 8.2, against 6
-for the earlier setting of 768 bits and KI 9, so it trades maximum-run slips
-in the model for random-data slips in the RTL. In the RTL that
+then by the lock count (section 8.6), because the RTL slipped in random data
+where the model did not. In the model it slips in 14 of the 400 maximum-run
+reads of section 8.2, against 6 for the earlier setting of 768 bits and
+KI 9, so it trades maximum-run slips in the model for random-data slips in
+the RTL. In the RTL that
 setting either slipped (while the gear counted 256 bits early) or broke the
 jitter limit (once counted on the measured word). The tracking KI of 10
 lowers the jitter of the data field, and KP 7 holds the reads with the
@@ -320,9 +320,9 @@ static offset removed.
 Offset      Locked    Peak median  Peak max     Jitter mean   Jump error   Preset error
                       (T)          (T)          (T)           RMS (T)      RMS
 ==========  ========  ===========  ===========  ============  ===========  ============
-+1,000 ppm  56/100    0.096        0.19         0.031         0.029        224 ppm
-0 ppm       62/100    0.094        0.18         0.030         0.029        193 ppm
--1,000 ppm  56/100    0.095        0.20         0.030         0.031        201 ppm
++1,000 ppm  62/100    0.087        0.18         0.027         0.029        224 ppm
+0 ppm       65/100    0.088        0.16         0.027         0.029        193 ppm
+-1,000 ppm  64/100    0.091        0.16         0.027         0.031        201 ppm
 ==========  ========  ===========  ===========  ============  ===========  ============
 
 No trial slipped. The jitter mean includes the trials that did not lock.
@@ -351,14 +351,14 @@ SNR     Locked    RMS (T)     90th        Largest
 =============
 
 The lock target is not met at 23.6 dB. Against the 99 of 100 trials
-required, the model with the settings of section 1.6 locks 50 at
-+1,000 ppm and 48 at -1,000 ppm on the check seeds (``make test-acq``).
+required, the model with the settings of section 1.6 locks 57 at
++1,000 ppm and 53 at -1,000 ppm on the check seeds (``make test-acq``).
 The acquisition gains of KP 6 and KI 7 locked 76 and 82 but slipped far
 more often (section 8).
 With the earlier settings (tracking KI 12, one gain switch) the counts were
 92 and 97 on seeds 1 to 100 and 93 and 91 on the check seeds, at the cost of
 far more slips (section 8). The jitter target is met by the locked trials
-with 2.8 % of T against 3 %.
+with 2.5 % and 2.4 % of T against 3 %.
 
 The limit is the frequency measured on 240 preamble samples. Its error is
 about 225 ppm RMS at this SNR whatever the true offset (section 1.3), which
@@ -439,16 +439,16 @@ and the settings of section 1.6 (``acquisition.py --snr 23.6 --trials 200
 SNR     Offset      Slipped        Locked         Preset error RMS
 (dB)    (ppm)       (of 200)       (of 200)       (ppm)
 ======  ==========  =============  =============  =================
-23.6    +1,000      13             157            236
-23.6    -1,000      7              173            213
-30.0    +1,000      0              192            137
+23.6    +1,000      9              160            236
+23.6    -1,000      5              172            213
+30.0    +1,000      0              191            137
 30.0    -1,000      0              196            115
 ======  ==========  =============  =============  =================
 
 The requirement of no slip is met at 30 dB and missed at the operating
-point by 20 reads of 400. Every slipped read is listed by
-``acquisition.py --list-slips``. They slip between bits 1,367 and 4,349
-after preset errors of -662 to +568 ppm, 15 of the 20 below the true ω. The
+point by 14 reads of 400. Every slipped read is listed by
+``acquisition.py --list-slips``. They slip between bits 1,428 and 4,190
+after preset errors of -662 to +480 ppm, 12 of the 14 below the true ω. The
 earlier setting (768 bits, tracking KI 9) slipped 3 and 3 reads. A run of 16 bits carries no timing information, and at 23.6 dB the
 detector slope is already half of that at 30 dB, so a residual frequency
 error from the preset drifts the phase through the runs until it passes
@@ -487,8 +487,9 @@ double from 23.6 to 30 dB.
 
 The RTL unit testbench (``make unit-timing``) forces the frequency preset
 ±750 ppm off the true ω without noise, at P = 8 and P = 4. No instant slips,
-the phase error peaks at 0.15 T and is within 0.03 T from 400 clocks after
-the jump, and ``lock_o`` is set at the end of the fragment.
+the phase error peaks at 0.15 T, and from 400 clocks after the jump it stays
+within 0.022 T at P = 8 and 0.059 T at P = 4, where the bound is 0.06 T.
+``lock_o`` is set at the end of the fragment.
 
 8.4 Loop latency
 ----------------
@@ -636,8 +637,8 @@ ACQ_GEAR  Tracking  y       lock_plus    lock_minus   slip_*_236   Jitter zero, 
 608       7, 10     1       68 (0)       66 (0)       1, 0         0.0283, 0.0245, 0.0294
 ========  ========  ======  ===========  ===========  ===========  =======================
 
-The last row is the reset setting, measured with ``make test-targets``. The
-other rows ran the same case lines on builds whose reset ACQ_GEAR was
+The row of 640 bits with KP 7 and KI 10 is the reset setting, measured with
+``make test-targets``. The other rows ran the same case lines on builds whose reset ACQ_GEAR was
 changed, with LOOP_GAINS written through the testbench option
 ``+loop_gains``. ACQ_GEAR of 512 bits counted at the detector is close to
 the earlier reset of 768 bits counted at the input, and it slipped reads 19
@@ -652,22 +653,26 @@ whose residual frequency error needs KP 7 to be held, and KI 8 slipped read
 25 of slip_plus_236. Gear steps of 128 bits instead of 256 raised the
 jitter of jitter_zero to 0.0323 T at 640 bits and 0.0334 T at 768 bits.
 
-With KP 7 and KI 10, a start at 640 bits slips in none of the four cases,
-but read 0 of maxrun_minus at 30 dB then peaks at 0.1029 T at bit 801, so
-that case, which passed before, would miss its lock check. Starts at 576
-and 608 bits keep maxrun_minus within 0.10 T, and both slip read 29 of
-slip_plus_236, the only RTL slip left among the target cases. The reset
-start is 608 bits, the nearer of the two to 640 bits. Read 29 slips at bit
-3,301 after a preset error of -315 ppm, read from a probe of the frequency
-preset added to a scratch build, which no make target repeats.
+With KP 7 and KI 10, a start at 640 bits slips in none of the four cases
+and keeps the jitter of jitter_zero and jitter_plus within the limit, so it
+is the reset setting. It has two costs. Read 0 of maxrun_minus at 30 dB
+peaks at 0.1029 T at bit 801, so that case misses its lock check, which it
+passed with the gear counted at the input. At P = 4 the unit testbench's
+pull-in of a preset forced 750 ppm off holds within 0.0588 T against its
+bound of 0.06 T. Starts at 576, 608 and 624 bits keep maxrun_minus within
+0.10 T, but the first two slip read 29 of slip_plus_236 (at bit 3,301 after
+a preset error of -315 ppm at 608 bits, read from a probe of the frequency
+preset added to a scratch build, which no make target repeats), and 608 and
+624 bits break the unit pull-in bound at P = 4 (0.0636 and 0.0620 T).
 
 8.7 Detector slope at the two ends
 ----------------------------------
 
 The detector slope at 30 dB is twice that at 23.6 dB (section 1.5), so a
 set of shifts that pulls in fast enough at the operating point overshoots
-at 30 dB. With the reset setting, slip_plus and slip_minus lock SLIP30 reads
-of 40 at 30 dB, and no read slips. Scaling the shifts by a detector slope
+at 30 dB. With the reset setting, slip_plus and slip_minus lock 38 and 37
+reads of 40 at 30 dB, no read slips, and read 0 of maxrun_minus peaks at
+0.1029 T. Scaling the shifts by a detector slope
 measured in each read, or giving the detector better decisions than the
 symbol slicer of the equalizer, would let the acquisition gains rise at the
 operating point without the overshoot at 30 dB. Neither was built.

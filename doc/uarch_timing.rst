@@ -173,8 +173,8 @@ starts the steps at the first word. The loop is open until the jump
 ACQ_GEAR. Note that a count at the input register would run 32 words ahead
 of the word whose sum the loop takes and cut the acquisition gains short by
 256 bits. With the reset gains (KP 5, KI 6 to KP 7, KI 10) and ACQ_GEAR of
-608 bits the steps are KP 5 KI 7 from bit 608, KP 6 KI 8 from bit 864,
-KP 6 KI 9 from bit 1,120 and KP 7 KI 10 from bit 1,376.
+640 bits the steps are KP 5 KI 7 from bit 640, KP 6 KI 8 from bit 896,
+KP 6 KI 9 from bit 1,152 and KP 7 KI 10 from bit 1,408.
 With err the word error, the loop filter computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
@@ -315,9 +315,9 @@ Cycle  Event
 57     first output word of post-jump instants only (approximate)
 67     first ω update from a settled word (approximate)
 68     first NCO cycle using it (word of bit 384)
-96     word of bit 608 (ACQ_GEAR) at the NCO
-111    first gear step (KP 5, KI 7) in the loop filter (approximate)
-207    last gear step (KP 7, KI 10) in the loop filter (approximate)
+100    word of bit 640 (ACQ_GEAR) at the NCO
+115    first gear step (KP 5, KI 7) in the loop filter (approximate)
+211    last gear step (KP 7, KI 10) in the loop filter (approximate)
 =====  ==========================================================================
 
 5. Probe signals

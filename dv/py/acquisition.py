@@ -58,7 +58,7 @@ class Setup:
     ki_acq: int = 6
     kp_trk: int = 7
     ki_trk: int = 10
-    track: int = 608
+    track: int = 640
     gear_step: int = 256
     trim: float = 0.0
     cordic: int = 0
