@@ -632,7 +632,7 @@ ACQ_GEAR  Tracking  y       lock_plus    lock_minus   slip_*_236   Jitter zero, 
 640       8, 9      1       not run      not run      not run      0.0306, not run, 0.0338
 640       8, 10     1       66 (0)       66 (1)       1, 0         0.0278, 0.0236, 0.0298
 768       7, 10     1       not run      52 (0)       not run      0.0307, not run, 0.0340
-640       7, 10     1       67 (0)       63 (0)       0, 0         0.0288, 0.0244, 0.0310
+640       7, 10     1       67 (0)       63 (0)       0, 0         0.0288, 0.0250, 0.0310
 576       7, 10     1       69 (0)       68 (0)       1, 0         0.0276, 0.0239, 0.0289
 608       7, 10     1       68 (0)       66 (0)       1, 0         0.0283, 0.0245, 0.0294
 ========  ========  ======  ===========  ===========  ===========  =======================
@@ -655,24 +655,24 @@ jitter of jitter_zero to 0.0323 T at 640 bits and 0.0334 T at 768 bits.
 
 With KP 7 and KI 10, a start at 640 bits slips in none of the four cases
 and keeps the jitter of jitter_zero and jitter_plus within the limit, so it
-is the reset setting. It has two costs. Read 0 of maxrun_minus at 30 dB
-peaks at 0.1029 T at bit 801, so that case misses its lock check, which it
-passed with the gear counted at the input. At P = 4 the unit testbench's
-pull-in of a preset forced 750 ppm off holds within 0.0588 T against its
-bound of 0.06 T. Starts at 576, 608 and 624 bits keep maxrun_minus within
-0.10 T, but the first two slip read 29 of slip_plus_236 (at bit 3,301 after
-a preset error of -315 ppm at 608 bits, read from a probe of the frequency
-preset added to a scratch build, which no make target repeats), and 608 and
-624 bits break the unit pull-in bound at P = 4 (0.0636 and 0.0620 T).
+is the reset setting. Its margins are small. With LOOP_GAINS written through
+``+loop_gains``, which starts the reads a few clocks later on the same
+waveforms, read 0 of maxrun_minus at 30 dB peaked at 0.1029 T at bit 801
+and missed its lock check, whereas with the reset value it peaks at
+0.0605 T. At P = 4 the unit testbench's pull-in of a preset forced 750 ppm
+off holds within 0.0588 T against its bound of 0.06 T. Starts at 576 and
+608 bits slip read 29 of slip_plus_236 (at bit 3,301 after a preset error
+of -315 ppm at 608 bits, read from a probe of the frequency preset added to
+a scratch build, which no make target repeats), and 608 and 624 bits break
+the unit pull-in bound at P = 4 (0.0636 and 0.0620 T).
 
 8.7 Detector slope at the two ends
 ----------------------------------
 
 The detector slope at 30 dB is twice that at 23.6 dB (section 1.5), so a
 set of shifts that pulls in fast enough at the operating point overshoots
-at 30 dB. With the reset setting, slip_plus and slip_minus lock 38 and 37
-reads of 40 at 30 dB, no read slips, and read 0 of maxrun_minus peaks at
-0.1029 T. Scaling the shifts by a detector slope
+at 30 dB. With the reset setting, slip_plus and slip_minus lock 38 and 36
+reads of 40 at 30 dB, and no read slips. Scaling the shifts by a detector slope
 measured in each read, or giving the detector better decisions than the
 symbol slicer of the equalizer, would let the acquisition gains rise at the
 operating point without the overshoot at 30 dB. Neither was built.

@@ -208,9 +208,7 @@ CR-24  lock_plus read 19 and lock_minus read 68      data         The gear count
        slipped at ±1,000 ppm and 23.6 dB. The gear   corruption   detector. Reset ACQ_GEAR 640 and tracking     word against the rule of the
        was counted at the timing unit's input, 32                 KP 7, KI 10 (LOOP_GAINS 0xA765), chosen by    specification), make test-targets
        words ahead of the word whose detector sum                 slips, then by lock count. The float model    (lock_plus, lock_minus, slip_plus_236,
-       the loop takes, so ACQ_GEAR 768 acted as 512               still slips 14 of 400 maximum-run reads,      slip_minus_236 without slip);
-                                                                  and maxrun_minus at 30 dB misses its lock     maxrun_minus fails
-                                                                  check by 0.003 T
+       the loop takes, so ACQ_GEAR 768 acted as 512               still slips 14 of 400 maximum-run reads       slip_minus_236 without slip)
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold
