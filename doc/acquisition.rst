@@ -122,9 +122,9 @@ about ±0.35 T, so a loop that is pushed that far can hang or slip.
 The gains are geared down in steps rather than switched. From ACQ_GEAR bits
 on, KI moves one shift toward its tracking value every 256 bits and KP one
 shift every two steps. The bits are those of the word whose detector sum
-the loop takes, in the model and in the timing unit alike. A single switch halves the proportional gain while
-the integrator may still carry a large preset error, and the phase error
-then doubles.
+the loop takes, in the model and in the timing unit alike. A single switch
+halves the proportional gain while the integrator may still carry a large
+preset error, and the phase error then doubles.
 
 The acquisition gains set how fast a preset error is pulled in. A 900 ppm
 error moves the phase by 0.007 T per word, and at KP 6 the proportional path
@@ -612,8 +612,8 @@ The timing unit now counts the gear on the words whose detector sums the
 loop takes, as the model does (section 3.6 of the Timing Recovery Unit
 note). The frontend's data-mode gain loop now holds y at the level scale,
 which raises the detector gain. The reset gear start and gains were chosen
-again on the RTL, slips first and the lock count second, keeping every
-target case that passed. The table gives the slipped reads and the jitter
+again on the RTL, slips first and the lock count second, with the aim of
+keeping every target case that passed. The table gives the slipped reads and the jitter
 of the target cases at 23.6 dB for each setting tried. The acquisition gains
 are KP 5 and KI 6 in every row, and the rows marked 0.96 ran with y at 0.96
 of the level scale, before the frontend change.
@@ -631,16 +631,17 @@ ACQ_GEAR  Tracking  y       lock_plus    lock_minus   slip_*_236   Jitter zero, 
 640       7, 8      1       69 (0)       57 (0)       1, 0         0.0341, not run, 0.0368
 640       8, 9      1       not run      not run      not run      0.0306, not run, 0.0338
 640       8, 10     1       66 (0)       66 (1)       1, 0         0.0278, 0.0236, 0.0298
-768       7, 10     1       not run      52 (0)       not run      0.0307, not run, 0.0340
+768       7, 10     1       64 (0)       51 (0)       0, 0         0.0307, 0.0265, 0.0333
 640       7, 10     1       67 (0)       63 (0)       0, 0         0.0288, 0.0250, 0.0310
 576       7, 10     1       69 (0)       68 (0)       1, 0         0.0276, 0.0239, 0.0289
 608       7, 10     1       68 (0)       66 (0)       1, 0         0.0283, 0.0245, 0.0294
 ========  ========  ======  ===========  ===========  ===========  =======================
 
 The row of 640 bits with KP 7 and KI 10 is the reset setting, measured with
-``make test-targets``. The other rows ran the same case lines on builds whose reset ACQ_GEAR was
-changed, with LOOP_GAINS written through the testbench option
-``+loop_gains``. ACQ_GEAR of 512 bits counted at the detector is close to
+``make test-targets``. The other rows ran the same case lines on builds
+whose reset values were changed. In the rows with a tracking KP or KI of 8,
+LOOP_GAINS was written through the testbench option ``+loop_gains``
+instead. ACQ_GEAR of 512 bits counted at the detector is close to
 the earlier reset of 768 bits counted at the input, and it slipped reads 19
 and 68 of the lock cases and reads 25 and 29 of slip_plus_236.
 
@@ -664,7 +665,15 @@ off holds within 0.0588 T against its bound of 0.06 T. Starts at 576 and
 608 bits slip read 29 of slip_plus_236 (at bit 3,301 after a preset error
 of -315 ppm at 608 bits, read from a probe of the frequency preset added to
 a scratch build, which no make target repeats), and 608 and 624 bits break
-the unit pull-in bound at P = 4 (0.0636 and 0.0620 T).
+the unit pull-in bound at P = 4 (0.0636 and 0.0620 T). A start at 768 bits
+with KP 7 and KI 10 slips in none of the four cases but misses the jitter
+limit in jitter_zero.
+
+The start at 640 bits costs one case that passed before. throughput_p4
+(64 sectors of 32,768 bits at P = 4 and 30 dB) has 2 bit errors in sector
+23 from bit 10,614, with tracking KI 9 as well as 10. It has none with a
+start at 768 bits (KI 9 or 10), nor with the earlier gear counted at the
+input. Its cause was not found.
 
 8.7 Detector slope at the two ends
 ----------------------------------
@@ -672,7 +681,7 @@ the unit pull-in bound at P = 4 (0.0636 and 0.0620 T).
 The detector slope at 30 dB is twice that at 23.6 dB (section 1.5), so a
 set of shifts that pulls in fast enough at the operating point overshoots
 at 30 dB. With the reset setting, slip_plus and slip_minus lock 38 and 36
-reads of 40 at 30 dB, and no read slips. Scaling the shifts by a detector slope
-measured in each read, or giving the detector better decisions than the
+reads of 40 at 30 dB, and no read slips. Scaling the shifts by a detector
+slope measured in each read, or giving the detector better decisions than the
 symbol slicer of the equalizer, would let the acquisition gains rise at the
 operating point without the overshoot at 30 dB. Neither was built.
