@@ -455,10 +455,10 @@ phase correction per bit of P = 8 at the same integrator gain. The lock cases
 at P = 4 then locked 70 reads of 100 at each sign with 9 slipped. With the
 shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.
 
-With the present reset gains (LOOP_GAINS 0x9765) the lock cases give 70 and
-67 reads locked of 100 with one read slipped at each sign at P = 8
-(``make test-targets``), and 81 of 100 with none slipped at P = 4
-(``make test-targets-long``).
+With the present reset gains (LOOP_GAINS 0xA765) and the gear counted at the
+phase detector from ACQ_GEAR 640, the lock cases give 67 and 63 reads locked
+of 100 with none slipped at P = 8 (``make test-targets``), and 84 and 89 of
+100 with none slipped at P = 4 (``make test-targets-long``).
 
 7. Area
 =======
