@@ -632,13 +632,14 @@ ACQ_GEAR  Tracking  y       lock_plus    lock_minus   slip_*_236   Jitter zero, 
 640       8, 9      1       not run      not run      not run      0.0306, not run, 0.0338
 640       8, 10     1       66 (0)       66 (1)       1, 0         0.0278, 0.0236, 0.0298
 768       7, 10     1       64 (0)       51 (0)       0, 0         0.0307, 0.0265, 0.0333
-640       7, 10     1       67 (0)       63 (0)       0, 0         0.0288, 0.0250, 0.0310
+640       7, 10     1       68 (0)       62 (0)       0, 0         0.0291, 0.0251, 0.0307
 576       7, 10     1       69 (0)       68 (0)       1, 0         0.0276, 0.0239, 0.0289
 608       7, 10     1       68 (0)       66 (0)       1, 0         0.0283, 0.0245, 0.0294
 ========  ========  ======  ===========  ===========  ===========  =======================
 
 The row of 640 bits with KP 7 and KI 10 is the reset setting, measured with
-``make test-targets``. The other rows ran the same case lines on builds
+``make test-targets`` after the equalizer's adapted taps were made to leak
+toward their loaded values. The other rows, run before that change, ran the same case lines on builds
 whose reset values were changed. In the rows with a tracking KP or KI of 8,
 LOOP_GAINS was written through the testbench option ``+loop_gains``
 instead. ACQ_GEAR of 512 bits counted at the detector is close to
@@ -669,11 +670,10 @@ the unit pull-in bound at P = 4 (0.0636 and 0.0620 T). A start at 768 bits
 with KP 7 and KI 10 slips in none of the four cases but misses the jitter
 limit in jitter_zero.
 
-The start at 640 bits costs one case that passed before. throughput_p4
-(64 sectors of 32,768 bits at P = 4 and 30 dB) has 2 bit errors in sector
-23 from bit 10,614, with tracking KI 9 as well as 10. It has none with a
-start at 768 bits (KI 9 or 10), nor with the earlier gear counted at the
-input. Its cause was not found.
+Before the tap leak, the start at 640 bits gave 2 bit errors in sector 23
+of throughput_p4 (64 sectors of 32,768 bits at P = 4 and 30 dB), with
+tracking KI 9 as well as 10, and none with a start at 768 bits. With the
+leak the case has no bit error. The cause of the two errors was not found.
 
 8.7 Detector slope at the two ends
 ----------------------------------
