@@ -457,8 +457,8 @@ shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.
 
 With the present reset gains (LOOP_GAINS 0xA765) and the gear counted at the
 phase detector from ACQ_GEAR 640, the lock cases give 68 and 62 reads locked
-of 100 with none slipped at P = 8 (``make test-targets``), and 84 and 89 of
-100 with none slipped at P = 4 (``make test-targets-long``).
+of 100 with none slipped at P = 8 (``make test-targets``), and 85 of 100 at
+each sign with none slipped at P = 4 (``make test-targets-long``).
 
 7. Area
 =======
