@@ -365,7 +365,7 @@ Gear steps, every closed-loop run               gains at the loop filter of ever
                                                 acquisition, intermediate and tracking
                                                 gains used
 Phase detector, every used word                 word sum bit-exact against a reference
-                                                with the tie rule of section 3.5, 4,026
+                                                with the tie rule of section 3.5, 4,572
                                                 sums, 13 with a tie (ties injected in
                                                 one run)
 Loop latency                                    16 cycles, budget 18
