@@ -210,6 +210,11 @@ CR-23  The data-mode gain loop descended the         lesser       Zero forcing o
        30 dB, read against the target levels of the               their loaded values, which bounds their       lock_plus read 19 and lock_minus read 68
        written bits                                               drift over a long read and costs no bit       remain (xfail)
                                                                   errors
+CR-24  lock_plus read 19 and lock_minus read 68      data         The gear counts the words at the phase        make unit-timing (gains of every used
+       slipped at ±1,000 ppm and 23.6 dB. The gear   corruption   detector. Reset ACQ_GEAR 640 and tracking     word against the rule of the
+       was counted at the timing unit's input, 32                 KP 7, KI 10 (LOOP_GAINS 0xA765), chosen by    specification), make test-targets
+       words ahead of the word whose detector sum                 slips, then by lock count. The float model    (lock_plus, lock_minus, slip_plus_236,
+       the loop takes, so ACQ_GEAR 768 acted as 512               still slips 14 of 400 maximum-run reads       slip_minus_236 without slip)
 CR-25  A case that counted bit errors still          missed       Reset SYNC_TOL 2, which the mark's least      make test-targets (ber_240b finds its mark
        expected STATUS.SYNC_ERRS 0, so a read whose  target       distance of 5 to the preamble allows. A       with 2 detector errors, ber), make test-top
        mark held detector errors failed. At the                   probe at the framer's input gives the         (regs), make sync-mark
