@@ -21,7 +21,7 @@ VERILATOR      ?= verilator
 build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _, ,$(1))) \
                   -GDEPTH=$(word 3,$(subst _, ,$(1)))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test formal clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format format elab test formal clean
 
 all: ci
 
@@ -33,7 +33,7 @@ ci: lint test elab formal coverage mutants
 # Lint
 # =============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) --top-module rfl_rdc
@@ -43,6 +43,28 @@ lint-verilator:
 lint-slang:
 	$(foreach b,$(BUILDS),slang -q --error-limit=20 -Werror -f $(RTL_F) -f $(MODELS_F) $(LINT_TOP) \
 	  --top rfl_lint_top $(subst -G,-G ,$(call build_params,$(b))) &&) true
+
+# Every shipped SystemVerilog file must come out of Verible unchanged. Hand
+# aligned columns sit between verilog_format: off and on comments.
+FORMAT        ?= verible-verilog-format
+FORMAT_FILES  := $(sort $(wildcard rtl/*.sv dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh))
+
+lint-format:
+	@command -v $(FORMAT) > /dev/null || { echo "lint-format: $(FORMAT) not found"; exit 1; }
+	@mkdir -p $(BUILD)/format
+	@differ=0; \
+	for f in $(FORMAT_FILES); do \
+	  out=$(BUILD)/format/$$(echo $$f | tr / _); \
+	  if ! $(FORMAT) $$f > $$out 2> $$out.err; then \
+	    echo "lint-format: $$f does not format"; cat $$out.err; differ=1; \
+	  elif ! cmp -s $$f $$out; then \
+	    echo "lint-format: $$f differs in $$(diff $$f $$out | grep -c '^>') lines"; differ=1; \
+	  fi; \
+	done; \
+	[ $$differ -eq 0 ] && echo "lint-format: $(words $(FORMAT_FILES)) files in format"
+
+format:
+	$(FORMAT) --inplace $(FORMAT_FILES)
 
 # =============================================================================
 # Elaboration: no latch but the clock gate's, no loop, no undriven or

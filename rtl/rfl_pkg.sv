@@ -20,6 +20,7 @@ package rfl_pkg;
     int unsigned sector_queue_depth;
   } rfl_cfg_t;
 
+  // verilog_format: off
   localparam rfl_cfg_t RflCfgDefault = '{
     lanes:              8,
     fir_taps:           12,
@@ -31,6 +32,7 @@ package rfl_pkg;
     inflight_depth:     4,
     sector_queue_depth: 8
   };
+  // verilog_format: on
 
   function automatic rfl_cfg_t rfl_cfg_make(int unsigned lanes, int unsigned fir_taps,
                                             int unsigned sova_depth);
@@ -58,6 +60,7 @@ package rfl_pkg;
   // Fixed widths
   // ===========================================================================
 
+  // verilog_format: off
   localparam int unsigned AdcWidth        = 6;
   localparam int unsigned SampleWidth     = 8;
   localparam int unsigned YWidth          = 8;
@@ -80,6 +83,7 @@ package rfl_pkg;
 
   localparam int unsigned ApbAddrWidth    = 12;
   localparam int unsigned ApbDataWidth    = 32;
+  // verilog_format: on
 
   // ===========================================================================
   // Bus types (defaults of the top's type parameters, P = 8)
@@ -102,22 +106,22 @@ package rfl_pkg;
   } rfl_apb_rsp_t;
 
   // tuser bit positions
+  // verilog_format: off
   localparam int unsigned TuserSos      = 0;
   localparam int unsigned TuserOverflow = 1;
   localparam int unsigned TuserTrunc    = 2;
   localparam int unsigned TuserTa       = 3;
   localparam int unsigned TuserWidth    = 4;
+  // verilog_format: on
 
   typedef struct packed {
-    logic                              tvalid;
-    logic [7:0][LlrWidth-1:0]          tdata;
-    logic                              tlast;
-    logic [TuserWidth-1:0]             tuser;
+    logic                     tvalid;
+    logic [7:0][LlrWidth-1:0] tdata;
+    logic                     tlast;
+    logic [TuserWidth-1:0]    tuser;
   } rfl_axis_req_t;
 
-  typedef struct packed {
-    logic tready;
-  } rfl_axis_rsp_t;
+  typedef struct packed {logic tready;} rfl_axis_rsp_t;
 
   // ===========================================================================
   // Word sideband (travels with every word from the frontend to the framer)
@@ -211,49 +215,49 @@ package rfl_pkg;
 
   typedef struct packed {
     // format
-    logic [SectorBitsWidth-1:0]                     sector_bits;
-    logic [31:0]                                    sync_pattern;
-    logic [5:0]                                     sync_len;
-    logic [1:0]                                     sync_tol;
-    logic [BitCountWidth-1:0]                       sync_win_start;
-    logic [BitCountWidth-1:0]                       sync_win_end;
+    logic [SectorBitsWidth-1:0]        sector_bits;
+    logic [31:0]                       sync_pattern;
+    logic [5:0]                        sync_len;
+    logic [1:0]                        sync_tol;
+    logic [BitCountWidth-1:0]          sync_win_start;
+    logic [BitCountWidth-1:0]          sync_win_end;
     // acquisition schedule
-    logic [BitCountWidth-1:0]                       acq_dft_start;
-    logic [BitCountWidth-1:0]                       acq_dft_end;
-    logic [BitCountWidth-1:0]                       acq_track;
-    logic [BitCountWidth-1:0]                       acq_lms;
-    logic [BitCountWidth-1:0]                       acq_ta;
-    logic [BitCountWidth-1:0]                       acq_gear;
+    logic [BitCountWidth-1:0]          acq_dft_start;
+    logic [BitCountWidth-1:0]          acq_dft_end;
+    logic [BitCountWidth-1:0]          acq_track;
+    logic [BitCountWidth-1:0]          acq_lms;
+    logic [BitCountWidth-1:0]          acq_ta;
+    logic [BitCountWidth-1:0]          acq_gear;
     // timing loop
-    logic [OmegaWidth-1:0]                          omega_nom;
-    logic [3:0]                                     kp_acq;
-    logic [3:0]                                     ki_acq;
-    logic [3:0]                                     kp_trk;
-    logic [3:0]                                     ki_trk;
-    logic [7:0]                                     lock_thresh;
-    logic [7:0]                                     lock_count;
-    logic signed [7:0]                              zps_trim;
+    logic [OmegaWidth-1:0]             omega_nom;
+    logic [3:0]                        kp_acq;
+    logic [3:0]                        ki_acq;
+    logic [3:0]                        kp_trk;
+    logic [3:0]                        ki_trk;
+    logic [7:0]                        lock_thresh;
+    logic [7:0]                        lock_count;
+    logic signed [7:0]                 zps_trim;
     // frontend
-    logic [15:0]                                    agc_target;
-    logic [GainWidth-1:0]                           agc_gain_init;
-    logic [3:0]                                     agc_mu_pre;
-    logic [3:0]                                     agc_mu_dd;
-    logic [3:0]                                     dc_mu_pre;
-    logic [3:0]                                     dc_mu_dd;
-    logic [7:0]                                     ta_thresh;
-    logic [7:0]                                     ta_assert;
-    logic [7:0]                                     ta_release;
-    logic [15:0]                                    ta_max;
-    logic                                           ta_erase;
+    logic [15:0]                       agc_target;
+    logic [GainWidth-1:0]              agc_gain_init;
+    logic [3:0]                        agc_mu_pre;
+    logic [3:0]                        agc_mu_dd;
+    logic [3:0]                        dc_mu_pre;
+    logic [3:0]                        dc_mu_dd;
+    logic [7:0]                        ta_thresh;
+    logic [7:0]                        ta_assert;
+    logic [7:0]                        ta_release;
+    logic [15:0]                       ta_max;
+    logic                              ta_erase;
     // equalizer and detector
-    logic [MaxTaps-1:0][TapWidth-1:0]               fir_tap;
-    logic [3:0]                                     lms_mu;
-    logic signed [TargetWidth-1:0]                  g0;
-    logic signed [TargetWidth-1:0]                  g1;
-    logic signed [TargetWidth-1:0]                  g2;
-    logic [3:0]                                     llr_scale;
-    rfl_pdnp_class_t [PdnpClasses-1:0]              pdnp;
-    logic [Branches-1:0][7:0]                       branch_m;
+    logic [MaxTaps-1:0][TapWidth-1:0]  fir_tap;
+    logic [3:0]                        lms_mu;
+    logic signed [TargetWidth-1:0]     g0;
+    logic signed [TargetWidth-1:0]     g1;
+    logic signed [TargetWidth-1:0]     g2;
+    logic [3:0]                        llr_scale;
+    rfl_pdnp_class_t [PdnpClasses-1:0] pdnp;
+    logic [Branches-1:0][7:0]          branch_m;
   } rfl_run_cfg_t;
 
 endpackage
