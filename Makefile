@@ -18,6 +18,18 @@ BUILDS         := 8_12_32 4_12_32 8_8_32 8_16_32 8_12_16 8_12_64
 
 VERILATOR      ?= verilator
 
+# Every independent target, case and mutant shares one pool of JOBS slots,
+# unless -j is given. make ci keeps going past a failing target, so that
+# every target reports. The flow of make synth and make pnr runs serially.
+ifeq ($(MAKELEVEL),0)
+ifeq ($(filter -j%,$(MAKEFLAGS))$(filter synth pnr gls-%,$(MAKECMDGOALS)),)
+MAKEFLAGS      += -j$(JOBS) -Otarget
+endif
+ifeq ($(filter-out all ci,$(MAKECMDGOALS)),)
+MAKEFLAGS      += -k
+endif
+endif
+
 build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _, ,$(1))) \
                   -GDEPTH=$(word 3,$(subst _, ,$(1)))
 
@@ -25,9 +37,9 @@ build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _,
 
 all: ci
 
-# The mutants come last: their baselines rerun tests that must pass first,
-# and they take the longest
-ci: lint test elab formal coverage mutants
+# All six run at once, the longest first. make coverage reads the case runs
+# of make test.
+ci: mutants test coverage formal lint elab
 
 # =============================================================================
 # Lint
@@ -35,14 +47,22 @@ ci: lint test elab formal coverage mutants
 
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) --top-module rfl_rdc
-	$(foreach b,$(BUILDS),$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) $(LINT_TOP) \
-	  --top-module rfl_lint_top $(call build_params,$(b)) &&) true
+lint-verilator: lint-verilator-top $(addprefix lint-verilator-,$(BUILDS))
 
-lint-slang:
-	$(foreach b,$(BUILDS),slang -q --error-limit=20 -Werror -f $(RTL_F) -f $(MODELS_F) $(LINT_TOP) \
-	  --top rfl_lint_top $(subst -G,-G ,$(call build_params,$(b))) &&) true
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+.PHONY: lint-verilator-top $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-top:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) --top-module rfl_rdc
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) $(LINT_TOP) \
+	  --top-module rfl_lint_top $(call build_params,$*)
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	slang -q --error-limit=20 -Werror -f $(RTL_F) -f $(MODELS_F) $(LINT_TOP) \
+	  --top rfl_lint_top $(subst -G,-G ,$(call build_params,$*))
 
 # Every shipped SystemVerilog file must come out of Verible unchanged. Hand
 # aligned columns sit between verilog_format: off and on comments.
@@ -104,26 +124,47 @@ NARROW_CASES := no_desc rst_chan offset_plus offset_minus ta events_ta
 
 TESTS += test-builds
 
-.PHONY: test-builds
-test-builds:
-	$(foreach b,$(PARAM_BUILDS),$(MAKE) --no-print-directory test-top \
-	  LANES=$(word 1,$(subst _, ,$(b))) TAPS=$(word 2,$(subst _, ,$(b))) \
-	  DEPTH=$(word 3,$(subst _, ,$(b))) \
-	  TB_ONLY="$(PARAM_CASES) $(if $(filter 4_%,$(b)),$(NARROW_CASES))" &&) true
+.PHONY: test-builds $(addprefix test-build-,$(PARAM_BUILDS))
+test-builds: $(addprefix test-build-,$(PARAM_BUILDS))
 
+$(addprefix test-build-,$(PARAM_BUILDS)): test-build-%:
+	@$(MAKE) --no-print-directory test-top LANES=$(word 1,$(subst _, ,$*)) \
+	  TAPS=$(word 2,$(subst _, ,$*)) DEPTH=$(word 3,$(subst _, ,$*)) \
+	  TB_ONLY="$(PARAM_CASES) $(if $(filter 4_%,$*),$(NARROW_CASES))"
+
+# Each test target runs once into its log, and its exit status is kept for
+# the summary. The testbench builds come first, one make for each, because
+# several targets run cases on the same build.
+LOG_DIR := $(BUILD)/logs
+
+run-%:
+	@mkdir -p $(LOG_DIR)
+	@$(MAKE) --no-print-directory $* > $(LOG_DIR)/$*.log 2>&1; echo $$? > $(LOG_DIR)/$*.rc
+
+tb-bin-%:
+	-@$(MAKE) --no-print-directory tb-build LANES=$(word 1,$(subst _, ,$*)) \
+	  TAPS=$(word 2,$(subst _, ,$*)) DEPTH=$(word 3,$(subst _, ,$*))
+
+run-test-top: tb-bin-$(LANES)_$(TAPS)_$(DEPTH)
+run-test-targets: $(foreach l,$(sort $(call tgt_lanes,short)),tb-bin-$(l)_$(TAPS)_$(DEPTH))
+run-test-builds: $(addprefix tb-bin-,$(PARAM_BUILDS))
+
+# The longest targets start first, and the summary keeps the order of TESTS.
 # A target that fails only on cases marked xfail passes and prints an XFAIL
 # line per case. An XPASS fails its target, so a fixed case gets promoted.
-test:
-	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/*.log
+TESTS_FIRST := test-targets test-top unit-sova-ref test-builds unit-sova
+
+test: $(addprefix run-,$(filter $(TESTS),$(TESTS_FIRST)) $(TESTS))
 	@pass=0; fail=0; xfail=0; \
 	for t in $(TESTS); do \
-	  log=$(BUILD)/logs/$$t.log; \
-	  if $(MAKE) --no-print-directory $$t 2>&1 | tee $$log; then \
+	  log=$(LOG_DIR)/$$t.log; \
+	  cat $$log; \
+	  if [ "$$(cat $(LOG_DIR)/$$t.rc)" = 0 ]; then \
 	    if grep -q "^XFAIL $$t\b" $$log; then echo "XFAIL $$t"; else pass=$$((pass+1)); echo "PASS $$t"; fi; \
 	  else fail=$$((fail+1)); echo "FAIL $$t"; fi; \
 	  xfail=$$((xfail + $$(grep -c '^XFAIL' $$log))); \
 	done; \
-	echo "expected failures:"; grep -h '^XFAIL' $(BUILD)/logs/*.log | sed 's/^/  /'; \
+	echo "expected failures:"; grep -h '^XFAIL' $(addprefix $(LOG_DIR)/,$(addsuffix .log,$(TESTS))) | sed 's/^/  /'; \
 	echo "$$pass passed, $$fail failed, $$xfail expected failures"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 

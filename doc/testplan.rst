@@ -539,9 +539,12 @@ repeated and must be taken within 64 accesses.
 
 The covergroups sample once per case and once per observed sector. Their
 points are given below. Verilator writes them to ``coverage.dat`` in each
-case folder. ``make coverage`` also runs main_4k on the 4-lane build and
-merges its cover points, but not its line and branch points, because
-Verilator keys those by the instance path, which differs between the builds.
+case folder. The top-level testbench is built with line and branch coverage
+as well, and ``make coverage`` reads the case runs of ``make test-top`` on
+the default build, so it runs no case of its own. It also merges the cover
+points of main_4k on the 4-lane build, as run by ``make test-builds``, but
+not its line and branch points, because Verilator keys those by the instance
+path, which differs between the builds.
 The line and branch figures are those of the default build. A failing case
 ends before Verilator writes its coverage file, so a case marked ``xfail``
 that fails is left out of the figures and named in the report. Any other case
@@ -590,12 +593,9 @@ rfl_tim_pd.sv          20 of 20         23 of 24
 rfl_tim_zps.sv         34 of 42         59 of 70
 =====================  ===============  ===============
 
-An earlier run, before the equalizer's DC trim and the detector's tie rule,
-took 664 s of wall-clock time with ``JOBS=2``, while other jobs
-held the load average of the 8-core machine above 15. It used 896 s of
-processor time. On the machine alone with ``JOBS=8`` it is expected to take
-about 5 minutes, most of them in the two testbench builds, but this was not
-measured.
+The report itself takes seconds. The line and branch points cost each
+testbench build about a quarter more compile time (194 s of processor time
+against 153 s for the default build without them).
 
 6. Running
 ==========
@@ -671,8 +671,8 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
 one RTL line each, drawn by ``dv/mutants/draw.sh`` from a fixed list of
 operators. None of them is ever applied to the product. ``make mutants``
 copies the tree once per row, replaces the row's line with its new text and
-runs the row's test on the copy. It is the last step of ``make ci``. The
-columns of the table are given below.
+runs the row's test on the copy. It runs alongside the other targets of
+``make ci``. The columns of the table are given below.
 
 ==========  ==================================================================
 Column      Content
@@ -693,7 +693,8 @@ The rows of one target share a baseline, one run on an unmodified copy of
 every case their tests name, which must pass. A row then gets four times
 that baseline time plus two minutes. An ``equiv`` row is
 checked with Yosys's equivalence passes on the mutated module against the
-original one. The statuses are listed below.
+original one. The copies build the top-level testbench without the line and
+branch points of ``make coverage``. The statuses are listed below.
 
 ================  ===========================================================
 Status            Meaning
@@ -713,11 +714,11 @@ At most two rows may be waived. The variables of the run are given below.
 ==================  ==========================================================
 Variable            Meaning
 ==================  ==========================================================
-``MUTANTS_SLOTS``   copies built and run at a time, by default half the cores
-                    and at most one per 2 GB of free memory, because each copy
-                    compiles with two jobs
-``MUTANTS_JOBS``    cases run in parallel in one copy, by default the cores
-                    divided by the slots
+``MUTANTS_SLOTS``   copies that exist at a time, by default one per 2 GB of
+                    free memory
+``MUTANTS_JOBS``    job slots when ``run.sh`` runs on its own, by default the
+                    cores. Under make, the baselines, rows and cases take the
+                    job slots of make.
 ``MUTANTS_ONLY``    row ids or units to run, the others stay pending
 ``MUTANTS_RECORD``  set to 1 to write the statuses back into the table
 ==================  ==========================================================

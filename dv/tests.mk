@@ -28,6 +28,10 @@ TB_VFLAGS := --binary --timing --assert --coverage-user \
              --top-module rfl_tb_top -GLANES=$(LANES) -GTAPS=$(TAPS) -GDEPTH=$(DEPTH) \
              --build-jobs 2 -CFLAGS -O1
 
+# Line and branch points as well, so that make coverage reads the case runs
+# of make test rather than running the cases again
+TB_LINE_COVERAGE ?= --coverage-line
+
 TESTS += test-top
 
 .PHONY: test-top tb-build
@@ -36,20 +40,29 @@ tb-build: $(TB_BIN)
 
 $(TB_BIN): $(TB_SOURCES)
 	@mkdir -p $(TB_DIR)
-	$(TB_VERILATOR) $(TB_VFLAGS) -f $(TB_RTL_F) -f $(TB_MODELS_F) -f dv/tb/tb.f \
+	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_LINE_COVERAGE) -f $(TB_RTL_F) -f $(TB_MODELS_F) -f dv/tb/tb.f \
 	  --Mdir $(TB_DIR)/obj -o rfl_tb > $(TB_DIR)/build.log 2>&1 || \
 	  { tail -40 $(TB_DIR)/build.log; exit 1; }
 
 # Each case runs in three steps: plan the scenario, generate the waveform and
-# the trained registers, then run and check. Cases run in parallel, JOBS at a
-# time. A case marked xfail that fails is reported and does not fail the
-# target. One that passes fails it, so that its mark gets removed.
+# the trained registers, then run and check. Cases run in parallel in the
+# job slots of the calling make. A case marked xfail that fails is reported
+# and does not fail the target. One that passes fails it, so that its mark
+# gets removed.
 TB_CASE_LIST := $(shell sed 's/\#.*//' $(TB_CASES) | awk 'NF { print $$1 }')
 TB_RUN_CASES  = $(if $(strip $(TB_ONLY)),$(filter $(TB_ONLY),$(TB_CASE_LIST)),$(TB_CASE_LIST))
 
+# Names of a case file, the most data bits first, so that the longest cases
+# start first
+case_order = $(shell sed 's/\#.*//' $(1) | awk 'NF { bits = 4096; count = 1; \
+               for (i = 2; i <= NF; i++) { split($$i, pair, "="); \
+                 if (pair[1] == "+sector_bits") bits = pair[2]; \
+                 if (pair[1] == "+sectors" || pair[1] == "+reads") count = pair[2] } \
+               print bits * count, $$1 }' | sort -k 1,1nr -s | awk '{ print $$2 }')
+
 test-top: $(TB_BIN)
 	@rm -rf $(TB_DIR)/cases $(TB_DIR)/results.txt; mkdir -p $(TB_DIR)/cases
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix tb-case-,$(TB_RUN_CASES))
+	@$(MAKE) --no-print-directory $(addprefix tb-case-,$(filter $(TB_RUN_CASES),$(call case_order,$(TB_CASES))))
 	@for c in $(TB_RUN_CASES); do cat $(TB_DIR)/cases/$$c/result; done > $(TB_DIR)/results.txt; \
 	if grep -q '^FAIL' $(TB_DIR)/results.txt; then \
 	  echo "test-top: failing cases, logs in $(TB_DIR)/cases"; exit 1; \

@@ -9,8 +9,9 @@
 # target:case+case, which runs the target with TB_ONLY set to those cases.
 # Rows whose target is not named are pending, and so are rows left out of
 # MUTANTS_ONLY when it lists row ids or units. MUTANTS_RECORD=1 writes the status of
-# every row back into the table. MUTANTS_SLOTS copies are built and run at
-# a time, each with MUTANTS_JOBS parallel cases.
+# every row back into the table. Baselines and rows run as the targets of
+# one make, in the job slots of the calling make or else MUTANTS_JOBS at a
+# time. At most MUTANTS_SLOTS copies exist at once.
 
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -18,13 +19,11 @@ table=$root/dv/mutants/mutants.tsv
 work=${MUTANTS_WORK:-$root/build/mutants}
 mkdir -p "$work"
 
-# Default slots: a copy compiles with two jobs and a top-level build can
-# take 2 GB, so half the cores and one slot per 2 GB of free memory
-cores=$(nproc)
+# A top-level build can take 2 GB, so one copy per 2 GB of free memory
 memory_gb=$(awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo)
-slots=${MUTANTS_SLOTS:-$(( cores / 2 < memory_gb / 2 ? cores / 2 : memory_gb / 2 ))}
+slots=${MUTANTS_SLOTS:-$(( memory_gb / 2 ))}
 [ "$slots" -ge 1 ] 2> /dev/null || slots=1
-jobs=${MUTANTS_JOBS:-$(( cores / slots > 1 ? cores / slots : 1 ))}
+jobs=${MUTANTS_JOBS:-$(nproc)}
 export MUTANTS_SLOTS=$slots MUTANTS_JOBS=$jobs
 
 field() { awk -F '\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$table"; }
@@ -42,21 +41,39 @@ copy_tree() {
   rm -rf "$1" && mkdir -p "$1" && cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/Makefile" "$1/"
 }
 
-# Prints passed, killed, crashed, no-build or timeout. Make names the target
-# whose recipe failed, so a failure outside the test target is a build error.
-# A kill needs the testbench to report it: an assertion, a check or its
-# cycle watchdog, all of which end in %Error, %Fatal or a FAIL line.
+# Waits for one of the copy slots and holds it on file descriptor 9 until
+# the calling process ends
+take_slot() {
+  local i
+  while :; do
+    for i in $(seq 1 "$slots"); do
+      exec 9> "$work/slot.$i"
+      flock -n 9 && return
+      exec 9>&-
+    done
+    sleep 1
+  done
+}
+
+# Prints passed, killed, crashed, no-build or timeout. Make names the targets
+# whose recipes failed, so a failure outside the test target and its own
+# runs (target-name) is a build error. A kill needs the testbench to report
+# it: an assertion, a check or its cycle watchdog, all of which end in
+# %Error, %Fatal or a FAIL line. The test binary leaves out the line
+# coverage of make coverage, which checks nothing.
 run_test() {
-  local dir=$1 test=$2 log=$3 limit=$4 rc target
+  local dir=$1 test=$2 log=$3 limit=$4 rc target name
   local only=()
+  name=$(test_target "$test")
   [ -n "$(test_cases "$test")" ] && only=(TB_ONLY="$(test_cases "$test")")
-  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" JOBS="$MUTANTS_JOBS" \
-    "$(test_target "$test")" "${only[@]}" > "$log" 2>&1
+  timeout "$limit" make -S -C "$dir" --no-print-directory BUILD="$dir/build" JOBS="$MUTANTS_JOBS" \
+    TB_LINE_COVERAGE= "$name" "${only[@]}" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then echo passed; return; fi
   if [ $rc -eq 124 ]; then echo timeout; return; fi
-  target=$(grep -o '\*\*\* \[[^]]*\] Error' "$log" | tail -n 1 | sed 's/.*: \(.*\)\] Error/\1/')
-  if [ "$target" != "$(test_target "$test")" ]; then echo no-build; return; fi
+  for target in $(grep -o '\*\*\* \[[^]]*\] Error' "$log" | sed 's/.*: \(.*\)\] Error/\1/'); do
+    case $target in "$name" | "$name"-*) ;; *) echo no-build; return ;; esac
+  done
   if grep -q -E '^%(Error|Fatal)|FAIL' "$log"; then echo killed; else echo crashed; fi
 }
 
@@ -98,7 +115,7 @@ EOF
 }
 
 # =============================================================================
-# One baseline or one mutant, called back through xargs
+# One baseline or one mutant, called back through make
 # =============================================================================
 
 # The unmutated tree must pass first. Rows of one target share a baseline
@@ -108,6 +125,7 @@ EOF
 if [ "${1:-}" = --baseline ]; then
   test=$2
   base=$work/base-$(test_target "$test")
+  take_slot
   start=$SECONDS
   copy_tree "$base"
   status=$(run_test "$base" "$test" "$base.log" 3600)
@@ -124,6 +142,10 @@ if [ "${1:-}" = --mutant ]; then
   line=$(field "$id" 5)
   test=$(field "$id" 8)
   dir=$work/$id
+  if [ "$test" != equiv ] && [ "$(cat "$work/base-$(test_target "$test").status")" != passed ]; then
+    exit 0
+  fi
+  take_slot
   start=$SECONDS
   copy_tree "$dir"
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$(field "$id" 6)" ]; then
@@ -177,10 +199,43 @@ for target in "${!cases[@]}"; do
   fi
 done
 
-echo "mutants: $slots slots of $jobs jobs"
+# Baselines and rows as targets, the longest rows first so that the slots
+# end close together. A row waits for the baseline of its target, and does
+# not run if the baseline fails.
+order="test-top unit-sova-ref unit-sova unit-timing unit-outbuf equiv"
+rows_mk=$work/rows.mk
+self=$root/dv/mutants/run.sh
+{
+  printf 'all:'
+  for target in $order; do
+    for id in $run_ids; do
+      [ "$(test_target "$(field "$id" 8)")" = "$target" ] && printf ' %s' "$work/$id.result"
+    done
+  done
+  for id in $run_ids; do
+    case " $order " in *" $(test_target "$(field "$id" 8)") "*) ;; *) printf ' %s' "$work/$id.result" ;; esac
+  done
+  printf '\n'
+  for test in $tests; do
+    printf '%s:\n\t@"%s" --baseline "%s"\n' "$work/base-$(test_target "$test").status" "$self" "$test"
+  done
+  for id in $run_ids; do
+    test=$(field "$id" 8)
+    if [ "$test" = equiv ]; then
+      printf '%s:\n' "$work/$id.result"
+    else
+      printf '%s: %s\n' "$work/$id.result" "$work/base-$(test_target "$test").status"
+    fi
+    printf '\t@"%s" --mutant %s\n' "$self" "$id"
+  done
+} > "$rows_mk"
+
+parallel=()
+case " ${MAKEFLAGS:-} " in *jobserver*) ;; *) parallel=(-j "$jobs") ;; esac
+echo "mutants: at most $slots copies at a time"
 start=$SECONDS
 rm -f "$work"/base-*.status "$work"/m*.result
-printf '%s\n' $tests | xargs -r -P "$slots" -n 1 "$0" --baseline
+make -k --no-print-directory -f "$rows_mk" "${parallel[@]}"
 
 failed=0
 for test in $tests; do
@@ -192,14 +247,8 @@ done
 [ $failed -eq 0 ] || exit 1
 
 # =============================================================================
-# Mutants and verdict
+# Verdict
 # =============================================================================
-
-# Longest rows first, so that the slots end close together
-for id in $run_ids; do
-  test=$(field "$id" 8)
-  if [ "$test" = equiv ]; then echo "900 $id"; else echo "$(cat "$work/base-$(test_target "$test").limit") $id"; fi
-done | sort -k 1,1 -n -r -s | cut -d ' ' -f 2 | xargs -P "$slots" -n 1 "$0" --mutant
 
 waivers=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ && $10 != ""' "$table" | wc -l)
 if [ "$waivers" -gt 2 ]; then

@@ -25,26 +25,31 @@ FORMAL_OUTBUF_SOURCES := \
 FORMAL_OUTBUF_VFLAGS := --binary --timing --assert -j 2 --top-module rfl_ob_formal_tb \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
-.PHONY: formal-outbuf formal-outbuf-proof formal-outbuf-sva
+FORMAL_OUTBUF_TASKS := local fifo reach trackers
+FORMAL_OUTBUF_PROOFS := $(addprefix formal-outbuf-proof-,$(FORMAL_OUTBUF_TASKS))
+FORMAL_OUTBUF_RUNS   := $(foreach s,$(FORMAL_OUTBUF_SEEDS),formal-outbuf-sva-p4-$(s) formal-outbuf-sva-p8-$(s))
+
+.PHONY: formal-outbuf formal-outbuf-proof formal-outbuf-sva $(FORMAL_OUTBUF_PROOFS) $(FORMAL_OUTBUF_RUNS)
 
 formal-outbuf: formal-outbuf-proof formal-outbuf-sva
 
 # sby resolves its file list from the working directory. Each task runs on
 # its own so that its timeout is not spent waiting for another.
-formal-outbuf-proof:
-	rm -rf $(FORMAL_OUTBUF_BUILD)/proof
-	mkdir -p $(FORMAL_OUTBUF_BUILD)/proof
-	for task in local fifo reach trackers; do \
-		(cd $(FORMAL_OUTBUF_DIR) && sby --prefix $(FORMAL_OUTBUF_BUILD)/proof/outbuf \
-			-f outbuf.sby $$task) || exit 1; \
-		grep -q '^PASS' $(FORMAL_OUTBUF_BUILD)/proof/outbuf_$$task/status || exit 1; \
-	done
+formal-outbuf-proof: $(FORMAL_OUTBUF_PROOFS)
 
-formal-outbuf-sva: $(FORMAL_OUTBUF_BUILD)/p4/Vtb $(FORMAL_OUTBUF_BUILD)/p8/Vtb
-	for seed in $(FORMAL_OUTBUF_SEEDS); do \
-		$(FORMAL_OUTBUF_BUILD)/p4/Vtb +verilator+rand+reset+2 +seed=$$seed || exit 1; \
-		$(FORMAL_OUTBUF_BUILD)/p8/Vtb +verilator+rand+reset+2 +seed=$$seed || exit 1; \
-	done
+$(FORMAL_OUTBUF_PROOFS): formal-outbuf-proof-%:
+	rm -rf $(FORMAL_OUTBUF_BUILD)/proof/outbuf_$*
+	mkdir -p $(FORMAL_OUTBUF_BUILD)/proof
+	cd $(FORMAL_OUTBUF_DIR) && sby --prefix $(FORMAL_OUTBUF_BUILD)/proof/outbuf -f outbuf.sby $*
+	grep -q '^PASS' $(FORMAL_OUTBUF_BUILD)/proof/outbuf_$*/status
+
+formal-outbuf-sva: $(FORMAL_OUTBUF_RUNS)
+
+define FORMAL_OUTBUF_SVA_RULE
+formal-outbuf-sva-$(1)-$(2): $(FORMAL_OUTBUF_BUILD)/$(1)/Vtb
+	$$< +verilator+rand+reset+2 +seed=$(2)
+endef
+$(foreach b,p4 p8,$(foreach s,$(FORMAL_OUTBUF_SEEDS),$(eval $(call FORMAL_OUTBUF_SVA_RULE,$(b),$(s)))))
 
 $(FORMAL_OUTBUF_BUILD)/p4/Vtb: $(FORMAL_OUTBUF_SOURCES)
 	mkdir -p $(FORMAL_OUTBUF_BUILD)/p4

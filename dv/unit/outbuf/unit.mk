@@ -21,10 +21,11 @@ UNIT_OUTBUF_VFLAGS := --binary --timing --assert -j 2 --top-module tb_outbuf \
 TESTS += unit-outbuf
 
 # P = 8 runs every phase, P = 4 a shorter random phase
-.PHONY: unit-outbuf
-unit-outbuf: $(UNIT_OUTBUF_BUILD)/p8/Vtb_outbuf $(UNIT_OUTBUF_BUILD)/p4/Vtb_outbuf
-	$(UNIT_OUTBUF_BUILD)/p8/Vtb_outbuf +verilator+rand+reset+2 +seed=$(UNIT_OUTBUF_SEED)
-	$(UNIT_OUTBUF_BUILD)/p4/Vtb_outbuf +verilator+rand+reset+2 +seed=$(UNIT_OUTBUF_SEED)
+.PHONY: unit-outbuf unit-outbuf-p8 unit-outbuf-p4
+unit-outbuf: unit-outbuf-p8 unit-outbuf-p4
+
+unit-outbuf-p8 unit-outbuf-p4: unit-outbuf-p%: $(UNIT_OUTBUF_BUILD)/p%/Vtb_outbuf
+	$< +verilator+rand+reset+2 +seed=$(UNIT_OUTBUF_SEED)
 
 $(UNIT_OUTBUF_BUILD)/p8/Vtb_outbuf: $(UNIT_OUTBUF_SOURCES)
 	mkdir -p $(UNIT_OUTBUF_BUILD)/p8

@@ -32,11 +32,13 @@ UNIT_SOVA_VFLAGS := --binary --timing --assert -j 2 --top-module tb_sova \
 # and the P = 4 builds with the fewest and the most engines
 UNIT_SOVA_BUILDS := 8_32 8_16 8_48 8_64 4_16 4_64
 
-UNIT_SOVA_BINS := $(foreach b,$(UNIT_SOVA_BUILDS),$(UNIT_SOVA_BUILD)/p$(b)/Vtb_sova)
+UNIT_SOVA_RUNS := $(addprefix unit-sova-p,$(UNIT_SOVA_BUILDS))
 
-.PHONY: unit-sova
-unit-sova: $(UNIT_SOVA_BINS)
-	$(foreach b,$(UNIT_SOVA_BINS),$(b) +verilator+rand+reset+2 +seed=$(UNIT_SOVA_SEED) &&) true
+.PHONY: unit-sova $(UNIT_SOVA_RUNS)
+unit-sova: $(UNIT_SOVA_RUNS)
+
+$(UNIT_SOVA_RUNS): unit-sova-p%: $(UNIT_SOVA_BUILD)/p%/Vtb_sova
+	$< +verilator+rand+reset+2 +seed=$(UNIT_SOVA_SEED)
 
 $(UNIT_SOVA_BUILD)/p%/Vtb_sova: $(UNIT_SOVA_SOURCES)
 	mkdir -p $(UNIT_SOVA_BUILD)/p$*

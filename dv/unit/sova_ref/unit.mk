@@ -55,21 +55,27 @@ sova_ref_bin   = $(SOVA_REF_BUILD)/p$(call sova_ref_lanes,$(1))_d$(call sova_ref
 
 TESTS += unit-sova-ref
 
-.PHONY: unit-sova-ref
-unit-sova-ref: $(foreach b,$(SOVA_REF_BUILDS),$(call sova_ref_bin,$(b)))
+# The stimuli of every build come first, then each build plays its streams
+# and checks them
+SOVA_REF_RUNS := $(addprefix unit-sova-ref-,$(SOVA_REF_BUILDS))
+
+.PHONY: unit-sova-ref unit-sova-ref-gen $(SOVA_REF_RUNS)
+unit-sova-ref: $(SOVA_REF_RUNS)
+
+unit-sova-ref-gen:
 	python3 $(SOVA_REF_PY) gen --out $(SOVA_REF_BUILD) --builds $(SOVA_REF_BUILDS) \
 	  --bits $(SOVA_REF_BITS) --seed $(SOVA_REF_SEED)
+
+$(SOVA_REF_RUNS): unit-sova-ref-%: unit-sova-ref-gen
 	@fail=0; \
-	for b in $(SOVA_REF_BUILDS); do \
-	  dir=$(SOVA_REF_BUILD)/p$${b%x*}_d$${b#*x}; \
-	  for s in $$(cat $$dir/streams); do \
-	    rm -f $$dir/$$s.log; \
-	    $$dir/obj/Vtb +stim=$$dir/$$s.stim +cfg=$$dir/$$s.cfg +log=$$dir/$$s.log \
-	      +verilator+rand+reset+2 +verilator+seed+$(SOVA_REF_SEED) > $$dir/$$s.sim 2>&1 || \
-	      { echo "FAIL  simulation p$${b%x*}_d$${b#*x} $$s"; tail -5 $$dir/$$s.sim; fail=1; }; \
-	  done; \
-	  python3 $(SOVA_REF_PY) check $$dir --seed $(SOVA_REF_SEED) || fail=1; \
+	dir=$(SOVA_REF_BUILD)/p$(call sova_ref_lanes,$*)_d$(call sova_ref_depth,$*); \
+	for s in $$(cat $$dir/streams); do \
+	  rm -f $$dir/$$s.log; \
+	  $$dir/obj/Vtb +stim=$$dir/$$s.stim +cfg=$$dir/$$s.cfg +log=$$dir/$$s.log \
+	    +verilator+rand+reset+2 +verilator+seed+$(SOVA_REF_SEED) > $$dir/$$s.sim 2>&1 || \
+	    { echo "FAIL  simulation p$(call sova_ref_lanes,$*)_d$(call sova_ref_depth,$*) $$s"; tail -5 $$dir/$$s.sim; fail=1; }; \
 	done; \
+	python3 $(SOVA_REF_PY) check $$dir --seed $(SOVA_REF_SEED) || fail=1; \
 	[ $$fail -eq 0 ]
 
 define SOVA_REF_BUILD_RULE
@@ -80,3 +86,4 @@ $(call sova_ref_bin,$(1)): $(SOVA_REF_SOURCES)
 	  > $$(dir $$@)build.log 2>&1 || { tail -30 $$(dir $$@)build.log; exit 1; }
 endef
 $(foreach b,$(SOVA_REF_BUILDS),$(eval $(call SOVA_REF_BUILD_RULE,$(b))))
+$(foreach b,$(SOVA_REF_BUILDS),$(eval unit-sova-ref-$(b): $(call sova_ref_bin,$(b))))

@@ -29,10 +29,11 @@ UNIT_TIMING_VFLAGS := --binary --timing --assert -j 2 --top-module tb_timing \
 TESTS += unit-timing
 
 # P = 8 is the default build, P = 4 the narrow one
-.PHONY: unit-timing
-unit-timing: $(UNIT_TIMING_BUILD)/p8/Vtb_timing $(UNIT_TIMING_BUILD)/p4/Vtb_timing
-	$(UNIT_TIMING_BUILD)/p8/Vtb_timing +verilator+rand+reset+2 +verilator+seed+$(UNIT_TIMING_SEED)
-	$(UNIT_TIMING_BUILD)/p4/Vtb_timing +verilator+rand+reset+2 +verilator+seed+$(UNIT_TIMING_SEED)
+.PHONY: unit-timing unit-timing-p8 unit-timing-p4
+unit-timing: unit-timing-p8 unit-timing-p4
+
+unit-timing-p8 unit-timing-p4: unit-timing-p%: $(UNIT_TIMING_BUILD)/p%/Vtb_timing
+	$< +verilator+rand+reset+2 +verilator+seed+$(UNIT_TIMING_SEED)
 
 $(UNIT_TIMING_BUILD)/p8/Vtb_timing: $(UNIT_TIMING_SOURCES)
 	mkdir -p $(UNIT_TIMING_BUILD)/p8

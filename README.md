@@ -77,7 +77,18 @@ which runs the following targets.
 its cases file fails as expected and is counted apart, and its reason is
 listed at the end. A case marked xfail that passes fails its target, so that
 its mark is removed. `.ci/run` installs the Python packages and runs
-`make ci`. The following targets run outside `make ci`.
+`make ci`.
+
+The six targets of `make ci` run at once. Every testbench build, case,
+proof and mutant row takes one of `JOBS` job slots, by default the number of
+cores that `nproc` reports, and `make ci` goes on past a failing target so
+that every target reports. Each target of `make test` writes its output to
+`build/logs/<target>.log`, and `make test` prints the logs and its summary
+in the order above when all have ended. The top-level testbench is built
+with line and branch coverage, so `make coverage` reads the case runs of
+`make test` and runs no case of its own.
+
+The following targets run outside `make ci`.
 
 | Target | What it runs | Why outside `make ci` |
 |--------|--------------|-----------------------|
