@@ -37,9 +37,10 @@ build_params    = -GLANES=$(word 1,$(subst _, ,$(1))) -GTAPS=$(word 2,$(subst _,
 
 all: ci
 
-# All six run at once, the longest first. make coverage reads the case runs
-# of make test.
-ci: mutants test coverage formal lint elab
+# All six run at once. The proofs start first because each is one long
+# process with a time-out, then the longest targets. make coverage reads the
+# case runs of make test.
+ci: formal mutants test coverage lint elab
 
 # =============================================================================
 # Lint
