@@ -60,13 +60,15 @@ take_slot() {
 # runs (target-name) is a build error. A kill needs the testbench to report
 # it: an assertion, a check or its cycle watchdog, all of which end in
 # %Error, %Fatal or a FAIL line. The test binary leaves out the line
-# coverage of make coverage, which checks nothing.
+# coverage of make coverage, which checks nothing. Copies run at a lower
+# priority, so that the proofs and their time-outs are not starved when
+# make ci runs everything at once.
 run_test() {
   local dir=$1 test=$2 log=$3 limit=$4 rc target name
   local only=()
   name=$(test_target "$test")
   [ -n "$(test_cases "$test")" ] && only=(TB_ONLY="$(test_cases "$test")")
-  timeout "$limit" make -S -C "$dir" --no-print-directory BUILD="$dir/build" JOBS="$MUTANTS_JOBS" \
+  timeout "$limit" nice -n 10 make -S -C "$dir" --no-print-directory BUILD="$dir/build" JOBS="$MUTANTS_JOBS" \
     TB_LINE_COVERAGE= "$name" "${only[@]}" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then echo passed; return; fi
@@ -106,7 +108,7 @@ equiv_simple -seq 2
 equiv_induct
 equiv_status -assert
 EOF
-  timeout "$limit" yosys -q -s "$dir/equiv.ys" > "$log" 2>&1
+  timeout "$limit" nice -n 10 yosys -q -s "$dir/equiv.ys" > "$log" 2>&1
   case $? in
     0) echo equivalent ;;
     124) echo timeout ;;
