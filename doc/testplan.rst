@@ -593,9 +593,9 @@ rfl_tim_pd.sv          20 of 20         23 of 24
 rfl_tim_zps.sv         34 of 42         59 of 70
 =====================  ===============  ===============
 
-The report itself takes seconds. The line and branch points cost each
-testbench build about a quarter more compile time (194 s of processor time
-against 153 s for the default build without them).
+The report itself takes seconds. The line and branch points add about 5 %
+to the compile time of the default build (102 s of processor time against
+97 s without them, C++ compile only).
 
 6. Running
 ==========
