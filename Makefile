@@ -23,7 +23,7 @@ VERILATOR      ?= verilator
 # every target reports. The flow of make synth and make pnr runs serially.
 ifeq ($(MAKELEVEL),0)
 ifeq ($(filter -j%,$(MAKEFLAGS))$(filter synth pnr gls-%,$(MAKECMDGOALS)),)
-MAKEFLAGS      += -j$(JOBS) -Otarget
+MAKEFLAGS      += -j$(JOBS) -Otarget --no-print-directory
 endif
 ifeq ($(filter-out all ci,$(MAKECMDGOALS)),)
 MAKEFLAGS      += -k

@@ -744,28 +744,23 @@ equivalent  m03, m04, m08, m35
 waived      m32, m33
 ==========  =====================================================
 
-The same verdicts came out of the ``make mutants`` step of a ``make ci``
-run on a clean clone of the present RTL, with the default four slots, in
-764 s. The run before it, with three slots while other jobs held the load
-average of the 8-core machine between 16 and 29, took 3,227 s (54 minutes).
-The time per row of that run is given in the following table, with the
-baseline of each test.
+The same verdicts came out of the ``make mutants`` step of the ``make ci``
+run of ``.ci/run`` on a clean clone, pinned to two cores alongside the other
+targets, in 2,398 s. The time per row of that run is given in the following
+table, with the baseline of each test.
 
 =================  ====  ===============  =============
 Test               Rows  Baseline (s)     Per row (s)
 =================  ====  ===============  =============
-test-top cases     12    358              243 to 390
-unit-outbuf        7     252              164 to 261
-unit-timing        6     222              139 to 249
-unit-sova-ref      2     291              531 to 535
-equiv              3     none             13 to 109
+test-top cases     11    351              69 to 205
+unit-outbuf        7     249              50 to 61
+unit-timing        6     74               65 to 71
+unit-sova-ref      2     192              102 to 132
+equiv              4     none             2 to 28
 =================  ====  ===============  =============
 
 Every copy of a top-level row spends most of its time building the
-testbench, so narrowing those rows to fewer cases saves little. The run used
-4,483 s of processor time. With the default four slots on the machine alone,
-as in ``make ci``, it is expected to take about 15 minutes, but this was not
-measured.
+testbench, so narrowing those rows to fewer cases saves little.
 
 Rows m32 and m33 survive and are waived with the reasons given in the table.
 Row m33 was also run against the rst_chan and offset cases, and Yosys's

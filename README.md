@@ -66,7 +66,7 @@ which runs the following targets.
 
 | Target | What it runs |
 |--------|--------------|
-| `make lint` | Verilator `-Wall` and slang on the default top and on every parameter build |
+| `make lint` | Verilator `-Wall` and slang on the default top and on every parameter build, and Verible's format of every SystemVerilog file |
 | `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA and output-buffer unit testbenches, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
 | `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the output buffer, and the same properties as SVA in Verilator |
@@ -87,6 +87,11 @@ that every target reports. Each target of `make test` writes its output to
 in the order above when all have ended. The top-level testbench is built
 with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
+
+`.ci/run` on a clean clone, pinned to two cores (`taskset -c 0,1`), took
+48 minutes of wall-clock time and 80 minutes of processor time. On the
+8-core build machine `make ci` is expected to take about 15 minutes, but
+this was not measured.
 
 The following targets run outside `make ci`.
 
@@ -267,6 +272,4 @@ same reasons.
   one-beat sector can take the flags of a later sector, which is outside the
   specified sector range (at least 512 beats) and is not reachable in use.
 - Rows m32 and m33 of the mutant table survive and are waived with their
-  reasons in the table. `make ci` took 49 minutes on a clean clone on the
-  8-core build machine, past the half hour it aims at. Most of it is
-  `make test`, and `make mutants` took 13 minutes.
+  reasons in the table.
