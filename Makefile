@@ -18,11 +18,13 @@ BUILDS         := 8_12_32 4_12_32 8_8_32 8_16_32 8_12_16 8_12_64
 
 VERILATOR      ?= verilator
 
-# Every independent target, case and mutant shares one pool of JOBS slots,
-# unless -j is given. make ci keeps going past a failing target, so that
-# every target reports. The flow of make synth and make pnr runs serially.
+# The targets of make ci share one pool of JOBS slots for every independent
+# target, case and mutant, unless -j is given. Other targets run serially.
+# make ci keeps going past a failing target, so that every target reports.
+PARALLEL_GOALS := all ci lint lint-% elab test test-% unit-% tb-% formal formal-% coverage mutants
+
 ifeq ($(MAKELEVEL),0)
-ifeq ($(filter -j%,$(MAKEFLAGS))$(filter synth pnr gls-%,$(MAKECMDGOALS)),)
+ifeq ($(filter -j%,$(MAKEFLAGS))$(filter-out $(PARALLEL_GOALS),$(MAKECMDGOALS)),)
 MAKEFLAGS      += -j$(JOBS) -Otarget --no-print-directory
 endif
 ifeq ($(filter-out all ci,$(MAKECMDGOALS)),)

@@ -23,14 +23,14 @@ test-targets:
 test-targets-long:
 	@$(MAKE) --no-print-directory tgt-run TGT_SET=long
 
-# The simulations of a set run in parallel in the job slots of the calling
-# make, then the checks that read their logs. An xfail case that fails is reported and does not fail the target.
+# The simulations of a set run in parallel as the cases of make test-top
+# do, then the checks that read their logs. An xfail case that fails is reported and does not fail the target.
 tgt-run:
 	@test -n "$(call tgt_names,$(TGT_SET))$(call tgt_checks,$(TGT_SET))" || \
 	  { echo "$(TGT_SET): no case in $(TGT_CASES)"; exit 1; }
 	@$(foreach l,$(call tgt_lanes,$(TGT_SET)),$(MAKE) --no-print-directory tb-build LANES=$(l) &&) true
 	@rm -rf $(foreach n,$(call tgt_names,$(TGT_SET)) $(call tgt_checks,$(TGT_SET)),$(TGT_DIR)/$(n))
-	@$(if $(call tgt_names,$(TGT_SET)),$(MAKE) --no-print-directory -k \
+	@$(if $(call tgt_names,$(TGT_SET)),$(MAKE) --no-print-directory -k $(TB_PARALLEL) \
 	  $(foreach n,$(filter $(call tgt_names,$(TGT_SET)),$(call case_order,$(TGT_CASES))),$(TGT_DIR)/$(n)/result) || true)
 	@$(if $(call tgt_checks,$(TGT_SET)),$(MAKE) --no-print-directory -k \
 	  $(foreach n,$(call tgt_checks,$(TGT_SET)),$(TGT_DIR)/$(n)/result) || true)

@@ -46,9 +46,10 @@ $(TB_BIN): $(TB_SOURCES)
 
 # Each case runs in three steps: plan the scenario, generate the waveform and
 # the trained registers, then run and check. Cases run in parallel in the
-# job slots of the calling make. A case marked xfail that fails is reported
-# and does not fail the target. One that passes fails it, so that its mark
-# gets removed.
+# job slots of the calling make, or JOBS at a time under a serial make. A
+# case marked xfail that fails is reported and does not fail the target. One
+# that passes fails it, so that its mark gets removed.
+TB_PARALLEL   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 TB_CASE_LIST := $(shell sed 's/\#.*//' $(TB_CASES) | awk 'NF { print $$1 }')
 TB_RUN_CASES  = $(if $(strip $(TB_ONLY)),$(filter $(TB_ONLY),$(TB_CASE_LIST)),$(TB_CASE_LIST))
 
@@ -62,7 +63,7 @@ case_order = $(shell sed 's/\#.*//' $(1) | awk 'NF { bits = 4096; count = 1; \
 
 test-top: $(TB_BIN)
 	@rm -rf $(TB_DIR)/cases $(TB_DIR)/results.txt; mkdir -p $(TB_DIR)/cases
-	@$(MAKE) --no-print-directory $(addprefix tb-case-,$(filter $(TB_RUN_CASES),$(call case_order,$(TB_CASES))))
+	@$(MAKE) --no-print-directory $(TB_PARALLEL) $(addprefix tb-case-,$(filter $(TB_RUN_CASES),$(call case_order,$(TB_CASES))))
 	@for c in $(TB_RUN_CASES); do cat $(TB_DIR)/cases/$$c/result; done > $(TB_DIR)/results.txt; \
 	if grep -q '^FAIL' $(TB_DIR)/results.txt; then \
 	  echo "test-top: failing cases, logs in $(TB_DIR)/cases"; exit 1; \
