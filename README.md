@@ -70,7 +70,7 @@ which runs the following targets.
 | `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA and output-buffer unit testbenches, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
 | `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the output buffer, and the same properties as SVA in Verilator |
-| `make coverage` | the top-level cases with line coverage, against 90 % of the RTL's lines and branches and the test plan's cover points |
+| `make coverage` | the line, branch and cover points of the top-level case runs of `make test`, against 90 % of the RTL's lines and branches and the test plan's cover points |
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` (deliberate test bugs), each row on its own copy of the tree against its test |
 
 `make test` prints one line per target and per case. A case marked xfail in
