@@ -66,18 +66,34 @@ which runs the following targets.
 
 | Target | What it runs |
 |--------|--------------|
-| `make lint` | Verilator `-Wall` and slang on the default top and on every parameter build |
+| `make lint` | Verilator `-Wall` and slang on the default top and on every parameter build, and Verible's format of every SystemVerilog file |
 | `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA and output-buffer unit testbenches, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
 | `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the output buffer, and the same properties as SVA in Verilator |
-| `make coverage` | the top-level cases with line coverage, against 90 % of the RTL's lines and branches and the test plan's cover points |
+| `make coverage` | the line, branch and cover points of the top-level case runs of `make test`, against 90 % of the RTL's lines and branches and the test plan's cover points |
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` (deliberate test bugs), each row on its own copy of the tree against its test |
 
 `make test` prints one line per target and per case. A case marked xfail in
 its cases file fails as expected and is counted apart, and its reason is
 listed at the end. A case marked xfail that passes fails its target, so that
 its mark is removed. `.ci/run` installs the Python packages and runs
-`make ci`. The following targets run outside `make ci`.
+`make ci`.
+
+The six targets of `make ci` run at once. Every testbench build, case,
+proof and mutant row takes one of `JOBS` job slots, by default the number of
+cores that `nproc` reports, and `make ci` goes on past a failing target so
+that every target reports. Each target of `make test` writes its output to
+`build/logs/<target>.log`, and `make test` prints the logs and its summary
+in the order above when all have ended. The top-level testbench is built
+with line and branch coverage, so `make coverage` reads the case runs of
+`make test` and runs no case of its own.
+
+`.ci/run` on a clean clone, pinned to two cores (`taskset -c 0,1`), took
+48 minutes of wall-clock time and 80 minutes of processor time. On the
+8-core build machine `make ci` is expected to take about 15 minutes, but
+this was not measured.
+
+The following targets run outside `make ci`.
 
 | Target | What it runs | Why outside `make ci` |
 |--------|--------------|-----------------------|
@@ -256,6 +272,4 @@ same reasons.
   one-beat sector can take the flags of a later sector, which is outside the
   specified sector range (at least 512 beats) and is not reachable in use.
 - Rows m32 and m33 of the mutant table survive and are waived with their
-  reasons in the table. `make ci` took 49 minutes on a clean clone on the
-  8-core build machine, past the half hour it aims at. Most of it is
-  `make test`, and `make mutants` took 13 minutes.
+  reasons in the table.
