@@ -5,15 +5,15 @@
 // The netlist keeps the equalizer as its own module with the RTL port names,
 // so the testbench FIR check binds to it as it does to rfl_equalizer. The
 // netlist is the default build (8 lanes, 12 taps).
-bind \rfl_equalizer$rfl_rdc.u_equalizer  rfl_tb_fir_check #(
-  .Lanes(8),
-  .Taps (12)
+bind \rfl_equalizer$rfl_rdc.u_equalizer rfl_tb_fir_check #(
+    .Lanes(8),
+    .Taps (12)
 ) u_fir_check (
-  .clk_i  (clk_i),
-  .rst_ni (rst_ni),
-  .valid_i(valid_i),
-  .data_i (data_i),
-  .valid_o(valid_o),
-  .y_o    (y_o),
-  .taps_o (taps_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(valid_i),
+    .data_i (data_i),
+    .valid_o(valid_o),
+    .y_o    (y_o),
+    .taps_o (taps_o)
 );

@@ -6,34 +6,33 @@
 // fields are given here as bit positions of the flattened netlist ports.
 module rfl_gls_reset_tb;
 
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   // ===========================================================================
   // Port layout
   // ===========================================================================
 
-  localparam int AdcBits      = 48;
-  localparam int AxisReqBits  = 54;
-  localparam int ApbReqBits   = 54;
-  localparam int ApbRspBits   = 34;
+  localparam int AdcBits = 48;
+  localparam int AxisReqBits = 54;
+  localparam int ApbReqBits = 54;
+  localparam int ApbRspBits = 34;
 
-  localparam int TvalidBit    = 53;
-  localparam int TdataHigh    = 52;
-  localparam int TdataLow     = 5;
-  localparam int TlastBit     = 4;
-  localparam int TuserHigh    = 3;
+  localparam int TvalidBit = 53;
+  localparam int TdataHigh = 52;
+  localparam int TdataLow = 5;
+  localparam int TlastBit = 4;
+  localparam int TuserHigh = 3;
 
-  localparam int PaddrLow     = 42;
-  localparam int PaddrWidth   = 12;
-  localparam int PselBit      = 38;
-  localparam int PenableBit   = 37;
-  localparam int PwriteBit    = 36;
+  localparam int PaddrLow = 42;
+  localparam int PaddrWidth = 12;
+  localparam int PselBit = 38;
+  localparam int PenableBit = 37;
+  localparam int PwriteBit = 36;
 
-  localparam int PrdataHigh   = 33;
-  localparam int PrdataLow    = 2;
-  localparam int PreadyBit    = 1;
-  localparam int PslverrBit   = 0;
+  localparam int PrdataHigh = 33;
+  localparam int PrdataLow = 2;
+  localparam int PreadyBit = 1;
+  localparam int PslverrBit = 0;
 
   localparam logic [31:0] IdValue = 32'h5246_4C01;
   localparam logic [PaddrWidth-1:0] IdAddr = 12'h000;
@@ -42,12 +41,12 @@ module rfl_gls_reset_tb;
   // Clocks and run length
   // ===========================================================================
 
-  localparam int ClkHalf      = 1250;
-  localparam int PclkHalf     = 4850;
-  localparam int ResetStart   = 1000;
-  localparam int ResetClocks  = 8;
+  localparam int ClkHalf = 1250;
+  localparam int PclkHalf = 4850;
+  localparam int ResetStart = 1000;
+  localparam int ResetClocks = 8;
   localparam int SettleClocks = 256;
-  localparam int WatchClocks  = 64;
+  localparam int WatchClocks = 64;
 
   logic clk;
   logic pclk;
@@ -97,9 +96,9 @@ module rfl_gls_reset_tb;
 
   localparam int Controls = 9;
 
-  logic [Controls-1:0] control;
-  string               control_name[Controls];
-  int                  known_at[Controls];
+  logic  [Controls-1:0] control;
+  string                control_name[Controls];
+  int                   known_at    [Controls];
 
   assign control = {
     axis_req[TvalidBit],
@@ -171,8 +170,8 @@ module rfl_gls_reset_tb;
                           output logic slverr);
     @(negedge pclk);
     apb_req[PaddrLow+:PaddrWidth] = addr;
-    apb_req[PwriteBit]    = 1'b0;
-    apb_req[PselBit]      = 1'b1;
+    apb_req[PwriteBit]            = 1'b0;
+    apb_req[PselBit]              = 1'b1;
     @(negedge pclk);
     apb_req[PenableBit] = 1'b1;
     @(posedge pclk);
@@ -189,7 +188,7 @@ module rfl_gls_reset_tb;
     logic        id_slverr;
     int          tdata_unknown;
     int          prdata_unknown;
-    int          unknown_clocks[Controls];
+    int          unknown_clocks [Controls];
 
     errors = 0;
     foreach (unknown_clocks[i]) unknown_clocks[i] = 0;
@@ -219,13 +218,16 @@ module rfl_gls_reset_tb;
     // Every control bit known on every clk edge of the window
     repeat (WatchClocks) begin
       @(negedge clk);
-      for (int i = 0; i < Controls; i++)
-        if (!is_known(control[Controls-1-i])) unknown_clocks[i]++;
+      for (int i = 0; i < Controls; i++) if (!is_known(control[Controls-1-i])) unknown_clocks[i]++;
     end
     for (int i = 0; i < Controls; i++)
-      if (unknown_clocks[i] != 0)
-        fail($sformatf("%s unknown on %0d of %0d clocks after reset", control_name[i],
-                       unknown_clocks[i], WatchClocks));
+    if (unknown_clocks[i] != 0)
+      fail($sformatf(
+           "%s unknown on %0d of %0d clocks after reset",
+           control_name[i],
+           unknown_clocks[i],
+           WatchClocks
+           ));
 
     // Values the interface defines after reset
     if (axis_req[TvalidBit] !== 1'b0) fail("tvalid is not low after reset");
@@ -233,8 +235,12 @@ module rfl_gls_reset_tb;
     if (irq !== 1'b0) fail("irq is not low after reset");
 
     for (int i = 0; i < Controls; i++)
-      $display("control %-9s = %b, known from clk cycle %0d of reset", control_name[i],
-               control[Controls-1-i], known_at[i]);
+    $display(
+        "control %-9s = %b, known from clk cycle %0d of reset",
+        control_name[i],
+        control[Controls-1-i],
+        known_at[i]
+    );
 
     tdata_unknown  = unknown_bits(64'(axis_req[TdataHigh:TdataLow]), TdataHigh - TdataLow + 1);
     prdata_unknown = unknown_bits(64'(apb_rsp[PrdataHigh:PrdataLow]), PrdataHigh - PrdataLow + 1);

@@ -3,14 +3,14 @@
 // =============================================================================
 
 class rfl_tb_afe_driver;
-  virtual rfl_tb_afe_if vif;
-  int unsigned          lanes;
-  bit                   gate[$];
-  bit [7:0][5:0]        words[$];
-  int                   rises[$];
-  int                   falls[$];
-  int                   clock;
-  bit                   started;
+  virtual rfl_tb_afe_if            vif;
+  int unsigned                     lanes;
+  bit                              gate    [$];
+  bit                   [7:0][5:0] words   [$];
+  int                              rises   [$];
+  int                              falls   [$];
+  int                              clock;
+  bit                              started;
 
   function new(virtual rfl_tb_afe_if vif, int unsigned lanes);
     this.vif     = vif;

@@ -9,19 +9,19 @@ typedef class rfl_tb_scoreboard;
 // =============================================================================
 
 class rfl_tb_obs_sector;
-  int        llr[$];
-  int        beats;
-  int        bad_sos;
-  int        bad_user;
-  bit        overflow;
-  bit        trunc;
-  bit        ta;
-  bit        complete;
-  int        stalls;
-  int        bubbles;
-  int        start_clock;
-  int        end_clock;
-  int        gap;
+  int llr         [$];
+  int beats;
+  int bad_sos;
+  int bad_user;
+  bit overflow;
+  bit trunc;
+  bit ta;
+  bit complete;
+  int stalls;
+  int bubbles;
+  int start_clock;
+  int end_clock;
+  int gap;
 endclass
 
 // =============================================================================
@@ -116,10 +116,10 @@ class rfl_tb_axis_agent;
     current.beats++;
     beats++;
     if (vif.tlast === 1'b1) begin
-      current.overflow = vif.tuser[TuserOverflow];
-      current.trunc    = vif.tuser[TuserTrunc];
-      current.ta       = vif.tuser[TuserTa];
-      current.complete = 1'b1;
+      current.overflow  = vif.tuser[TuserOverflow];
+      current.trunc     = vif.tuser[TuserTrunc];
+      current.ta        = vif.tuser[TuserTa];
+      current.complete  = 1'b1;
       current.end_clock = afe.clock;
       last_end          = afe.clock;
       sb.sector(current);

@@ -23,55 +23,43 @@ class rfl_tb_coverage;
 
   covergroup cg_scenario;
     cp_kind: coverpoint kind {
-      bins main     = {KindMain};
-      bins split    = {KindSplit};
+      bins main = {KindMain};
+      bins split = {KindSplit};
       bins sync_err = {KindSyncErr};
       bins overflow = {KindOverflow};
-      bins rg_drop  = {KindRgDrop};
-      bins no_desc  = {KindNoDesc};
-      bins discard  = {KindDiscard};
+      bins rg_drop = {KindRgDrop};
+      bins no_desc = {KindNoDesc};
+      bins discard = {KindDiscard};
       bins rst_chan = {KindRstChan};
-      bins rst_apb  = {KindRstApb};
-      bins abort    = {KindAbort};
-      bins ta       = {KindTa};
-      bins regs     = {KindRegs};
-      bins timeout  = {KindSyncTimeout};
-      bins rate     = {KindRate};
+      bins rst_apb = {KindRstApb};
+      bins abort = {KindAbort};
+      bins ta = {KindTa};
+      bins regs = {KindRegs};
+      bins timeout = {KindSyncTimeout};
+      bins rate = {KindRate};
       bins rst_rise = {KindRstRise};
-      bins dc       = {KindDc};
-      bins ta_sync  = {KindTaSync};
+      bins dc = {KindDc};
+      bins ta_sync = {KindTaSync};
       bins lock_flush = {KindLockFlush};
-      bins format     = {KindFormat};
+      bins format = {KindFormat};
       bins abort_push = {KindAbortPush};
-      bins drop_push  = {KindDropPush};
-      bins rst_drain  = {KindRstDrain};
-      bins apb_edge   = {KindApbEdge};
-      bins chan_edge  = {KindChanEdge};
-      bins fifo_full  = {KindFifoFull};
+      bins drop_push = {KindDropPush};
+      bins rst_drain = {KindRstDrain};
+      bins apb_edge = {KindApbEdge};
+      bins chan_edge = {KindChanEdge};
+      bins fifo_full = {KindFifoFull};
       bins chan_drain = {KindChanDrain};
     }
     cp_sector_bits: coverpoint sector_bits {
-      bins smallest = {4096};
-      bins middle   = {[4097:32767]};
-      bins largest  = {[32768:40960]};
+      bins smallest = {4096}; bins middle = {[4097 : 32767]}; bins largest = {[32768 : 40960]};
     }
     cp_frags: coverpoint frags {
-      bins none = {0};
-      bins one  = {1};
-      bins few  = {[2:3]};
-      bins many = {[4:16]};
+      bins none = {0}; bins one = {1}; bins few = {[2 : 3]}; bins many = {[4 : 16]};
     }
-    cp_backpressure: coverpoint bp_mode {
-      bins ready  = {0};
-      bins random = {1};
-      bins stall  = {2};
-    }
-    cp_sync_tol: coverpoint sync_tol {bins tol[] = {[0:2]};}
-    cp_sync_errs: coverpoint sync_errs {bins errs[] = {[0:2]};}
-    cp_lanes: coverpoint lanes {
-      bins four  = {4};
-      bins eight = {8};
-    }
+    cp_backpressure: coverpoint bp_mode {bins ready = {0}; bins random = {1}; bins stall = {2};}
+    cp_sync_tol: coverpoint sync_tol {bins tol[] = {[0 : 2]};}
+    cp_sync_errs: coverpoint sync_errs {bins errs[] = {[0 : 2]};}
+    cp_lanes: coverpoint lanes {bins four = {4}; bins eight = {8};}
   endgroup
 
   covergroup cg_sector;
@@ -81,9 +69,7 @@ class rfl_tb_coverage;
     cp_stalled: coverpoint sec_stalled;
     cp_split: coverpoint sec_split;
     cp_ending: coverpoint sec_ending {
-      bins full  = {EndFull};
-      bins cut   = {EndCut};
-      bins reset = {EndChanReset};
+      bins full = {EndFull}; bins cut = {EndCut}; bins reset = {EndChanReset};
     }
     x_flags: cross cp_overflow, cp_trunc;
     x_split_stalled: cross cp_split, cp_stalled;

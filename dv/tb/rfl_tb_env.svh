@@ -3,46 +3,46 @@
 // =============================================================================
 
 class rfl_tb_env;
-  virtual rfl_tb_apb_if  apb_vif;
-  virtual rfl_tb_rst_if  rst_vif;
-  virtual rfl_tb_afe_if  afe_vif;
+  virtual rfl_tb_apb_if        apb_vif;
+  virtual rfl_tb_rst_if        rst_vif;
+  virtual rfl_tb_afe_if        afe_vif;
 
-  int unsigned           lanes;
-  int unsigned           taps;
-  int unsigned           depth;
-  int unsigned           seed;
-  rfl_tb_kind_e          kind;
+  int unsigned                 lanes;
+  int unsigned                 taps;
+  int unsigned                 depth;
+  int unsigned                 seed;
+  rfl_tb_kind_e                kind;
 
-  rfl_tb_rng             rng;
-  rfl_tb_scenario        sc;
-  rfl_tb_model           model;
-  rfl_tb_apb_agent       apb;
-  rfl_tb_afe_driver      afe;
-  rfl_tb_axis_agent      axis;
-  rfl_tb_scoreboard      sb;
-  rfl_tb_coverage        cov;
-  rfl_tb_tap_watch       tap_watch;
+  rfl_tb_rng                   rng;
+  rfl_tb_scenario              sc;
+  rfl_tb_model                 model;
+  rfl_tb_apb_agent             apb;
+  rfl_tb_afe_driver            afe;
+  rfl_tb_axis_agent            axis;
+  rfl_tb_scoreboard            sb;
+  rfl_tb_coverage              cov;
+  rfl_tb_tap_watch             tap_watch;
 
-  bit [11:0]             reg_addr[$];
-  bit [31:0]             reg_data[$];
+  bit                   [11:0] reg_addr          [        $];
+  bit                   [31:0] reg_data          [        $];
 
   // Clocks of the APB reset alone, for counters it clears
-  int                    apb_reset_start;
-  int                    apb_reset_end;
+  int                          apb_reset_start;
+  int                          apb_reset_end;
 
   // Configuration lock: reads pushed, and checks made with a certain answer
-  int                    pushed_reads;
-  int                    lock_set_checks;
-  int                    lock_clear_checks;
+  int                          pushed_reads;
+  int                          lock_set_checks;
+  int                          lock_clear_checks;
 
   // Firmware that clears every event it sees, and the events it counted
-  bit                    irq_poll;
-  int                    irq_seen[EventBits];
-  bit [31:0]             irq_seen_mask;
+  bit                          irq_poll;
+  int                          irq_seen          [EventBits];
+  bit                   [31:0] irq_seen_mask;
 
   function new(virtual rfl_tb_apb_if apb_vif, virtual rfl_tb_rst_if rst_vif,
-               virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif,
-               int unsigned lanes, int unsigned taps, int unsigned depth);
+               virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif, int unsigned lanes,
+               int unsigned taps, int unsigned depth);
     string name;
     this.apb_vif = apb_vif;
     this.rst_vif = rst_vif;
@@ -62,34 +62,34 @@ class rfl_tb_env;
 
   static function rfl_tb_kind_e kind_of(string name);
     case (name)
-      "main":     return KindMain;
-      "split":    return KindSplit;
-      "sync_err": return KindSyncErr;
-      "overflow": return KindOverflow;
-      "rg_drop":  return KindRgDrop;
-      "no_desc":  return KindNoDesc;
-      "discard":  return KindDiscard;
-      "rst_chan": return KindRstChan;
-      "rst_apb":  return KindRstApb;
-      "abort":    return KindAbort;
-      "ta":       return KindTa;
-      "regs":     return KindRegs;
+      "main":         return KindMain;
+      "split":        return KindSplit;
+      "sync_err":     return KindSyncErr;
+      "overflow":     return KindOverflow;
+      "rg_drop":      return KindRgDrop;
+      "no_desc":      return KindNoDesc;
+      "discard":      return KindDiscard;
+      "rst_chan":     return KindRstChan;
+      "rst_apb":      return KindRstApb;
+      "abort":        return KindAbort;
+      "ta":           return KindTa;
+      "regs":         return KindRegs;
       "sync_timeout": return KindSyncTimeout;
-      "rate":     return KindRate;
-      "rst_rise": return KindRstRise;
-      "dc":       return KindDc;
-      "ta_sync":  return KindTaSync;
-      "lock_flush": return KindLockFlush;
-      "format":   return KindFormat;
-      "abort_push": return KindAbortPush;
-      "drop_push": return KindDropPush;
-      "reads":    return KindReads;
-      "rst_drain": return KindRstDrain;
-      "apb_edge": return KindApbEdge;
-      "chan_edge": return KindChanEdge;
-      "fifo_full": return KindFifoFull;
-      "chan_drain": return KindChanDrain;
-      default:    $fatal(1, "unknown +kind=%s", name);
+      "rate":         return KindRate;
+      "rst_rise":     return KindRstRise;
+      "dc":           return KindDc;
+      "ta_sync":      return KindTaSync;
+      "lock_flush":   return KindLockFlush;
+      "format":       return KindFormat;
+      "abort_push":   return KindAbortPush;
+      "drop_push":    return KindDropPush;
+      "reads":        return KindReads;
+      "rst_drain":    return KindRstDrain;
+      "apb_edge":     return KindApbEdge;
+      "chan_edge":    return KindChanEdge;
+      "fifo_full":    return KindFifoFull;
+      "chan_drain":   return KindChanDrain;
+      default:        $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
   endfunction
@@ -147,8 +147,13 @@ class rfl_tb_env;
   task plan(string path);
     make_scenario();
     sc.write(path);
-    rfl_tb_log::info($sformatf("scenario %s seed %0d: %0d fragments, %0d-bit sectors", kind.name(),
-                               seed, sc.frags.size(), sc.sector_bits));
+    rfl_tb_log::info($sformatf(
+                     "scenario %s seed %0d: %0d fragments, %0d-bit sectors",
+                     kind.name(),
+                     seed,
+                     sc.frags.size(),
+                     sc.sector_bits
+                     ));
   endtask
 
   function void load_regs(string path);
@@ -157,7 +162,9 @@ class rfl_tb_env;
     string data_text;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot read %s", path);
-    while ($fscanf(fd, "%s %s", addr_text, data_text) == 2) begin
+    while ($fscanf(
+        fd, "%s %s", addr_text, data_text
+    ) == 2) begin
       if (addr_text.substr(0, 1) != "0x" || data_text.substr(0, 1) != "0x")
         $fatal(1, "%s: bad line '%s %s'", path, addr_text, data_text);
       reg_addr.push_back(12'(addr_text.substr(2, addr_text.len() - 1).atohex()));
@@ -177,8 +184,9 @@ class rfl_tb_env;
     afe.load({prefix, ".wave"});
     load_regs({prefix, ".regs"});
     if (afe.rises.size() != sc.frags.size())
-      $fatal(1, "waveform has %0d read gate periods, scenario %0d", afe.rises.size(),
-             sc.frags.size());
+      $fatal(
+          1, "waveform has %0d read gate periods, scenario %0d", afe.rises.size(), sc.frags.size()
+      );
     foreach (sc.frags[k]) begin
       sc.frags[k].rise_clock = afe.rises[k];
       sc.frags[k].fall_clock = afe.falls[k];
@@ -201,9 +209,14 @@ class rfl_tb_env;
     end
     axis.stall_start  = sc.stall_start;
     axis.stall_clocks = sc.stall_clocks;
-    rfl_tb_log::info($sformatf("%s seed %0d: %0d reads, %0d sectors expected, %0d clocks",
-                               kind.name(), seed, model.reads.size(), model.cnt_sectors,
-                               afe.length()));
+    rfl_tb_log::info($sformatf(
+                     "%s seed %0d: %0d reads, %0d sectors expected, %0d clocks",
+                     kind.name(),
+                     seed,
+                     model.reads.size(),
+                     model.cnt_sectors,
+                     afe.length()
+                     ));
 
     apb.idle();
     fork
@@ -249,13 +262,21 @@ class rfl_tb_env;
   endtask
 
   function void report();
-    rfl_tb_log::info($sformatf("%0d sectors, %0d bits checked, %0d bit errors, %0d APB accesses",
-                               sb.obs_sectors, sb.checked_bits, sb.bit_errors, apb.accesses));
+    rfl_tb_log::info($sformatf(
+                     "%0d sectors, %0d bits checked, %0d bit errors, %0d APB accesses",
+                     sb.obs_sectors,
+                     sb.checked_bits,
+                     sb.bit_errors,
+                     apb.accesses
+                     ));
     if (sc.stall_budget == 0 && sc.stall_clocks == 0)
       rfl_tb_log::info($sformatf("longest ADC to tlast latency %0d clocks", sb.latency_max));
     if (kind != KindRegs) begin
-      rfl_tb_log::info($sformatf("FIR output checked on %0d words, %0d lanes differ",
-                                 rfl_tb_fir_stats::checked, rfl_tb_fir_stats::mismatches));
+      rfl_tb_log::info($sformatf(
+                       "FIR output checked on %0d words, %0d lanes differ",
+                       rfl_tb_fir_stats::checked,
+                       rfl_tb_fir_stats::mismatches
+                       ));
       rfl_tb_log::check(rfl_tb_fir_stats::checked > 0, "FIR check: no equalizer word checked");
     end
     if (rfl_tb_log::errors == 0) begin
@@ -325,8 +346,9 @@ class rfl_tb_env;
     apb.write_check(RegAcqDft, (sc.acq_dft_end << 16) | sc.acq_dft_start, taps);
     apb.write_check(RegAcqTa, sc.acq_ta, taps);
     apb.write_check(RegTaMax, sc.ta_max, taps);
-    apb.write_check(RegTaCtrl, {sc.ta_erase, 7'd0, 8'(TaReleaseWords), 8'(TaAssertWords),
-                                8'(sc.ta_thresh)}, taps);
+    apb.write_check(RegTaCtrl, {
+                    sc.ta_erase, 7'd0, 8'(TaReleaseWords), 8'(TaAssertWords), 8'(sc.ta_thresh)},
+                    taps);
     if (sc.dc_mu_pre >= 0) apb.write_check(RegDcCtrl, 32'h60 | sc.dc_mu_pre, taps);
     apb.write_check(RegTarget, {10'd0, 6'(sc.g2), 2'd0, 6'(sc.g1), 2'd0, 6'(sc.g0)}, taps);
     foreach (reg_addr[i]) apb.write_check(reg_addr[i], reg_data[i], taps);
@@ -384,19 +406,26 @@ class rfl_tb_env;
     int        most;
     start_clock = afe.clock;
     apb.read(RegStatus, data);
-    end_clock   = afe.clock;
+    end_clock = afe.clock;
     least = model.finished_min(start_clock, sb.left_clock);
-    most  = model.finished_max(end_clock, sb.left_clock);
+    most = model.finished_max(end_clock, sb.left_clock);
     if (most < pushed_reads) begin
       lock_set_checks++;
       rfl_tb_log::check(data[StatusCfgLocked], $sformatf(
                         "%s: CFG_LOCKED clear at clock %0d, %0d reads pushed, at most %0d finished",
-                        where, end_clock, pushed_reads, most));
+                        where,
+                        end_clock,
+                        pushed_reads,
+                        most
+                        ));
     end else if (least >= pushed_reads) begin
       lock_clear_checks++;
       rfl_tb_log::check(!data[StatusCfgLocked], $sformatf(
                         "%s: CFG_LOCKED set at clock %0d, %0d reads pushed and finished",
-                        where, start_clock, pushed_reads));
+                        where,
+                        start_clock,
+                        pushed_reads
+                        ));
     end
   endtask
 
@@ -435,9 +464,9 @@ class rfl_tb_env;
         most  = sb.obs_overflow;
       end
       if (e == EvTa) least = most - (model.ta_count_max - model.ta_count_min);
-      rfl_tb_log::check(seen >= least && seen <= most,
-                        $sformatf("event %0d seen %0d times in IRQ_STATUS, expected %0d to %0d",
-                                  e, seen, least, most));
+      rfl_tb_log::check(
+          seen >= least && seen <= most, $sformatf(
+          "event %0d seen %0d times in IRQ_STATUS, expected %0d to %0d", e, seen, least, most));
     end
   endfunction
 
@@ -471,11 +500,12 @@ class rfl_tb_env;
     int other;
     rise     = next_rise();
     deadline = rise - 64;
-    while (model.finished_min(afe.clock, sb.left_clock) < pushed_reads && afe.clock < deadline)
+    while (model.finished_min(
+        afe.clock, sb.left_clock
+    ) < pushed_reads && afe.clock < deadline)
       lock_check("waiting for the lock to open");
-    rfl_tb_log::check(model.finished_min(afe.clock, sb.left_clock) >= pushed_reads,
-                      $sformatf("reads still unfinished at clock %0d, before the next rise",
-                                afe.clock));
+    rfl_tb_log::check(model.finished_min(afe.clock, sb.left_clock) >= pushed_reads, $sformatf(
+                      "reads still unfinished at clock %0d, before the next rise", afe.clock));
     lock_check("after every read finished");
     if (desc != null && desc.sector_bits != 0) begin
       apb.write_check(RegSectorBits, desc.sector_bits, taps);
@@ -486,8 +516,8 @@ class rfl_tb_env;
     end
     if (desc == null) return;
     push(desc);
-    rfl_tb_log::check(afe.clock < rise, $sformatf("push at clock %0d, after the rise at %0d",
-                                                  afe.clock, rise));
+    rfl_tb_log::check(afe.clock < rise, $sformatf(
+                      "push at clock %0d, after the rise at %0d", afe.clock, rise));
     lock_check("after the push");
     apb.write(RegSyncPattern, ~sc.sync_pattern, 1);
     apb.expect_read(RegSyncPattern, sc.sync_pattern, 32'hFFFFFFFF, "locked again");
@@ -551,7 +581,7 @@ class rfl_tb_env;
 
   task do_action(rfl_tb_action action);
     rfl_tb_desc probe;
-    bit [31:0]  data;
+    bit [31:0] data;
     case (action.kind)
       ActPush: push(action.desc);
       ActCfgLocked: cfg_locked();
@@ -567,7 +597,8 @@ class rfl_tb_env;
         // Released with the read gate still high, which is not a rise
         afe.wait_clock(action.clock + action.hold);
         if (kind == KindChanDrain)
-          rfl_tb_log::check(sb.obs_sectors == 0, "read A left the buffer before the channel reset ended");
+          rfl_tb_log::check(sb.obs_sectors == 0,
+                            "read A left the buffer before the channel reset ended");
         else
           rfl_tb_log::check(afe_vif.rd_gate === 1'b1, "read gate low at the channel reset release");
         @(posedge apb_vif.pclk);
@@ -575,7 +606,8 @@ class rfl_tb_env;
         rst_vif.rst_n = 1'b1;
         foreach (action.after[i]) push_first_cycle(action.after[i]);
         if (kind == KindChanEdge)
-          apb.expect_read(RegDescLevel, action.after.size(), 32'hF, "DESC_LEVEL after the channel reset");
+          apb.expect_read(RegDescLevel, action.after.size(), 32'hF,
+                          "DESC_LEVEL after the channel reset");
       end
 
       // Released one clock before the gate rises, with the gate low
@@ -583,7 +615,7 @@ class rfl_tb_env;
         #(rng.below(2000) * 1ps);
         rst_vif.rst_n = 1'b0;
         wait_chan_reset_seen();
-        afe.wait_clock(sc.frags[action.frag + 1].rise_clock - 1);
+        afe.wait_clock(sc.frags[action.frag+1].rise_clock - 1);
         #(1ns);
         rfl_tb_log::check(afe_vif.rd_gate === 1'b0, "read gate high at the channel reset release");
         rst_vif.rst_n = 1'b1;
@@ -601,7 +633,7 @@ class rfl_tb_env;
         @(posedge apb_vif.pclk);
         #(1ns);
         rst_vif.presetn = 1'b1;
-        apb_reset_end = afe.clock;
+        apb_reset_end   = afe.clock;
         first_cycle_push(action.after[0]);
         apb.expect_read(RegSectorBits, 32'h8000, 32'hFFFF, "reset value after the APB reset");
         apb.expect_read(RegCtrl, 32'h0, 32'h1, "CTRL after the APB reset");
@@ -609,8 +641,9 @@ class rfl_tb_env;
         configure();
         if (kind == KindApbEdge) begin
           apb.read(RegIrqStatus, data);
-          rfl_tb_log::info($sformatf("reset at %0d clocks from the rise: IRQ_STATUS 0x%03h",
-                                     action.offset, data));
+          rfl_tb_log::info(
+              $sformatf("reset at %0d clocks from the rise: IRQ_STATUS 0x%03h", action.offset, data
+              ));
         end
         foreach (action.after[i]) push(action.after[i]);
         if (kind == KindRstDrain)
@@ -677,9 +710,12 @@ class rfl_tb_env;
       count_events(status);
       data |= irq_seen_mask;
     end
-    rfl_tb_log::check((data & ~model.events_may) == (events & ~model.events_may),
-                      $sformatf("IRQ_STATUS 0x%03h, expected 0x%03h (bits 0x%03h either way)",
-                                data, events, model.events_may));
+    rfl_tb_log::check((data & ~model.events_may) == (events & ~model.events_may), $sformatf(
+                      "IRQ_STATUS 0x%03h, expected 0x%03h (bits 0x%03h either way)",
+                      data,
+                      events,
+                      model.events_may
+                      ));
     events = status & EvAll;
     rfl_tb_log::check(apb_vif.irq === |(events & EvAll), "irq_o differs from IRQ_STATUS");
     if (model.apb_reset_clock >= 0) begin
@@ -694,18 +730,23 @@ class rfl_tb_env;
     end
     apb.expect_read(RegCntSyncTimeout, model.cnt_sync_timeout, 32'hFFFFFFFF, "CNT_SYNC_TIMEOUT");
     apb.read(RegCntTa, data);
-    rfl_tb_log::check(int'(data) >= model.cnt_ta - (model.ta_count_max - model.ta_count_min) &&
+    rfl_tb_log::check(
+        int'(data) >= model.cnt_ta - (model.ta_count_max - model.ta_count_min) &&
                       int'(data) <= model.cnt_ta,
-                      $sformatf("CNT_TA %0d, expected %0d to %0d", data,
-                                model.cnt_ta - (model.ta_count_max - model.ta_count_min),
-                                model.cnt_ta));
+        $sformatf(
+        "CNT_TA %0d, expected %0d to %0d",
+        data,
+        model.cnt_ta - (model.ta_count_max - model.ta_count_min),
+        model.cnt_ta
+        ));
     apb.expect_read(RegCntDiscard, model.cnt_discard, 32'hFFFFFFFF, "CNT_DISCARD");
     apb.expect_read(RegDescLevel, model.desc_level, 32'hF, "DESC_LEVEL");
 
     if (lock_kind()) begin
       lock_check("at the end");
-      rfl_tb_log::info($sformatf("CFG_LOCKED checked %0d times set, %0d times clear",
-                                 lock_set_checks, lock_clear_checks));
+      rfl_tb_log::info(
+          $sformatf(
+          "CFG_LOCKED checked %0d times set, %0d times clear", lock_set_checks, lock_clear_checks));
       rfl_tb_log::check(lock_set_checks > 0 && lock_clear_checks > 0,
                         "CFG_LOCKED was not checked both set and clear");
     end
@@ -723,8 +764,8 @@ class rfl_tb_env;
         expected_errs = marks.expected(model.sync_errs);
         rfl_tb_log::check(rfl_tb_mark_log::start.size() > 0, "mark probe saw no fragment");
       end
-      rfl_tb_log::check(data[5:4] == 2'(expected_errs),
-                        $sformatf("STATUS.SYNC_ERRS %0d, expected %0d", data[5:4], expected_errs));
+      rfl_tb_log::check(data[5:4] == 2'(expected_errs), $sformatf(
+                        "STATUS.SYNC_ERRS %0d, expected %0d", data[5:4], expected_errs));
     end
 
     // clear the events and counters
@@ -748,9 +789,8 @@ class rfl_tb_env;
     least = sb.sent_since(apb_reset_end + SlackClocks, trunc_only, overflow_only);
     most  = sb.sent_since(apb_reset_start, trunc_only, overflow_only);
     apb.read(addr, data);
-    rfl_tb_log::check(int'(data) >= least && int'(data) <= most,
-                      $sformatf("%s %0d after the APB reset, expected %0d to %0d", name, data,
-                                least, most));
+    rfl_tb_log::check(int'(data) >= least && int'(data) <= most, $sformatf(
+                      "%s %0d after the APB reset, expected %0d to %0d", name, data, least, most));
   endtask
 
   // ===========================================================================
@@ -758,11 +798,11 @@ class rfl_tb_env;
   // ===========================================================================
 
   task register_checks();
-    bit [31:0]  data;
-    bit [31:0]  value;
-    bit [11:0]  addr;
-    rfl_tb_desc desc;
-    int         bad_frag;
+    bit         [31:0] data;
+    bit         [31:0] value;
+    bit         [11:0] addr;
+    rfl_tb_desc        desc;
+    int                bad_frag;
 
     // reset values
     for (int a = 0; a < 12'h300; a += 4) begin
@@ -770,15 +810,15 @@ class rfl_tb_env;
       if (!rfl_tb_regmap::mapped(addr, taps)) continue;
       apb.read(addr, data);
       if (addr == RegStatus) begin
-        rfl_tb_log::check(data[StatusChanReset] == 0 && data[StatusCfgLocked] == 0,
-                          $sformatf("STATUS after reset 0x%08h", data));
+        rfl_tb_log::check(data[StatusChanReset] == 0 && data[StatusCfgLocked] == 0, $sformatf(
+                          "STATUS after reset 0x%08h", data));
       end else if (addr >= RegBranchM && addr < RegBranchM + 4 * Branches) begin
         rfl_tb_log::check(data[31:8] == 0 && $signed(data[7:0]) inside {-32, -16, 0, 16, 32},
                           $sformatf("BRANCH_M at 0x%03h resets to 0x%08h", addr, data));
       end else begin
         value = rfl_tb_regmap::reset_value(addr, lanes, taps, depth);
-        rfl_tb_log::check(data == value, $sformatf("reset value at 0x%03h: 0x%08h, expected 0x%08h",
-                                                   addr, data, value));
+        rfl_tb_log::check(data == value, $sformatf(
+                          "reset value at 0x%03h: 0x%08h, expected 0x%08h", addr, data, value));
       end
     end
 
@@ -815,7 +855,8 @@ class rfl_tb_env;
     apb.write_check(RegTarget, 32'hFFFFFFFF, taps);
     apb.write_check(RegLlrScale, 32'hFFFFFFF5, taps);
     apb.write_check(RegIrqEnable, 32'hFFFFFFFF, taps);
-    for (int i = 0; i < int'(taps); i++) apb.write_check(RegFirTap + 12'(4 * i), 32'(rng.next64()), taps);
+    for (int i = 0; i < int'(taps); i++)
+      apb.write_check(RegFirTap + 12'(4 * i), 32'(rng.next64()), taps);
     for (int c = 0; c < int'(PdnpClasses); c++) begin
       apb.write_check(RegPdnpPred + 12'(4 * c), 32'(rng.next64()), taps);
       apb.write_check(RegPdnpWeight + 12'(4 * c), 32'(rng.next64()), taps);
@@ -876,11 +917,11 @@ class rfl_tb_env;
     bad_frag = lanes / 2;
     desc     = sc.new_desc(8 * lanes, 0, 0, 0);
     apb.write(RegDescPush, desc.word(), 1, 4'b0111);
-    desc     = sc.new_desc(0, 1, 1, 0);
+    desc = sc.new_desc(0, 1, 1, 0);
     apb.write(RegDescPush, desc.word(), 1);
-    desc     = sc.new_desc(8 * lanes + bad_frag, 1, 1, 0);
+    desc = sc.new_desc(8 * lanes + bad_frag, 1, 1, 0);
     apb.write(RegDescPush, desc.word(), 1);
-    desc     = sc.new_desc(8 * lanes, 0, 1, 1);
+    desc = sc.new_desc(8 * lanes, 0, 1, 1);
     apb.write(RegDescPush, desc.word(), 1);
     apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after refused pushes");
 
@@ -915,8 +956,9 @@ class rfl_tb_env;
     rfl_tb_log::check(!data[StatusCfgLocked], "CFG_LOCKED set after the channel reset");
     repeat (64) @(posedge apb_vif.pclk);
     for (int i = 0; i < int'(taps); i++)
-      apb.expect_read(RegFirAdapt + 12'(4 * i), rfl_tb_regmap::reset_value(RegFirAdapt + 12'(4 * i),
-                      lanes, taps, depth), 32'h3FF, "FIR_ADAPT after the channel reset");
+      apb.expect_read(RegFirAdapt + 12'(4 * i), rfl_tb_regmap::reset_value(
+                      RegFirAdapt + 12'(4 * i), lanes, taps, depth), 32'h3FF,
+                      "FIR_ADAPT after the channel reset");
     apb.write_check(RegSectorBits, 32'h2000, taps);
 
     // APB reset alone: registers to reset values, FIFO flushed

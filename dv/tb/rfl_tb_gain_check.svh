@@ -54,21 +54,21 @@ class rfl_tb_gain_check;
   // time to land its last update, and still comes before the slicer error of
   // the first word after the preamble can return to the frontend (35 clocks
   // by the latency table).
-  localparam int  SettleWords = 24;
-  localparam real GainOne     = 256.0;
+  localparam int SettleWords = 24;
+  localparam real GainOne = 256.0;
 
   // Level scale: data bits left out after the sync mark, the bound around 1.0
   // and the lags of y behind the interpolant of its main cursor bit
-  localparam int  LevelSkipBits = 8192;
-  localparam real LevelBound    = 0.02;
-  localparam int  LevelLagMax   = 20;
+  localparam int LevelSkipBits = 8192;
+  localparam real LevelBound = 0.02;
+  localparam int LevelLagMax = 20;
 
   // Step bounds
-  localparam int  StepBeforeBits = 2048;
-  localparam int  StepEarlyBits  = 2048;
-  localparam real StepEarlyPart  = 0.5;
-  localparam int  StepLateBits   = 8192;
-  localparam real StepLateDb     = 0.2;
+  localparam int StepBeforeBits = 2048;
+  localparam int StepEarlyBits = 2048;
+  localparam real StepEarlyPart = 0.5;
+  localparam int StepLateBits = 8192;
+  localparam real StepLateDb = 0.2;
 
   rfl_tb_scenario     sc;
   rfl_tb_timing_check place;
@@ -120,10 +120,18 @@ class rfl_tb_gain_check;
     end
     $fdisplay(fd, "# fragment word gain pre ta");
     foreach (rfl_tb_gain_log::start[f])
-      for (int w = 0; w < rfl_tb_gain_log::words(f); w++)
-        $fdisplay(fd, "%0d %0d %0d %0d %0d", f, w, rfl_tb_gain_log::at(f, w),
-                  rfl_tb_gain_log::pre[rfl_tb_gain_log::start[f]+w],
-                  rfl_tb_gain_log::ta[rfl_tb_gain_log::start[f]+w]);
+    for (int w = 0; w < rfl_tb_gain_log::words(f); w++)
+    $fdisplay(
+        fd,
+        "%0d %0d %0d %0d %0d",
+        f,
+        w,
+        rfl_tb_gain_log::at(
+            f, w
+        ),
+        rfl_tb_gain_log::pre[rfl_tb_gain_log::start[f]+w],
+        rfl_tb_gain_log::ta[rfl_tb_gain_log::start[f]+w]
+    );
     $fclose(fd);
   endfunction
 
@@ -139,20 +147,31 @@ class rfl_tb_gain_check;
     end_word = int'(acq_track / sc.lanes);
     base     = rfl_tb_gain_log::start[f];
     if (rfl_tb_gain_log::words(f) <= end_word + SettleWords) begin
-      rfl_tb_log::info($sformatf("GAIN preamble fragment %0d: none, %0d words in the fragment", f,
-                                 rfl_tb_gain_log::words(f)));
+      rfl_tb_log::info($sformatf(
+                       "GAIN preamble fragment %0d: none, %0d words in the fragment",
+                       f,
+                       rfl_tb_gain_log::words(
+                           f
+                       )
+                       ));
       return;
     end
-    rfl_tb_log::check(end_word == 0 || rfl_tb_gain_log::pre[base+end_word-1],
-                      $sformatf("gain probe: fragment %0d, pre clear at word %0d", f,
-                                end_word - 1));
-    rfl_tb_log::check(!rfl_tb_gain_log::pre[base+end_word],
-                      $sformatf("gain probe: fragment %0d, pre set at word %0d (ACQ_TRACK %0d)",
-                                f, end_word, acq_track));
+    rfl_tb_log::check(end_word == 0 || rfl_tb_gain_log::pre[base+end_word-1], $sformatf(
+                      "gain probe: fragment %0d, pre clear at word %0d", f, end_word - 1));
+    rfl_tb_log::check(
+        !rfl_tb_gain_log::pre[base+end_word], $sformatf(
+        "gain probe: fragment %0d, pre set at word %0d (ACQ_TRACK %0d)", f, end_word, acq_track));
     settled = real'(rfl_tb_gain_log::at(f, end_word + SettleWords)) / GainOne;
-    rfl_tb_log::info($sformatf("GAIN preamble fragment %0d: %0.5f at bit %0d, %0.5f at bit %0d",
-                               f, settled, (end_word + SettleWords) * int'(sc.lanes),
-                               real'(rfl_tb_gain_log::at(f, end_word)) / GainOne, acq_track));
+    rfl_tb_log::info($sformatf(
+                     "GAIN preamble fragment %0d: %0.5f at bit %0d, %0.5f at bit %0d",
+                     f,
+                     settled,
+                     (end_word + SettleWords) * int'(sc.lanes),
+                     real'(rfl_tb_gain_log::at(
+                         f, end_word
+                     )) / GainOne,
+                     acq_track
+                     ));
   endfunction
 
   // ===========================================================================
@@ -175,15 +194,18 @@ class rfl_tb_gain_check;
     int         worst_word;
     int         worst_bit;
     bit         checked;
-    int         offsets[$];
+    int         offsets     [$];
 
     frag     = sc.frags[f];
     data_lo  = int'(frag.preamble_bits + frag.sync_len);
     data_hi  = data_lo + int'(frag.data_bits);
     step_bit = data_lo + int'(frag.data_bits / 2);
     checked  = $test$plusargs("check_gain_step");
-    if (rfl_tb_gain_log::words(f) <= word_of_bit(f, data_hi - 1) ||
-        step_bit - StepBeforeBits < data_lo || step_bit + StepLateBits >= data_hi) begin
+    if (rfl_tb_gain_log::words(
+            f
+        ) <= word_of_bit(
+            f, data_hi - 1
+        ) || step_bit - StepBeforeBits < data_lo || step_bit + StepLateBits >= data_hi) begin
       if (checked)
         rfl_tb_log::error($sformatf("gain step: fragment %0d too short for the step figures", f));
       return;
@@ -209,31 +231,74 @@ class rfl_tb_gain_check;
     end
     worst_bit = (worst_word - step_word) * int'(sc.lanes);
 
-    offsets = '{-2048, -1024, -256, 0, 256, 512, 1024, 1536, 2048, 3072, 4096, 6144, 8192,
-                12288, 16384};
+    offsets = '{
+        -2048,
+        -1024,
+        -256,
+        0,
+        256,
+        512,
+        1024,
+        1536,
+        2048,
+        3072,
+        4096,
+        6144,
+        8192,
+        12288,
+        16384
+    };
     foreach (offsets[i]) begin
       if (step_bit + offsets[i] >= data_hi) continue;
-      rfl_tb_log::info($sformatf("GAIN step trace %6d bits: %0.5f, %0.4f dB", offsets[i],
-                                 gain_at_bit(f, step_bit + offsets[i]),
-                                 db(gain_at_bit(f, step_bit + offsets[i]) / gain_before)));
+      rfl_tb_log::info($sformatf(
+                       "GAIN step trace %6d bits: %0.5f, %0.4f dB",
+                       offsets[i],
+                       gain_at_bit(
+                           f, step_bit + offsets[i]
+                       ),
+                       db(
+                           gain_at_bit(f, step_bit + offsets[i]) / gain_before
+                       )
+                       ));
     end
-    rfl_tb_log::info($sformatf("GAIN step trace   end: %0.5f, %0.4f dB",
-                               gain_at_bit(f, data_hi - 1), db(gain_at_bit(f, data_hi - 1) /
-                               gain_before)));
     rfl_tb_log::info($sformatf(
-        "GAIN step %0.2f dB at bit %0d: %0.5f before, %0.5f expected after, %0.3f of the step made up at %0d bits",
-        frag.step_db, step_bit, gain_before, expected, part, StepEarlyBits));
+                     "GAIN step trace   end: %0.5f, %0.4f dB",
+                     gain_at_bit(
+                         f, data_hi - 1
+                     ),
+                     db(
+                         gain_at_bit(f, data_hi - 1) / gain_before
+                     )
+                     ));
     rfl_tb_log::info($sformatf(
-        "GAIN step settled from %0d bits to the end within %0.4f dB of the expected gain, worst at %0d bits",
-        StepLateBits, worst, worst_bit));
+                     "GAIN step %0.2f dB at bit %0d: %0.5f before, %0.5f expected after, %0.3f of the step made up at %0d bits",
+                     frag.step_db,
+                     step_bit,
+                     gain_before,
+                     expected,
+                     part,
+                     StepEarlyBits
+                     ));
+    rfl_tb_log::info($sformatf(
+                     "GAIN step settled from %0d bits to the end within %0.4f dB of the expected gain, worst at %0d bits",
+                     StepLateBits,
+                     worst,
+                     worst_bit
+                     ));
 
     if (checked) begin
       rfl_tb_log::check(part >= StepEarlyPart, $sformatf(
-                        "gain step: %0.3f of the step made up at %0d bits, bound %0.2f", part,
-                        StepEarlyBits, StepEarlyPart));
+                        "gain step: %0.3f of the step made up at %0d bits, bound %0.2f",
+                        part,
+                        StepEarlyBits,
+                        StepEarlyPart
+                        ));
       rfl_tb_log::check(worst <= StepLateDb, $sformatf(
                         "gain step: %0.4f dB from the expected gain at %0d bits after the step, bound %0.2f dB",
-                        worst, worst_bit, StepLateDb));
+                        worst,
+                        worst_bit,
+                        StepLateDb
+                        ));
     end
   endfunction
 
@@ -261,8 +326,8 @@ class rfl_tb_gain_check;
     for (int b = data_lo; b < data_hi; b += int'(sc.lanes)) begin
       real expected;
       real away;
-      expected = start * $pow(10.0, -frag.ramp_db * real'(b - data_lo) / real'(frag.data_bits) /
-                        20.0);
+      expected = start *
+          $pow(10.0, -frag.ramp_db * real'(b - data_lo) / real'(frag.data_bits) / 20.0);
       away = db(gain_at_bit(f, b) / expected);
       if ((away < 0.0 ? -away : away) > (worst < 0.0 ? -worst : worst)) begin
         worst     = away;
@@ -272,12 +337,26 @@ class rfl_tb_gain_check;
     for (int i = 0; i <= 4; i++) begin
       int b;
       b = data_lo + (i == 4 ? int'(frag.data_bits) - 1 : i * int'(frag.data_bits) / 4);
-      rfl_tb_log::info($sformatf("GAIN ramp trace data bit %5d: %0.5f, %0.4f dB", b - data_lo,
-                                 gain_at_bit(f, b), db(gain_at_bit(f, b) / start)));
+      rfl_tb_log::info($sformatf(
+                       "GAIN ramp trace data bit %5d: %0.5f, %0.4f dB",
+                       b - data_lo,
+                       gain_at_bit(
+                           f, b
+                       ),
+                       db(
+                           gain_at_bit(f, b) / start
+                       )
+                       ));
     end
     rfl_tb_log::info($sformatf(
-        "GAIN ramp %0.2f dB: gain moved %0.4f dB over the data field, tracking error at most %0.4f dB at data bit %0d",
-        frag.ramp_db, db(gain_at_bit(f, data_hi - 1) / start), worst, worst_bit));
+                     "GAIN ramp %0.2f dB: gain moved %0.4f dB over the data field, tracking error at most %0.4f dB at data bit %0d",
+                     frag.ramp_db,
+                     db(
+                         gain_at_bit(f, data_hi - 1) / start
+                     ),
+                     worst,
+                     worst_bit
+                     ));
   endfunction
 
   // ===========================================================================
@@ -293,8 +372,8 @@ class rfl_tb_gain_check;
     int         count;
     int         data_lo;
     int         data_hi;
-    int         bit_of[$];
-    real        time_of[$];
+    int         bit_of     [$];
+    real        time_of    [$];
     real        guess;
     real        best_corr;
     real        best_scale;
@@ -308,14 +387,13 @@ class rfl_tb_gain_check;
     data_hi = data_lo + int'(frag.data_bits);
     if (f >= rfl_tb_timing_log::start.size() || f >= rfl_tb_gain_log::y_start.size() ||
         data_hi - data_lo <= LevelSkipBits) begin
-      if (checked)
-        rfl_tb_log::error($sformatf("level scale: fragment %0d has no figure", f));
+      if (checked) rfl_tb_log::error($sformatf("level scale: fragment %0d has no figure", f));
       return;
     end
 
     // nearest bit of every interpolant, rounded about the mean offset
-    k0    = place.first_bit(frag.rise_clock);
-    lo    = rfl_tb_timing_log::start[f];
+    k0 = place.first_bit(frag.rise_clock);
+    lo = rfl_tb_timing_log::start[f];
     count = (f + 1 < rfl_tb_timing_log::start.size() ? rfl_tb_timing_log::start[f+1] :
              rfl_tb_timing_log::position.size()) - lo;
     if (count > rfl_tb_gain_log::y_count(f)) count = rfl_tb_gain_log::y_count(f);
@@ -350,17 +428,17 @@ class rfl_tb_gain_check;
         real y;
         k = bit_of[n-lag];
         if (k - 1 < data_lo + LevelSkipBits || k + 1 >= data_hi) continue;
-        target_level = real'(sc.g0) * (frag.medium_bit(k + 1) ? 1.0 : -1.0) +
-                       real'(sc.g1) * (frag.medium_bit(k) ? 1.0 : -1.0) +
-                       real'(sc.g2) * (frag.medium_bit(k - 1) ? 1.0 : -1.0);
-        y      = real'(rfl_tb_gain_log::y[rfl_tb_gain_log::y_start[f]+n]);
+        target_level = real'(sc.g0) * (frag.medium_bit(k + 1) ? 1.0 : -1.0) + real'(sc.g1) * (
+            frag.medium_bit(k) ? 1.0 : -1.0) + real'(sc.g2) * (frag.medium_bit(k - 1) ? 1.0 : -1.0);
+        y = real'(rfl_tb_gain_log::y[rfl_tb_gain_log::y_start[f]+n]);
         sum_yl += y * target_level;
         sum_ll += target_level * target_level;
         sum_yy += y * y;
         used++;
       end
-      if (used > 0 && sum_ll > 0.0 && sum_yy > 0.0 &&
-          sum_yl / $sqrt(sum_ll * sum_yy) > best_corr) begin
+      if (used > 0 && sum_ll > 0.0 && sum_yy > 0.0 && sum_yl / $sqrt(
+              sum_ll * sum_yy
+          ) > best_corr) begin
         best_corr  = sum_yl / $sqrt(sum_ll * sum_yy);
         best_scale = sum_yl / sum_ll;
         best_lag   = lag;
@@ -369,14 +447,20 @@ class rfl_tb_gain_check;
     end
 
     rfl_tb_log::info($sformatf(
-        "GAIN level scale fragment %0d: %0.4f over %0d data bits from bit %0d, lag %0d, correlation %0.4f",
-        f, best_scale, best_count, LevelSkipBits, best_lag, best_corr));
+                     "GAIN level scale fragment %0d: %0.4f over %0d data bits from bit %0d, lag %0d, correlation %0.4f",
+                     f,
+                     best_scale,
+                     best_count,
+                     LevelSkipBits,
+                     best_lag,
+                     best_corr
+                     ));
     if (checked) begin
       rfl_tb_log::check(best_count >= (data_hi - data_lo - LevelSkipBits) / 2, $sformatf(
                         "level scale: fragment %0d, only %0d data bits matched", f, best_count));
-      rfl_tb_log::check(best_scale >= 1.0 - LevelBound && best_scale <= 1.0 + LevelBound,
-                        $sformatf("level scale: fragment %0d, %0.4f outside 1.0 +- %0.2f", f,
-                                  best_scale, LevelBound));
+      rfl_tb_log::check(
+          best_scale >= 1.0 - LevelBound && best_scale <= 1.0 + LevelBound, $sformatf(
+          "level scale: fragment %0d, %0.4f outside 1.0 +- %0.2f", f, best_scale, LevelBound));
     end
   endfunction
 
@@ -387,8 +471,11 @@ class rfl_tb_gain_check;
   function void check();
     write_trace();
     if (rfl_tb_gain_log::start.size() != sc.frags.size()) begin
-      rfl_tb_log::info($sformatf("GAIN probe saw %0d fragment starts, the waveform has %0d",
-                                 rfl_tb_gain_log::start.size(), sc.frags.size()));
+      rfl_tb_log::info($sformatf(
+                       "GAIN probe saw %0d fragment starts, the waveform has %0d",
+                       rfl_tb_gain_log::start.size(),
+                       sc.frags.size()
+                       ));
       if ($test$plusargs("check_gain_step"))
         rfl_tb_log::error("gain step: fragment count differs, no figure taken");
       if ($test$plusargs("check_level"))

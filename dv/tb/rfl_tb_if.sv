@@ -7,10 +7,9 @@
 // =============================================================================
 
 interface rfl_tb_afe_if (
-  input logic clk
+    input logic clk
 );
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   logic [7:0][5:0] adc;
   logic            rd_gate;
@@ -21,18 +20,17 @@ endinterface
 // =============================================================================
 
 interface rfl_tb_apb_if (
-  input logic pclk
+    input logic pclk
 );
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   logic [11:0] paddr;
-  logic [2:0]  pprot;
+  logic [ 2:0] pprot;
   logic        psel;
   logic        penable;
   logic        pwrite;
   logic [31:0] pwdata;
-  logic [3:0]  pstrb;
+  logic [ 3:0] pstrb;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
@@ -44,10 +42,9 @@ endinterface
 // =============================================================================
 
 interface rfl_tb_axis_if (
-  input logic clk
+    input logic clk
 );
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   logic            tvalid;
   logic [7:0][5:0] tdata;
@@ -61,8 +58,7 @@ endinterface
 // =============================================================================
 
 interface rfl_tb_rst_if;
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   logic rst_n;
   logic presetn;

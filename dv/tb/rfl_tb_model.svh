@@ -10,7 +10,7 @@ class rfl_tb_exp_sector;
   int          read_id;
   int          index;
   int          len_bits;
-  bit          bits[$];
+  bit          bits        [$];
   int          data_known;
   int          zero_min;
   int          zero_max;
@@ -26,12 +26,12 @@ class rfl_tb_exp_sector;
   int          read_offset;
 
   // Bits whose sign is not checked, erasures allowed, erasures required
-  int          free_lo  = -1;
-  int          free_hi  = -1;
-  int          erase_lo = -1;
-  int          erase_hi = -1;
-  int          must_lo  = -1;
-  int          must_hi  = -1;
+  int          free_lo          = -1;
+  int          free_hi          = -1;
+  int          erase_lo         = -1;
+  int          erase_hi         = -1;
+  int          must_lo          = -1;
+  int          must_hi          = -1;
 
   function string image();
     return $sformatf("read %0d sector %0d", read_id, index);
@@ -41,7 +41,7 @@ endclass
 class rfl_tb_exp_read;
   int               id;
   int               sector_total;
-  rfl_tb_exp_sector sectors[$];
+  rfl_tb_exp_sector sectors      [$];
   rfl_tb_end_e      ending;
   int               count_min;
   int               sector_bits;
@@ -61,48 +61,48 @@ endclass
 // =============================================================================
 
 class rfl_tb_model;
-  rfl_tb_scenario   sc;
-  rfl_tb_exp_read   reads[$];
+  rfl_tb_scenario          sc;
+  rfl_tb_exp_read          reads                 [        $];
 
-  bit [31:0]        events;
-  int               cnt_sectors;
-  int               cnt_trunc;
-  int               cnt_sync_timeout;
-  int               cnt_ta;
-  int               cnt_discard;
-  int               sync_errs;
-  int               desc_level;
-  int               ovf_must;
-  int               ta_count_min;
-  int               ta_count_max;
+  bit               [31:0] events;
+  int                      cnt_sectors;
+  int                      cnt_trunc;
+  int                      cnt_sync_timeout;
+  int                      cnt_ta;
+  int                      cnt_discard;
+  int                      sync_errs;
+  int                      desc_level;
+  int                      ovf_must;
+  int                      ta_count_min;
+  int                      ta_count_max;
 
   // Sequencer state
-  bit               active;
-  bit               discard;
-  rfl_tb_desc       fifo[$];
-  rfl_tb_exp_read   current;
-  rfl_tb_exp_sector open;
-  int               read_sector_bits;
-  rfl_tb_action     pending[$];
-  int               read_offset;
-  int               frag_read_offset[int];
-  rfl_tb_exp_read   frag_read[int];
-  bit               frag_accepted[int];
-  bit               either_found[int];
-  int               apb_reset_clock;
-  bit [31:0]        events_may;
+  bit                      active;
+  bit                      discard;
+  rfl_tb_desc              fifo                  [        $];
+  rfl_tb_exp_read          current;
+  rfl_tb_exp_sector        open;
+  int                      read_sector_bits;
+  rfl_tb_action            pending               [        $];
+  int                      read_offset;
+  int                      frag_read_offset[int];
+  rfl_tb_exp_read          frag_read[int];
+  bit                      frag_accepted[int];
+  bit                      either_found[int];
+  int                      apb_reset_clock;
+  bit               [31:0] events_may;
 
   // Instances of every event, for firmware that clears each one it sees
-  int               ev_count[EventBits];
+  int                      ev_count              [EventBits];
 
   // Clocks of the APB resets alone, which clear both lock counts
-  int               apb_resets[$];
+  int                      apb_resets            [        $];
 
   // Configuration lock
-  rfl_tb_finish     finishes[$];
-  int               abort_lo;
-  int               abort_hi;
-  int               stream_sectors;
+  rfl_tb_finish            finishes              [        $];
+  int                      abort_lo;
+  int                      abort_hi;
+  int                      stream_sectors;
 
   function new(rfl_tb_scenario sc);
     this.sc = sc;
@@ -115,15 +115,17 @@ class rfl_tb_model;
   function int data_clock(int frag, int bit_index);
     rfl_tb_frag f;
     f = sc.frags[frag];
-    return f.rise_clock +
-        int'($floor(real'(f.preamble_bits + f.sync_len + bit_index) / (sc.lanes * sc.omega)));
+    return f.rise_clock + int'($floor(
+        real'(f.preamble_bits + f.sync_len + bit_index) / (sc.lanes * sc.omega)
+    ));
   endfunction
 
   function int data_bit_at(int frag, int clock);
     rfl_tb_frag f;
     f = sc.frags[frag];
-    return int'($floor(real'(clock - f.rise_clock) * sc.lanes * sc.omega)) -
-        int'(f.preamble_bits + f.sync_len);
+    return int'($floor(
+        real'(clock - f.rise_clock) * sc.lanes * sc.omega
+    )) - int'(f.preamble_bits + f.sync_len);
   endfunction
 
   // Wave clock of an anchored action
@@ -169,9 +171,8 @@ class rfl_tb_model;
     frag_read_offset.delete();
     frag_accepted.delete();
 
-    foreach (sc.actions[i]) sc.actions[i].clock = resolve(sc.actions[i].anchor,
-                                                         sc.actions[i].frag,
-                                                         sc.actions[i].offset);
+    foreach (sc.actions[i])
+    sc.actions[i].clock = resolve(sc.actions[i].anchor, sc.actions[i].frag, sc.actions[i].offset);
     pending = sc.actions;
     pending.sort(a) with (a.clock);
     if (sc.stall_frag >= 0) sc.stall_start = data_clock(sc.stall_frag, sc.stall_offset);
@@ -191,19 +192,20 @@ class rfl_tb_model;
 
   // Pushes and out-of-fragment actions before a clock
   function void run_until(int clock);
-    while (pending.size() > 0 && pending[0].clock < clock && !edge_action(pending[0])) begin
+    while (pending.size() > 0 && pending[0].clock < clock && !edge_action(
+        pending[0]
+    )) begin
       rfl_tb_action action;
       action = pending.pop_front();
       case (action.kind)
         ActPush:    fifo.push_back(action.desc);
         ActCfgLocked: ;
         ActCfgUnlock: if (action.desc != null) fifo.push_back(action.desc);
-        ActRstChan,
-        ActRstRise: begin
+        ActRstChan, ActRstRise: begin
           chan_reset(action, -1);
           foreach (action.after[i]) fifo.push_back(action.after[i]);
         end
-        default:    begin
+        default: begin
           abort_at(action, -1);
           foreach (action.after[i]) fifo.push_back(action.after[i]);
         end
@@ -342,7 +344,8 @@ class rfl_tb_model;
       open.data_known = open.bits.size();
       open.zero_min   = open.bits.size();
       open.zero_max   = open.bits.size() + f.pad_bits + 2 * sc.lanes;
-      if (open.zero_max >= open.len_bits) $fatal(1, "model: read gate drop too close to sector end");
+      if (open.zero_max >= open.len_bits)
+        $fatal(1, "model: read gate drop too close to sector end");
       raise(EvRgDrop);
       set_abort(f.fall_clock, f.fall_clock + LatencyMax + SlackClocks);
       abort_close();
@@ -360,8 +363,8 @@ class rfl_tb_model;
         close_sector();
       end
       raise(EvReadDone);
-      current.ending     = EndFull;
-      active             = 0;
+      current.ending = EndFull;
+      active         = 0;
       add_finish(data_clock(k, frag_bits - 1), data_clock(k, frag_bits - 1), stream_sectors);
     end
   endfunction
@@ -528,8 +531,8 @@ class rfl_tb_model;
     base            = open.bits.size();
     open.data_known = base + (hi - lo);
     for (int i = lo; i < hi; i++) open.bits.push_back(sc.frags[k].bits[i]);
-    open.zero_min   = base;
-    open.zero_max   = base + (hi - lo);
+    open.zero_min = base;
+    open.zero_max = base + (hi - lo);
     abort_close();
     if (action.kind == ActRstApb) apb_resets.push_back(action.clock);
   endfunction
@@ -549,7 +552,7 @@ class rfl_tb_model;
       else if (current.sectors[$].last_clock + LatencyMax + SlackClocks >= action.clock)
         done_may = 1;
     end
-    events           = 32'h0;
+    events = 32'h0;
     foreach (ev_count[e]) ev_count[e] = 0;
     apb_reset_clock  = action.clock;
     cnt_sync_timeout = 0;
@@ -625,11 +628,16 @@ class rfl_tb_model;
   // either way, so a scenario must not place one there.
   function void push_until(int lo, int hi);
     while (pending.size() > 0 && pending[0].kind == ActPush && pending[0].clock < lo)
-      fifo.push_back(pending.pop_front().desc);
+    fifo.push_back(pending.pop_front().desc);
     foreach (pending[i]) begin
       if (pending[i].kind == ActPush && pending[i].clock >= lo && pending[i].clock <= hi)
-        $fatal(1, "model: push at clock %0d inside the abort window [%0d, %0d]",
-               pending[i].clock, lo, hi);
+        $fatal(
+            1,
+            "model: push at clock %0d inside the abort window [%0d, %0d]",
+            pending[i].clock,
+            lo,
+            hi
+        );
     end
   endfunction
 
@@ -690,12 +698,12 @@ class rfl_tb_model;
     int         count;
     real        estimate;
     real        value;
-    f        = sc.frags[k];
-    on       = 0;
-    run      = 0;
-    held     = 0;
-    count    = 0;
-    estimate = 0.0;
+    f         = sc.frags[k];
+    on        = 0;
+    run       = 0;
+    held      = 0;
+    count     = 0;
+    estimate  = 0.0;
     flags     = new[sc.word_mean.size()];
     corrected = new[sc.word_mean.size()];
     foreach (corrected[w]) corrected[w] = sc.word_mean[w];
@@ -736,31 +744,32 @@ class rfl_tb_model;
   endfunction
 
   function void thermal_asperity(int k);
-    bit  low[];
-    bit  mid[];
-    bit  high[];
+    bit low[];
+    bit mid[];
+    bit high[];
     real low_mean[];
     real mid_mean[];
     real high_mean[];
-    int  counts[3];
-    int  sure_lo;
-    int  sure_hi;
-    int  maybe_lo;
-    int  maybe_hi;
-    int  free_lo;
-    int  free_hi;
+    int counts[3];
+    int sure_lo;
+    int sure_hi;
+    int maybe_lo;
+    int maybe_hi;
+    int free_lo;
+    int free_hi;
     real average;
     if (!frag_accepted.exists(k)) return;
     counts[0] = ta_detect(k, real'(sc.ta_thresh) - TaMargin, low, low_mean);
     counts[1] = ta_detect(k, real'(sc.ta_thresh), mid, mid_mean);
     counts[2] = ta_detect(k, real'(sc.ta_thresh) + TaMargin, high, high_mean);
     if (counts[0] == 0) return;
-    if (counts[2] == 0) $fatal(1, "model: asperity near TA_THRESH, its detection cannot be predicted");
-    ta_count_min += counts.min()[0];
-    ta_count_max += counts.max()[0];
-    cnt_ta       += counts.max()[0];
-    events[EvTa]  = 1;
-    ev_count[EvTa] += counts.max()[0];
+    if (counts[2] == 0)
+      $fatal(1, "model: asperity near TA_THRESH, its detection cannot be predicted");
+    ta_count_min += counts.min() [0];
+    ta_count_max += counts.max() [0];
+    cnt_ta += counts.max() [0];
+    events[EvTa] = 1;
+    ev_count[EvTa] += counts.max() [0];
     if (!frag_read.exists(k)) return;
 
     sure_lo  = -1;
@@ -791,15 +800,14 @@ class rfl_tb_model;
         free_hi++;
         average = 0.0;
         for (int w = free_hi; w < free_hi + 16 && w < sc.word_mean.size(); w++)
-          average += mid_mean[w] / 16.0;
+        average += mid_mean[w] / 16.0;
       end while (average > real'(sc.ta_thresh) / 8.0 && free_hi < sc.frags[k].fall_clock);
       if (free_hi < maybe_hi + TaRecoveryWords) free_hi = maybe_hi + TaRecoveryWords;
       free_hi += 64;
     end
 
-    mark_ta(k, word_to_bit(k, free_lo), word_to_bit(k, free_hi),
-            word_to_bit(k, maybe_lo - 1), word_to_bit(k, maybe_hi + 3) - 1,
-            sure_lo < 0 ? 1 : word_to_bit(k, sure_lo + 2),
+    mark_ta(k, word_to_bit(k, free_lo), word_to_bit(k, free_hi), word_to_bit(k, maybe_lo - 1),
+            word_to_bit(k, maybe_hi + 3) - 1, sure_lo < 0 ? 1 : word_to_bit(k, sure_lo + 2),
             sure_lo < 0 ? 0 : word_to_bit(k, sure_hi - 1) - 1);
   endfunction
 
@@ -851,15 +859,16 @@ class rfl_tb_model;
     foreach (reads[r]) begin
       foreach (reads[r].sectors[s]) begin
         rfl_tb_exp_sector e;
-        e         = reads[r].sectors[s];
-        beats     = e.len_bits / sc.lanes;
+        e = reads[r].sectors[s];
+        beats = e.len_bits / sc.lanes;
         ram_beats = 2 * 40960 / sc.lanes;
-        cap_min   = 2 * beats;
+        cap_min = 2 * beats;
         cap_max   = (SectorQueueSize * beats < ram_beats ? SectorQueueSize * beats : ram_beats) +
             StagingBeats;
         // sectors that may still be in the buffer when the stall begins
         if (e.last_clock + LatencyMax + SlackClocks >= ts) backlog++;
-        if (e.last_clock + LatencyMax + SlackClocks - ts < cap_min || backlog <= 2) e.ovf = OvfNever;
+        if (e.last_clock + LatencyMax + SlackClocks - ts < cap_min || backlog <= 2)
+          e.ovf = OvfNever;
         else if (e.first_clock - ts > cap_max + reads[r].sectors.size() + SlackClocks &&
                  e.first_clock + LatencyMax + SlackClocks < te) begin
           e.ovf = OvfMust;

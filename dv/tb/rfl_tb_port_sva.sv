@@ -3,29 +3,28 @@
 // =============================================================================
 
 module rfl_tb_port_sva #(
-  parameter int unsigned Lanes = 8
+    parameter int unsigned Lanes = 8
 ) (
-  input logic                  clk_i,
-  input logic                  rst_ni,
-  input logic                  pclk_i,
-  input logic                  presetn_ni,
-  input logic                  tvalid,
-  input logic                  tready,
-  input logic [Lanes-1:0][5:0] tdata,
-  input logic                  tlast,
-  input logic [3:0]            tuser,
-  input logic                  psel,
-  input logic                  penable,
-  input logic                  pwrite,
-  input logic [11:0]           paddr,
-  input logic [31:0]           pwdata,
-  input logic                  pready,
-  input logic                  pslverr,
-  input logic                  irq
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  pclk_i,
+    input logic                  presetn_ni,
+    input logic                  tvalid,
+    input logic                  tready,
+    input logic [Lanes-1:0][5:0] tdata,
+    input logic                  tlast,
+    input logic [      3:0]      tuser,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [     11:0]      paddr,
+    input logic [     31:0]      pwdata,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic                  irq
 );
 
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   // ===========================================================================
   // AXI4-Stream master
@@ -53,8 +52,13 @@ module rfl_tb_port_sva #(
   else $error("tvalid dropped before tready");
 
   a_axis_payload_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tvalid && !tready |=> $stable(tdata) && $stable(tlast) && $stable(tuser))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tvalid && !tready |=> $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ) && $stable(
+      tuser
+  ))
   else $error("AXIS payload changed while stalled");
 
   a_axis_flags_on_last :
@@ -66,8 +70,11 @@ module rfl_tb_port_sva #(
   else $error("LLR of -32 on the port");
 
   a_axis_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !$isunknown(tvalid) && (!tvalid || !$isunknown({tdata, tlast, tuser})))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      tvalid
+  ) && (!tvalid || !$isunknown(
+      {tdata, tlast, tuser}
+  )))
   else $error("unknown value on the AXIS port");
 
   // ===========================================================================
@@ -79,8 +86,9 @@ module rfl_tb_port_sva #(
   else $error("pready low in an access phase");
 
   a_apb_response_known :
-  assert property (@(posedge pclk_i) disable iff (!presetn_ni)
-                   psel && penable |-> !$isunknown({pready, pslverr}))
+  assert property (@(posedge pclk_i) disable iff (!presetn_ni) psel && penable |-> !$isunknown(
+      {pready, pslverr}
+  ))
   else $error("unknown APB response");
 
   a_apb_irq_known :
@@ -93,17 +101,24 @@ module rfl_tb_port_sva #(
   else $error("APB setup phase not followed by an access phase");
 
   a_apb_request_stable :
-  assert property (@(posedge pclk_i) disable iff (!presetn_ni)
-                   psel && !penable |=> $stable(paddr) && $stable(pwrite) && $stable(pwdata))
+  assert property (@(posedge pclk_i) disable iff (!presetn_ni) psel && !penable |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ))
   else $error("APB request changed between setup and access");
 
   // ===========================================================================
   // Cover
   // ===========================================================================
 
-  c_axis_stall : cover property (@(posedge clk_i) disable iff (!rst_ni) tvalid && !tready);
+  c_axis_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tvalid && !tready);
   c_axis_last_stalled :
   cover property (@(posedge clk_i) disable iff (!rst_ni) tvalid && tlast && !tready);
-  c_apb_error : cover property (@(posedge pclk_i) disable iff (!presetn_ni) psel && penable && pslverr);
+  c_apb_error :
+  cover property (@(posedge pclk_i) disable iff (!presetn_ni) psel && penable && pslverr);
 
 endmodule

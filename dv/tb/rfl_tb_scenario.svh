@@ -20,31 +20,31 @@ typedef enum int {
 // =============================================================================
 
 class rfl_tb_frag;
-  int unsigned preamble_bits;
-  int unsigned sync_len;
-  bit [31:0]   sync_medium;
-  int unsigned data_bits;
-  int unsigned pad_bits;
-  int unsigned gap_clocks;
-  bit          bits[];
-  int unsigned ta_start[$];
-  int unsigned ta_len[$];
-  int unsigned ta_amp[$];
+  int unsigned         preamble_bits;
+  int unsigned         sync_len;
+  bit           [31:0] sync_medium;
+  int unsigned         data_bits;
+  int unsigned         pad_bits;
+  int unsigned         gap_clocks;
+  bit                  bits          [];
+  int unsigned         ta_start      [$ ];
+  int unsigned         ta_len        [$ ];
+  int unsigned         ta_amp        [$ ];
 
   // Amplitude drift over the data field, in dB
-  real         ramp_db = 0.0;
-  real         step_db = 0.0;
+  real                 ramp_db             = 0.0;
+  real                 step_db             = 0.0;
 
   // Sync outcome: found, absent (SYNC_TIMEOUT) or decided by the design
-  rfl_tb_sync_e sync_state = SyncFound;
-  bit           rate_err   = 0;
+  rfl_tb_sync_e        sync_state          = SyncFound;
+  bit                  rate_err            = 0;
 
   // Last data bits whose signs are not checked, for a pad below D + U
-  int unsigned  free_tail  = 0;
+  int unsigned         free_tail           = 0;
 
   // Read gate edges found in the waveform
-  int          rise_clock = -1;
-  int          fall_clock = -1;
+  int                  rise_clock          = -1;
+  int                  fall_clock          = -1;
 
   function bit [31:0] mark();
     return sync_len == 32 ? sync_medium : sync_medium & ((32'h1 << sync_len) - 1);
@@ -87,7 +87,7 @@ class rfl_tb_action;
   int             hold;
   int             clock;
   rfl_tb_desc     desc;
-  rfl_tb_desc     after[$];
+  rfl_tb_desc     after  [$];
 
   function new(rfl_tb_act_e kind, rfl_tb_anchor_e anchor, int frag, int offset);
     this.kind   = kind;
@@ -104,47 +104,47 @@ endclass
 // =============================================================================
 
 class rfl_tb_scenario;
-  rfl_tb_kind_e kind;
-  int unsigned  lanes;
-  int unsigned  taps;
-  int unsigned  depth;
-  int unsigned  seed;
-  real          snr_db;
+  rfl_tb_kind_e     kind;
+  int unsigned      lanes;
+  int unsigned      taps;
+  int unsigned      depth;
+  int unsigned      seed;
+  real              snr_db;
 
   // Figures fixed by the case list, zero when free
-  int unsigned  fix_sector_bits;
-  int unsigned  fix_sectors;
-  int unsigned  fix_bp_percent;
-  bit           ta_erase;
-  int           lms_mu;
-  int           acq_lms;
-  int unsigned  fix_preamble;
-  int unsigned  tail_bits;
-  int unsigned  mark_errors;
-  int           ppm;
-  int           omega_nom_ppm;
-  real          amp_ramp_db;
-  real          amp_step_db;
-  int unsigned  read_count;
-  int unsigned  max_run;
-  bit           run_mix;
-  bit           sync_either;
-  int           fix_phase_milli;
-  int unsigned  gain_init_percent;
-  int unsigned  fix_stall_bits;
-  int unsigned  fix_stall_clocks;
-  string        drop_at;
-  int           fix_dc;
-  int unsigned  wander_lsb;
-  int unsigned  wander_period;
-  int           edge_first;
-  int           edge_step;
-  int unsigned  edge_rounds;
-  int           fix_sync_tol;
-  int           sync_errors;
-  int unsigned  drop_sector;
-  bit           restart_read;
-  bit           abort_early;
+  int unsigned      fix_sector_bits;
+  int unsigned      fix_sectors;
+  int unsigned      fix_bp_percent;
+  bit               ta_erase;
+  int               lms_mu;
+  int               acq_lms;
+  int unsigned      fix_preamble;
+  int unsigned      tail_bits;
+  int unsigned      mark_errors;
+  int               ppm;
+  int               omega_nom_ppm;
+  real              amp_ramp_db;
+  real              amp_step_db;
+  int unsigned      read_count;
+  int unsigned      max_run;
+  bit               run_mix;
+  bit               sync_either;
+  int               fix_phase_milli;
+  int unsigned      gain_init_percent;
+  int unsigned      fix_stall_bits;
+  int unsigned      fix_stall_clocks;
+  string            drop_at;
+  int               fix_dc;
+  int unsigned      wander_lsb;
+  int unsigned      wander_period;
+  int               edge_first;
+  int               edge_step;
+  int unsigned      edge_rounds;
+  int               fix_sync_tol;
+  int               sync_errors;
+  int unsigned      drop_sector;
+  bit               restart_read;
+  bit               abort_early;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -160,109 +160,109 @@ class rfl_tb_scenario;
   constraint c_sector {
     fix_sector_bits == 0 -> sector_bits inside {4096, 8192, 16384, 32768};
     fix_sector_bits != 0 -> sector_bits == fix_sector_bits;
-    sectors inside {[1:64]};
-    fix_sectors == 0 -> sectors inside {[2:8]};
+    sectors inside {[1 : 64]};
+    fix_sectors == 0 -> sectors inside {[2 : 8]};
     fix_sectors != 0 -> sectors == fix_sectors;
   }
 
   constraint c_medium {
-    fix_preamble == 0 -> preamble_bits inside {[288:352]};
+    fix_preamble == 0 -> preamble_bits inside {[288 : 352]};
     fix_preamble != 0 -> preamble_bits == fix_preamble;
     preamble_bits % 4 == 0;
-    lead_clocks inside {[64:256]};
-    gap_clocks inside {[1500:2500]};
+    lead_clocks inside {[64 : 256]};
+    gap_clocks inside {[1500 : 2500]};
     phase_milli < 1000;
     fix_phase_milli >= 0 -> phase_milli == fix_phase_milli;
-    noise_seed inside {[1:999999]};
+    noise_seed inside {[1 : 999999]};
   }
 
   constraint c_traffic {
-    bp_percent inside {[10:40]};
+    bp_percent inside {[10 : 40]};
     fix_bp_percent != 0 -> bp_percent == fix_bp_percent;
-    cut_permille inside {[300:700]};
-    hold_clocks inside {[100:300]};
+    cut_permille inside {[300 : 700]};
+    hold_clocks inside {[100 : 300]};
   }
 
   // Channel and register figures
-  real          omega;
-  real          omega_nom;
-  real          pw50;
-  real          amp;
-  real          dc;
-  int           g0;
-  int           g1;
-  int           g2;
-  int unsigned  agc_target;
-  bit [31:0]    sync_pattern;
-  int unsigned  sync_len;
-  int unsigned  sync_tol;
-  int unsigned  win_start;
-  int unsigned  win_end;
-  int unsigned  acq_ta;
-  int unsigned  acq_dft_start;
-  int unsigned  acq_dft_end;
-  int unsigned  ta_thresh;
-  int unsigned  ta_max;
-  int           dc_mu_pre;
+  real                 omega;
+  real                 omega_nom;
+  real                 pw50;
+  real                 amp;
+  real                 dc;
+  int                  g0;
+  int                  g1;
+  int                  g2;
+  int unsigned         agc_target;
+  bit           [31:0] sync_pattern;
+  int unsigned         sync_len;
+  int unsigned         sync_tol;
+  int unsigned         win_start;
+  int unsigned         win_end;
+  int unsigned         acq_ta;
+  int unsigned         acq_dft_start;
+  int unsigned         acq_dft_end;
+  int unsigned         ta_thresh;
+  int unsigned         ta_max;
+  int                  dc_mu_pre;
 
   // Traffic
-  rfl_tb_frag   frags[$];
-  rfl_tb_desc   start_descs[$];
-  rfl_tb_action actions[$];
-  int unsigned  stall_budget;
-  int           stall_frag;
-  int           stall_offset;
-  int           stall_clocks;
-  int           stall_start;
-  int           expect_sync_errs;
+  rfl_tb_frag          frags            [$];
+  rfl_tb_desc          start_descs      [$];
+  rfl_tb_action        actions          [$];
+  int unsigned         stall_budget;
+  int                  stall_frag;
+  int                  stall_offset;
+  int                  stall_clocks;
+  int                  stall_start;
+  int                  expect_sync_errs;
 
   // Mean of the P samples of every waveform word
-  real          word_mean[$];
+  real                 word_mean        [$];
 
-  rfl_tb_rng    rng;
+  rfl_tb_rng           rng;
 
   function new(rfl_tb_kind_e kind, int unsigned lanes, int unsigned taps, int unsigned depth,
                int unsigned seed);
-    this.kind            = kind;
-    this.lanes           = lanes;
-    this.taps            = taps;
-    this.depth           = depth;
-    this.seed            = seed;
-    this.snr_db          = 30;
-    this.fix_sector_bits = 0;
-    this.fix_sectors     = 0;
-    this.fix_bp_percent  = 0;
-    this.ta_erase        = 0;
-    this.lms_mu          = -1;
-    this.acq_lms         = -1;
-    this.fix_preamble    = 0;
-    this.tail_bits       = 0;
-    this.mark_errors     = 3;
-    this.ppm             = 0;
-    this.omega_nom_ppm   = 0;
-    this.amp_ramp_db     = 0.0;
-    this.amp_step_db     = 0.0;
-    this.read_count      = 0;
-    this.max_run         = 0;
-    this.run_mix         = 0;
-    this.sync_either     = 0;
-    this.fix_phase_milli = -1;
+    this.kind              = kind;
+    this.lanes             = lanes;
+    this.taps              = taps;
+    this.depth             = depth;
+    this.seed              = seed;
+    this.snr_db            = 30;
+    this.fix_sector_bits   = 0;
+    this.fix_sectors       = 0;
+    this.fix_bp_percent    = 0;
+    this.ta_erase          = 0;
+    this.lms_mu            = -1;
+    this.acq_lms           = -1;
+    this.fix_preamble      = 0;
+    this.tail_bits         = 0;
+    this.mark_errors       = 3;
+    this.ppm               = 0;
+    this.omega_nom_ppm     = 0;
+    this.amp_ramp_db       = 0.0;
+    this.amp_step_db       = 0.0;
+    this.read_count        = 0;
+    this.max_run           = 0;
+    this.run_mix           = 0;
+    this.sync_either       = 0;
+    this.fix_phase_milli   = -1;
     this.gain_init_percent = 0;
-    this.fix_stall_bits  = 0;
-    this.fix_stall_clocks = 0;
-    this.drop_at         = "";
-    this.fix_dc          = 0;
-    this.wander_lsb      = 0;
-    this.wander_period   = 8192;
-    this.edge_first      = -4;
-    this.edge_step       = 2;
-    this.edge_rounds     = 5;
-    this.fix_sync_tol    = -1;
-    this.sync_errors     = 2;
-    this.drop_sector     = 0;
-    this.restart_read    = 1;
-    this.abort_early     = 0;
-    this.rng             = new(64'(seed) * 64'd1000003 + 64'd17);
+    this.fix_stall_bits    = 0;
+    this.fix_stall_clocks  = 0;
+    this.drop_at           = "";
+    this.fix_dc            = 0;
+    this.wander_lsb        = 0;
+    this.wander_period     = 8192;
+    this.edge_first        = -4;
+    this.edge_step         = 2;
+    this.edge_rounds       = 5;
+    this.fix_sync_tol      = -1;
+    this.sync_errors       = 2;
+    this.drop_sector       = 0;
+    this.restart_read      = 1;
+    this.abort_early       = 0;
+    this.rng               = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
   // ===========================================================================
@@ -298,16 +298,16 @@ class rfl_tb_scenario;
     if (fix_sync_tol >= 0) sync_tol = fix_sync_tol;
 
     case (kind)
-      KindMain:     build_main();
-      KindSplit:    build_split();
-      KindSyncErr:  build_sync_err();
-      KindOverflow: build_overflow();
-      KindRgDrop:   build_rg_drop();
-      KindNoDesc:   build_no_desc();
-      KindDiscard:  build_discard();
-      KindRstChan:  build_reset(ActRstChan);
-      KindRstApb:   build_reset(ActRstApb);
-      KindAbort:    build_reset(ActAbort);
+      KindMain:        build_main();
+      KindSplit:       build_split();
+      KindSyncErr:     build_sync_err();
+      KindOverflow:    build_overflow();
+      KindRgDrop:      build_rg_drop();
+      KindNoDesc:      build_no_desc();
+      KindDiscard:     build_discard();
+      KindRstChan:     build_reset(ActRstChan);
+      KindRstApb:      build_reset(ActRstApb);
+      KindAbort:       build_reset(ActAbort);
       KindTa:          build_ta();
       KindSyncTimeout: build_sync_timeout();
       KindRate:        build_rate();
@@ -359,11 +359,11 @@ class rfl_tb_scenario;
 
   function rfl_tb_desc new_desc(int unsigned frag_bits, bit first, bit last, bit restart);
     rfl_tb_desc desc;
-    desc           = new();
-    desc.frag_bits = frag_bits;
-    desc.first     = first;
-    desc.last      = last;
-    desc.restart   = restart;
+    desc             = new();
+    desc.frag_bits   = frag_bits;
+    desc.first       = first;
+    desc.last        = last;
+    desc.restart     = restart;
     desc.sector_bits = 0;
     return desc;
   endfunction
@@ -447,10 +447,8 @@ class rfl_tb_scenario;
   // LDPC stalled for longer than the buffer holds. With a drop sector the
   // read gate falls halfway through that sector while the stall lasts.
   function void build_overflow();
-    if (drop_sector > 0)
-      void'(new_frag(drop_sector * sector_bits + round_lanes(sector_bits / 2)));
-    else
-      void'(new_frag(sectors * sector_bits));
+    if (drop_sector > 0) void'(new_frag(drop_sector * sector_bits + round_lanes(sector_bits / 2)));
+    else void'(new_frag(sectors * sector_bits));
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
     stall_budget = 0;
     stall_frag   = 0;
@@ -524,7 +522,7 @@ class rfl_tb_scenario;
     void'(new_frag(2 * sector_bits));
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
     if (act == ActRstChan) stall_budget = 256;
-    action      = new(act, AnchorData, 0, sector * sector_bits + cut);
+    action = new(act, AnchorData, 0, sector * sector_bits + cut);
     // In the preamble, one clock after the rise, while the first fragment
     // is still queued ahead of the framer
     if (abort_early) action.offset = int'(lanes) - int'(preamble_bits + sync_len);
@@ -535,10 +533,10 @@ class rfl_tb_scenario;
 
   // Thermal asperity early in a sector, so its recovery stays inside it
   function void build_ta();
-    rfl_tb_frag frag;
+    rfl_tb_frag  frag;
     int unsigned start;
-    frag   = new_frag(sectors * sector_bits);
-    start  = (sectors / 2) * sector_bits + sector_bits / 8;
+    frag  = new_frag(sectors * sector_bits);
+    start = (sectors / 2) * sector_bits + sector_bits / 8;
     frag.ta_start.push_back(frag.preamble_bits + frag.sync_len + start);
     frag.ta_len.push_back(TaBits);
     frag.ta_amp.push_back(TaAmplitude);
@@ -549,7 +547,7 @@ class rfl_tb_scenario;
   // A read without restart pushed after the abort is discarded, a restart
   // read follows.
   function void build_sync_timeout();
-    rfl_tb_frag frag;
+    rfl_tb_frag  frag;
     int unsigned cut;
     int          flips[$];
     cut = round_lanes(sector_bits + sector_bits * cut_permille / 1000);
@@ -581,9 +579,9 @@ class rfl_tb_scenario;
   // Medium sampled below the bit rate, so the repacker must overflow
   function void build_rate();
     rfl_tb_frag frag;
-    omega_nom = 1.0;
-    omega     = 0.995;
-    frag      = new_frag(sectors * sector_bits);
+    omega_nom     = 1.0;
+    omega         = 0.995;
+    frag          = new_frag(sectors * sector_bits);
     frag.rate_err = 1;
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
   endfunction
@@ -626,7 +624,7 @@ class rfl_tb_scenario;
     frag.ta_amp.push_back(TaAmplitude);
     frag.sync_state = SyncEither;
     for (int attempt = 0; attempt < 256 && !sync_alone(frag); attempt++)
-      foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+    foreach (frag.bits[i]) frag.bits[i] = rng.coin();
     if (!sync_alone(frag)) $fatal(1, "scenario: no data without a second match in the window");
     void'(new_frag(sectors * sector_bits));
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
@@ -672,7 +670,7 @@ class rfl_tb_scenario;
   // lock must then open with no read left, a CFG write is taken, and a
   // restart read follows.
   function void build_lock_flush();
-    rfl_tb_frag frag;
+    rfl_tb_frag  frag;
     int unsigned cut;
     cut  = round_lanes(sector_bits + sector_bits * cut_permille / 1000);
     frag = new_frag(cut);
@@ -690,7 +688,7 @@ class rfl_tb_scenario;
   // in the buffer after its last framed bit. CFG writes are refused until
   // they have left, then SECTOR_BITS is set to S2 for read B.
   function void build_format();
-    rfl_tb_desc desc;
+    rfl_tb_desc  desc;
     int unsigned other_bits;
     other_bits = sector_bits == 4096 ? 8192 : 4096;
     gap_clocks = 6000;
@@ -713,7 +711,7 @@ class rfl_tb_scenario;
   // descriptor, and a restart read follows.
   function void build_abort_push();
     rfl_tb_frag  frag;
-    int unsigned cut[2];
+    int unsigned cut  [2];
     cut[0] = round_lanes(sector_bits / 2 + sector_bits * cut_permille / 2000);
     cut[1] = round_lanes(sector_bits + sector_bits * cut_permille / 1000);
     frag   = new_frag(cut[0]);
@@ -724,7 +722,8 @@ class rfl_tb_scenario;
     push_at(new_desc(cut[0], 1, 0, 0), AnchorStart, 0, 0);
     push_at(new_desc(cut[1] - cut[0], 0, 0, 0), AnchorStart, 0, 0);
     push_at(new_desc(2 * sector_bits - cut[1], 0, 1, 0), AnchorStart, 0, 0);
-    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorRise, 0, timeout_offset() + SlackClocks);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorRise, 0,
+            timeout_offset() + SlackClocks);
     push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
   endfunction
 
@@ -756,15 +755,15 @@ class rfl_tb_scenario;
     for (int r = 0; r < int'(read_count); r++) begin
       rfl_tb_frag frag;
       rfl_tb_desc desc;
-      frag            = new_frag(sector_bits);
+      frag = new_frag(sector_bits);
       // past the latency, so that without backpressure a sector leaves before the next rise
       frag.gap_clocks = sync_either ? rng.range(LatencyMax + 32, LatencyMax + 192) :
-                        rng.range(96, 256);
+          rng.range(96, 256);
       if (max_run > 0) write_runs(frag);
       if (sync_either) begin
         frag.sync_state = SyncEither;
         for (int attempt = 0; attempt < 1024 && !sync_alone(frag); attempt++)
-          foreach (frag.bits[i]) frag.bits[i] = rng.coin();
+        foreach (frag.bits[i]) frag.bits[i] = rng.coin();
         if (!sync_alone(frag)) $fatal(1, "scenario: no data without a second match in the window");
       end
       if (max_run == 0 && longest_run(frag) > longest) longest = longest_run(frag);
@@ -895,8 +894,7 @@ class rfl_tb_scenario;
     bit [31:0] mark;
     int        count;
     window = 32'h0;
-    for (int i = 0; i < int'(sync_len); i++)
-      window[i] = frag.medium_bit(last_index - i);
+    for (int i = 0; i < int'(sync_len); i++) window[i] = frag.medium_bit(last_index - i);
     mark  = sync_len == 32 ? sync_pattern : sync_pattern & ((32'h1 << sync_len) - 1);
     count = $countones(window ^ mark);
     return count;
@@ -972,16 +970,25 @@ class rfl_tb_scenario;
                 frag.sync_medium, frag.data_bits, frag.pad_bits, frag.gap_clocks);
       $fwrite(fd, "bits ");
       for (int i = 0; i < int'(frag.data_bits); i += 4)
-        $fwrite(fd, "%1h", {frag.bits[i], frag.bits[i+1], frag.bits[i+2], frag.bits[i+3]});
+      $fwrite(fd, "%1h", {frag.bits[i], frag.bits[i+1], frag.bits[i+2], frag.bits[i+3]});
       $fwrite(fd, "\n");
       foreach (frag.ta_start[t])
-        $fdisplay(fd, "ta %0d %0d %0d", frag.ta_start[t], frag.ta_len[t], frag.ta_amp[t]);
+      $fdisplay(fd, "ta %0d %0d %0d", frag.ta_start[t], frag.ta_len[t], frag.ta_amp[t]);
       if (frag.ramp_db != 0.0)
-        $fdisplay(fd, "amp_ramp %0d %0d %0.3f", frag.preamble_bits + frag.sync_len,
-                  frag.data_bits, frag.ramp_db);
+        $fdisplay(
+            fd,
+            "amp_ramp %0d %0d %0.3f",
+            frag.preamble_bits + frag.sync_len,
+            frag.data_bits,
+            frag.ramp_db
+        );
       if (frag.step_db != 0.0)
-        $fdisplay(fd, "amp_step %0d %0.3f", frag.preamble_bits + frag.sync_len + frag.data_bits / 2,
-                  frag.step_db);
+        $fdisplay(
+            fd,
+            "amp_step %0d %0.3f",
+            frag.preamble_bits + frag.sync_len + frag.data_bits / 2,
+            frag.step_db
+        );
     end
     $fclose(fd);
   endfunction

@@ -3,40 +3,40 @@
 // =============================================================================
 
 class rfl_tb_scoreboard;
-  rfl_tb_model    model;
-  rfl_tb_coverage cov;
-  int unsigned    lanes;
+  rfl_tb_model      model;
+  rfl_tb_coverage   cov;
+  int unsigned      lanes;
 
-  int             read_index;
-  int             sector_index;
-  int             obs_sectors;
-  int             obs_overflow;
-  int             counted_sectors;
-  int             counted_overflow;
-  int             bit_errors;
+  int               read_index;
+  int               sector_index;
+  int               obs_sectors;
+  int               obs_overflow;
+  int               counted_sectors;
+  int               counted_overflow;
+  int               bit_errors;
   // Bit errors counted for a BER figure instead of failing the test
-  bit             count_errors;
-  int             checked_bits;
-  int             dump_fd;
-  int             latency_max;
+  bit               count_errors;
+  int               checked_bits;
+  int               dump_fd;
+  int               latency_max;
   rfl_tb_exp_sector previous;
 
   // Sectors of a fragment whose mark was settled only after the next gate
   // rise, and whether the case must show one
-  int             held_sectors;
-  bit             expect_held;
+  int               held_sectors;
+  bit               expect_held;
 
   // Open marks settled as missed by a sector of a later fragment
-  bit             either_missed[int];
+  bit               either_missed[int];
 
   // Sectors seen since the last channel reset, for counters cleared by the
   // APB reset at a clock the port cannot see
-  int             sent_clock[$];
-  bit             sent_trunc[$];
-  bit             sent_overflow[$];
+  int               sent_clock         [$];
+  bit               sent_trunc         [$];
+  bit               sent_overflow      [$];
 
   // Clock of every sector's tlast, for the configuration lock
-  int             left_clock[$];
+  int               left_clock         [$];
 
   function new(rfl_tb_model model, rfl_tb_coverage cov, int unsigned lanes);
     this.model            = model;
@@ -66,7 +66,8 @@ class rfl_tb_scoreboard;
   function void dump(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp);
     if (dump_fd == 0) return;
     $fwrite(dump_fd, "%s\nobs ", exp.image());
-    foreach (obs.llr[i]) $fwrite(dump_fd, "%s", obs.llr[i] == 0 ? "z" : (obs.llr[i] < 0 ? "1" : "0"));
+    foreach (obs.llr[i])
+    $fwrite(dump_fd, "%s", obs.llr[i] == 0 ? "z" : (obs.llr[i] < 0 ? "1" : "0"));
     $fwrite(dump_fd, "\nexp ");
     foreach (exp.bits[i]) $fwrite(dump_fd, "%0d", exp.bits[i]);
     $fwrite(dump_fd, "\nllr");
@@ -78,7 +79,7 @@ class rfl_tb_scoreboard;
   function bit complete();
     while (read_index < model.reads.size() && sector_index == 0 &&
            model.reads[read_index].sectors.size() == 0)
-      read_index++;
+    read_index++;
     return read_index >= model.reads.size();
   endfunction
 
@@ -116,8 +117,8 @@ class rfl_tb_scoreboard;
     sector_index++;
     if (sector_index >= read.sectors.size()) begin
       if (read.ending == EndChanReset)
-        rfl_tb_log::error($sformatf("read %0d: every sector sent, a channel reset expected",
-                                    read.id));
+        rfl_tb_log::error($sformatf("read %0d: every sector sent, a channel reset expected", read.id
+                          ));
       next_read();
     end
   endfunction
@@ -138,9 +139,12 @@ class rfl_tb_scoreboard;
 
     first = -1;
     foreach (model.sc.frags[k])
-      if (first < 0 && model.sc.frags[k].sync_state == SyncEither &&
-          !model.either_found.exists(k) && !either_missed.exists(k))
-        first = k;
+    if (first < 0 && model.sc.frags[k].sync_state == SyncEither && !model.either_found.exists(
+            k
+        ) && !either_missed.exists(
+            k
+        ))
+      first = k;
     if (first < 0) return;
 
     best       = -1;
@@ -169,13 +173,18 @@ class rfl_tb_scoreboard;
     if (best < 0) return;
 
     for (int k = first; k < best; k++)
-      if (model.sc.frags[k].sync_state == SyncEither && !model.either_found.exists(k))
-        either_missed[k] = 1;
+    if (model.sc.frags[k].sync_state == SyncEither && !model.either_found.exists(k))
+      either_missed[k] = 1;
     if (model.sc.frags[best].sync_state != SyncEither) return;
 
     rfl_tb_log::info($sformatf(
-        "fragment %0d: mark found, %0d of %0d bits agree, sector ended at clock %0d, gate rose at %0d",
-        best, best_match, obs.llr.size(), obs.end_clock, model.sc.frags[best].rise_clock));
+                     "fragment %0d: mark found, %0d of %0d bits agree, sector ended at clock %0d, gate rose at %0d",
+                     best,
+                     best_match,
+                     obs.llr.size(),
+                     obs.end_clock,
+                     model.sc.frags[best].rise_clock
+                     ));
     if (best + 1 < model.sc.frags.size() && obs.end_clock > model.sc.frags[best+1].rise_clock)
       held_sectors++;
     model.either_found[best] = 1;
@@ -187,7 +196,7 @@ class rfl_tb_scoreboard;
     int count;
     count = 0;
     for (int i = 0; i < obs.llr.size() && i < bits.size(); i++)
-      if (obs.llr[i] != 0 && (obs.llr[i] < 0) == bits[i]) count++;
+    if (obs.llr[i] != 0 && (obs.llr[i] < 0) == bits[i]) count++;
     return count;
   endfunction
 
@@ -210,14 +219,18 @@ class rfl_tb_scoreboard;
     sent_clock.delete();
     sent_trunc.delete();
     sent_overflow.delete();
-    read             = complete() ? null : model.reads[read_index];
+    read = complete() ? null : model.reads[read_index];
     if (read == null || read.ending != EndChanReset) begin
       if (partial != null) rfl_tb_log::error("sector cut by a channel reset that was not planned");
       return;
     end
     if (sector_index < read.count_min)
-      rfl_tb_log::error($sformatf("read %0d: %0d sectors before the channel reset, at least %0d",
-                                  read.id, sector_index, read.count_min));
+      rfl_tb_log::error($sformatf(
+                        "read %0d: %0d sectors before the channel reset, at least %0d",
+                        read.id,
+                        sector_index,
+                        read.count_min
+                        ));
     if (partial != null) begin
       if (sector_index >= read.sectors.size())
         rfl_tb_log::error($sformatf("read %0d: partial sector beyond the data", read.id));
@@ -236,21 +249,22 @@ class rfl_tb_scoreboard;
   // ===========================================================================
 
   function void compare(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp);
-    int  tail;
-    int  zero_min;
-    int  zero_max;
+    int tail;
+    int zero_min;
+    int zero_max;
     string name;
     name = exp.image();
 
-    rfl_tb_log::check(obs.llr.size() == exp.len_bits,
-                      $sformatf("%s: %0d bits, expected %0d", name, obs.llr.size(), exp.len_bits));
+    rfl_tb_log::check(obs.llr.size() == exp.len_bits, $sformatf(
+                      "%s: %0d bits, expected %0d", name, obs.llr.size(), exp.len_bits));
     rfl_tb_log::check(obs.bad_sos == 0, $sformatf("%s: sos wrong on %0d beats", name, obs.bad_sos));
-    rfl_tb_log::check(obs.bad_user == 0,
-                      $sformatf("%s: flags set on %0d beats before tlast", name, obs.bad_user));
-    rfl_tb_log::check(obs.trunc == exp.trunc,
-                      $sformatf("%s: TRUNCATED %0b, expected %0b", name, obs.trunc, exp.trunc));
+    rfl_tb_log::check(obs.bad_user == 0, $sformatf(
+                      "%s: flags set on %0d beats before tlast", name, obs.bad_user));
+    rfl_tb_log::check(obs.trunc == exp.trunc, $sformatf(
+                      "%s: TRUNCATED %0b, expected %0b", name, obs.trunc, exp.trunc));
     if (!exp.ta_may)
-      rfl_tb_log::check(obs.ta == exp.ta, $sformatf("%s: TA %0b, expected %0b", name, obs.ta, exp.ta));
+      rfl_tb_log::check(obs.ta == exp.ta, $sformatf("%s: TA %0b, expected %0b", name, obs.ta, exp.ta
+                        ));
     if (exp.ovf == OvfNever)
       rfl_tb_log::check(!obs.overflow, $sformatf("%s: OVERFLOW not expected", name));
     if (exp.ovf == OvfMust)
@@ -261,13 +275,13 @@ class rfl_tb_scoreboard;
     while (tail > 0 && obs.llr[tail-1] == 0) tail--;
     // OVERFLOW only on a sector that lost beats, refused from a beat onwards
     if (obs.overflow && !obs.trunc)
-      rfl_tb_log::check(tail <= obs.llr.size() - int'(lanes) && tail % int'(lanes) == 0,
-                        $sformatf("%s: OVERFLOW with data up to bit %0d", name, tail));
+      rfl_tb_log::check(tail <= obs.llr.size() - int'(lanes) && tail % int'(lanes) == 0, $sformatf(
+                        "%s: OVERFLOW with data up to bit %0d", name, tail));
     zero_min = obs.overflow ? 0 : exp.zero_min;
     zero_max = exp.zero_max;
-    rfl_tb_log::check(tail >= zero_min && tail <= zero_max,
-                      $sformatf("%s: zero padding from bit %0d, expected from %0d to %0d", name,
-                                tail, zero_min, zero_max));
+    rfl_tb_log::check(
+        tail >= zero_min && tail <= zero_max, $sformatf(
+        "%s: zero padding from bit %0d, expected from %0d to %0d", name, tail, zero_min, zero_max));
     compare_bits(obs, exp, tail > exp.guard ? tail - exp.guard : 0);
   endfunction
 
@@ -304,8 +318,14 @@ class rfl_tb_scoreboard;
     bit_errors += errors;
     if ((errors != 0 && !count_errors) || erasures != 0 || missed != 0)
       rfl_tb_log::error($sformatf(
-          "%s: %0d bit errors, %0d erasures, %0d LLRs not erased under TA in %0d bits, first at bit %0d",
-          exp.image(), errors, erasures, missed, count, first_error));
+                        "%s: %0d bit errors, %0d erasures, %0d LLRs not erased under TA in %0d bits, first at bit %0d",
+                        exp.image(),
+                        errors,
+                        erasures,
+                        missed,
+                        count,
+                        first_error
+                        ));
   endfunction
 
   // With the LDPC always ready: no idle clock inside a sector of one fragment,
@@ -313,31 +333,38 @@ class rfl_tb_scoreboard;
   function void throughput(rfl_tb_obs_sector obs, rfl_tb_exp_sector exp);
     int latency;
     if (exp.split || exp.trunc) return;
-    rfl_tb_log::check(obs.bubbles == 0,
-                      $sformatf("%s: %0d idle clocks inside the sector", exp.image(), obs.bubbles));
+    rfl_tb_log::check(obs.bubbles == 0, $sformatf(
+                      "%s: %0d idle clocks inside the sector", exp.image(), obs.bubbles));
     if (previous != null && previous.read_id == exp.read_id && !previous.trunc &&
         previous.first_frag == exp.first_frag)
-      rfl_tb_log::check(obs.gap <= 1, $sformatf("%s: %0d idle clocks after the previous sector",
-                                               exp.image(), obs.gap));
+      rfl_tb_log::check(obs.gap <= 1, $sformatf(
+                        "%s: %0d idle clocks after the previous sector", exp.image(), obs.gap));
     latency = obs.end_clock - exp.last_clock;
     if (latency > latency_max) latency_max = latency;
-    rfl_tb_log::check(latency <= LatencyBudget + LatencySlack,
-                      $sformatf("%s: last beat %0d clocks after its last ADC word, budget %0d",
-                                exp.image(), latency, LatencyBudget));
+    rfl_tb_log::check(latency <= LatencyBudget + LatencySlack, $sformatf(
+                      "%s: last beat %0d clocks after its last ADC word, budget %0d",
+                      exp.image(),
+                      latency,
+                      LatencyBudget
+                      ));
   endfunction
 
   function void final_check();
     if (!complete()) begin
       rfl_tb_exp_read read;
       read = model.reads[read_index];
-      rfl_tb_log::error($sformatf("read %0d stopped at sector %0d of %0d; %0d reads expected",
-                                  read.id, sector_index, read.sectors.size(),
-                                  model.reads.size()));
+      rfl_tb_log::error($sformatf(
+                        "read %0d stopped at sector %0d of %0d; %0d reads expected",
+                        read.id,
+                        sector_index,
+                        read.sectors.size(),
+                        model.reads.size()
+                        ));
     end
     if (expect_held)
       rfl_tb_log::check(held_sectors > 0, "no sector was held past the next gate rise");
-    rfl_tb_log::check(obs_overflow >= model.ovf_must,
-                      $sformatf("%0d sectors with OVERFLOW, at least %0d expected", obs_overflow,
-                                model.ovf_must));
+    rfl_tb_log::check(
+        obs_overflow >= model.ovf_must, $sformatf(
+        "%0d sectors with OVERFLOW, at least %0d expected", obs_overflow, model.ovf_must));
   endfunction
 endclass

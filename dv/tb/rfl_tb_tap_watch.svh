@@ -5,7 +5,7 @@
 class rfl_tb_tap_watch;
   // Clocks between the end of one readout and the start of the next, and
   // clocks that a readout of every tap can take
-  localparam int Period  = 64;
+  localparam int Period = 64;
   localparam int Readout = 256;
 
   rfl_tb_apb_agent  apb;
@@ -13,13 +13,12 @@ class rfl_tb_tap_watch;
   rfl_tb_scenario   sc;
   int unsigned      taps;
 
-  int               start[];
-  int               low[];
-  int               high[];
+  int               start    [];
+  int               low      [];
+  int               high     [];
   int               readouts;
 
-  function new(rfl_tb_apb_agent apb, rfl_tb_afe_driver afe, rfl_tb_scenario sc,
-               int unsigned taps);
+  function new(rfl_tb_apb_agent apb, rfl_tb_afe_driver afe, rfl_tb_scenario sc, int unsigned taps);
     this.apb      = apb;
     this.afe      = afe;
     this.sc       = sc;
@@ -67,21 +66,22 @@ class rfl_tb_tap_watch;
     drift = 0;
     foreach (low[i]) begin
       int away;
-      rfl_tb_log::info($sformatf("TAP %0d starts at %0d, stays within %0d to %0d", i, start[i],
-                                 low[i], high[i]));
+      rfl_tb_log::info(
+          $sformatf("TAP %0d starts at %0d, stays within %0d to %0d", i, start[i], low[i], high[i]
+          ));
       away = high[i] - start[i] > start[i] - low[i] ? high[i] - start[i] : start[i] - low[i];
       if (away > drift) begin
         drift = away;
         worst = i;
       end
     end
-    rfl_tb_log::info($sformatf("TAPS drift %0d LSB at tap %0d over %0d readouts", drift, worst,
-                               readouts));
+    rfl_tb_log::info($sformatf(
+                     "TAPS drift %0d LSB at tap %0d over %0d readouts", drift, worst, readouts));
     rfl_tb_log::check(readouts >= 2, "tap watch: fewer than two readouts in the data field");
     if (!$value$plusargs("tap_drift_max=%d", bound))
       rfl_tb_log::error("tap watch: no drift bound given");
     else
-      rfl_tb_log::check(drift <= bound, $sformatf("tap %0d drifted by %0d LSB, bound %0d", worst,
-                                                   drift, bound));
+      rfl_tb_log::check(drift <= bound, $sformatf(
+                        "tap %0d drifted by %0d LSB, bound %0d", worst, drift, bound));
   endfunction
 endclass

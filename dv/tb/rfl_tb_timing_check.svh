@@ -6,7 +6,7 @@
 // sample of the fragment's rise word, in output bit order
 class rfl_tb_timing_log;
   static real position[$];
-  static int  start[$];
+  static int start[$];
 
   static function void start_fragment();
     start.push_back(position.size());
@@ -42,15 +42,15 @@ endclass
 class rfl_tb_timing_check;
   // Lock window and jitter limit in T, first checked preamble bit
   localparam real LockWindow = 0.10;
-  localparam real JitterMax  = 0.03;
-  localparam int  LockBit    = 256;
-  localparam int  DriftBits  = 2048;
-  localparam int  DriftStart = 4096;
+  localparam real JitterMax = 0.03;
+  localparam int LockBit = 256;
+  localparam int DriftBits = 2048;
+  localparam int DriftStart = 4096;
 
   rfl_tb_scenario    sc;
   real               omega;
   real               phase;
-  rfl_tb_timing_read reads[$];
+  rfl_tb_timing_read reads [$];
 
   function new(rfl_tb_scenario sc);
     string text;
@@ -64,8 +64,8 @@ class rfl_tb_timing_check;
 
   static function bit wanted();
     return $test$plusargs("check_lock") || $test$plusargs("check_jitter") ||
-           $test$plusargs("check_slips") || $test$plusargs("timing_report") ||
-           $test$plusargs("phase_drift_max") || $test$plusargs("phase_window");
+        $test$plusargs("check_slips") || $test$plusargs("timing_report") ||
+        $test$plusargs("phase_drift_max") || $test$plusargs("phase_window");
   endfunction
 
   // Sample nearest to time t, and the first preamble bit of a fragment whose
@@ -93,7 +93,7 @@ class rfl_tb_timing_check;
     int                hi;
     int                data_lo;
     int                data_hi;
-    real               time_of[$];
+    real               time_of [$];
     real               guess;
     int                count;
     longint            last;
@@ -104,8 +104,9 @@ class rfl_tb_timing_check;
     read.frag = f;
     k0        = first_bit(frag.rise_clock);
     if (nearest_sample(real'(k0) - 0.5) / sc.lanes != frag.rise_clock)
-      rfl_tb_log::error($sformatf("timing: fragment %0d, no first bit found for the rise at %0d",
-                                  f, frag.rise_clock));
+      rfl_tb_log::error(
+          $sformatf(
+          "timing: fragment %0d, no first bit found for the rise at %0d", f, frag.rise_clock));
     lo = rfl_tb_timing_log::start[f];
     hi = f + 1 < rfl_tb_timing_log::start.size() ? rfl_tb_timing_log::start[f+1] :
          rfl_tb_timing_log::position.size();
@@ -114,7 +115,8 @@ class rfl_tb_timing_check;
 
     // time of every interpolant in T after the fragment's first preamble bit
     for (int n = lo; n < hi; n++)
-      time_of.push_back((real'(frag.rise_clock * sc.lanes) + rfl_tb_timing_log::position[n]) /
+    time_of.push_back(
+        (real'(frag.rise_clock * sc.lanes) + rfl_tb_timing_log::position[n]) /
                         omega + phase - real'(k0));
 
     // centre the rounding on a first estimate of the static offset, so that an
@@ -214,79 +216,107 @@ class rfl_tb_timing_check;
     int  drift_bound;
 
     if (rfl_tb_timing_log::start.size() != sc.frags.size()) begin
-      rfl_tb_log::error($sformatf("timing probe saw %0d fragment starts, the waveform has %0d",
-                                  rfl_tb_timing_log::start.size(), sc.frags.size()));
+      rfl_tb_log::error($sformatf(
+                        "timing probe saw %0d fragment starts, the waveform has %0d",
+                        rfl_tb_timing_log::start.size(),
+                        sc.frags.size()
+                        ));
       return;
     end
 
-    locked        = 0;
-    slips         = 0;
-    pooled_count  = 0;
-    pooled_square = 0.0;
-    all_square    = 0.0;
-    all_count     = 0;
-    slipped       = 0;
-    worst_jitter  = 0.0;
-    worst_drift   = 0.0;
+    locked          = 0;
+    slips           = 0;
+    pooled_count    = 0;
+    pooled_square   = 0.0;
+    all_square      = 0.0;
+    all_count       = 0;
+    slipped         = 0;
+    worst_jitter    = 0.0;
+    worst_drift     = 0.0;
     worst_data_peak = 0.0;
     foreach (sc.frags[f]) begin
       rfl_tb_timing_read read;
       read = measure(f);
       reads.push_back(read);
       if (!read.slipped && read.peak <= LockWindow) locked++;
-      slips      += read.slips;
+      slips += read.slips;
       all_square += read.sum_square;
-      all_count  += read.data_count;
+      all_count += read.data_count;
       if (read.slipped) begin
         slipped++;
       end else begin
         pooled_square += read.sum_square;
-        pooled_count  += read.data_count;
+        pooled_count += read.data_count;
         if (read.jitter > worst_jitter) worst_jitter = read.jitter;
         if (read.data_peak > worst_data_peak) worst_data_peak = read.data_peak;
         if ((read.drift < 0.0 ? -read.drift : read.drift) > worst_drift)
           worst_drift = read.drift < 0.0 ? -read.drift : read.drift;
       end
-      rfl_tb_log::info($sformatf({"timing read %0d: offset %0.4f T, peak %0.4f T at bit %0d, ",
-                                  "jitter %0.4f T, drift %0.4f T, %0d slips"},
-                                 f, read.offset, read.peak, read.peak_bit, read.jitter,
-                                 read.drift, read.slips));
+      rfl_tb_log::info($sformatf(
+                       {
+                         "timing read %0d: offset %0.4f T, peak %0.4f T at bit %0d, ",
+                         "jitter %0.4f T, drift %0.4f T, %0d slips"
+                       },
+                       f,
+                       read.offset,
+                       read.peak,
+                       read.peak_bit,
+                       read.jitter,
+                       read.drift,
+                       read.slips
+                       ));
     end
     jitter     = pooled_count > 0 ? $sqrt(pooled_square / real'(pooled_count)) : 1.0;
     all_jitter = all_count > 0 ? $sqrt(all_square / real'(all_count)) : 1.0;
-    required = sc.frags.size() - sc.frags.size() / 100;
+    required   = sc.frags.size() - sc.frags.size() / 100;
 
-    rfl_tb_log::info($sformatf("TIMING locked %0d of %0d, %0d required", locked, sc.frags.size(),
-                               required));
     rfl_tb_log::info($sformatf(
-        "TIMING jitter %0.4f T over %0d reads without slip, worst read %0.4f T, %0.4f T over all",
-        jitter, sc.frags.size() - slipped, worst_jitter, all_jitter));
+                     "TIMING locked %0d of %0d, %0d required", locked, sc.frags.size(), required));
+    rfl_tb_log::info($sformatf(
+                     "TIMING jitter %0.4f T over %0d reads without slip, worst read %0.4f T, %0.4f T over all",
+                     jitter,
+                     sc.frags.size() - slipped,
+                     worst_jitter,
+                     all_jitter
+                     ));
     rfl_tb_log::info($sformatf("TIMING slips %0d in %0d reads", slips, slipped));
-    rfl_tb_log::info($sformatf("TIMING drift over the data field at most %0.4f T, peak %0.4f T",
-                               worst_drift, worst_data_peak));
+    rfl_tb_log::info($sformatf(
+                     "TIMING drift over the data field at most %0.4f T, peak %0.4f T",
+                     worst_drift,
+                     worst_data_peak
+                     ));
 
     if ($test$plusargs("check_lock"))
       rfl_tb_log::check(locked >= required, $sformatf(
                         "lock target missed: %0d of %0d reads within %0.2f T from bit %0d",
-                        locked, sc.frags.size(), LockWindow, LockBit));
+                        locked,
+                        sc.frags.size(),
+                        LockWindow,
+                        LockBit
+                        ));
     // Jitter is taken over the reads that kept their bit mapping. It stands
     // for the loop only while slips are as rare as the lock target allows.
     if ($test$plusargs("check_jitter")) begin
-      rfl_tb_log::check(slipped <= sc.frags.size() / 100, $sformatf(
-                        "jitter: %0d of %0d reads slipped, so the figure does not stand", slipped,
-                        sc.frags.size()));
-      rfl_tb_log::check(jitter < JitterMax, $sformatf("jitter target missed: %0.4f T RMS",
-                                                       jitter));
+      rfl_tb_log::check(
+          slipped <= sc.frags.size() / 100, $sformatf(
+          "jitter: %0d of %0d reads slipped, so the figure does not stand", slipped, sc.frags.size()
+          ));
+      rfl_tb_log::check(jitter < JitterMax, $sformatf("jitter target missed: %0.4f T RMS", jitter));
     end
     if ($value$plusargs("phase_window=%d", window))
-      rfl_tb_log::check(worst_data_peak <= real'(window) / 1000.0 && slipped == 0,
-                        $sformatf("phase error over the data field %0.4f T, bound %0.3f T, %0d reads slipped",
-                                  worst_data_peak, real'(window) / 1000.0, slipped));
+      rfl_tb_log::check(worst_data_peak <= real'(window) / 1000.0 && slipped == 0, $sformatf(
+                        "phase error over the data field %0.4f T, bound %0.3f T, %0d reads slipped",
+                        worst_data_peak,
+                        real'(window) / 1000.0,
+                        slipped
+                        ));
     if ($value$plusargs("phase_drift_max=%d", drift_bound))
-      rfl_tb_log::check(worst_drift <= real'(drift_bound) / 1000.0 && slipped == 0,
-                        $sformatf("phase drift %0.4f T, bound %0.3f T, %0d reads slipped",
-                                  worst_drift, real'(drift_bound) / 1000.0, slipped));
-    if ($test$plusargs("check_slips"))
-      rfl_tb_log::check(slips == 0, $sformatf("%0d slips", slips));
+      rfl_tb_log::check(worst_drift <= real'(drift_bound) / 1000.0 && slipped == 0, $sformatf(
+                        "phase drift %0.4f T, bound %0.3f T, %0d reads slipped",
+                        worst_drift,
+                        real'(drift_bound) / 1000.0,
+                        slipped
+                        ));
+    if ($test$plusargs("check_slips")) rfl_tb_log::check(slips == 0, $sformatf("%0d slips", slips));
   endfunction
 endclass

@@ -6,17 +6,17 @@ module rfl_tb_timing_probe
   import rfl_pkg::*;
   import rfl_tb_pkg::*;
 #(
-  parameter int unsigned Lanes = 8,
-  localparam int unsigned BaseWidth = $clog2(Lanes + 1),
-  localparam int unsigned MuWidth = 8
+    parameter int unsigned Lanes = 8,
+    localparam int unsigned BaseWidth = $clog2(Lanes + 1),
+    localparam int unsigned MuWidth = 8
 ) (
-  input logic                                clk_i,
-  input logic                                rst_ni,
-  input logic                                word_valid,
-  input rfl_side_t                           word_side,
-  input logic      [Lanes:0]                 inst_valid,
-  input logic      [Lanes:0][BaseWidth-1:0]  inst_base,
-  input logic      [Lanes:0][MuWidth-1:0]    inst_mu
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               word_valid,
+    input rfl_side_t                          word_side,
+    input logic      [Lanes:0]                inst_valid,
+    input logic      [Lanes:0][BaseWidth-1:0] inst_base,
+    input logic      [Lanes:0][  MuWidth-1:0] inst_mu
 );
 
   // ===========================================================================
@@ -73,8 +73,8 @@ module rfl_tb_timing_probe
           if (to_skip > 0) begin
             to_skip--;
           end else if (active || word_rise_q) begin
-            rfl_tb_timing_log::add(real'(base_word * Lanes) + real'(inst_base[k]) - 1.0 +
-                                   real'(inst_mu[k]) / 256.0);
+            rfl_tb_timing_log::add(
+                real'(base_word * Lanes) + real'(inst_base[k]) - 1.0 + real'(inst_mu[k]) / 256.0);
           end
           next++;
         end
@@ -91,13 +91,13 @@ module rfl_tb_timing_probe
 
   // Valid instants form a prefix of inst_valid
   for (genvar k = 1; k <= Lanes; k++) begin : g_prefix
-    a_inst_prefix: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inst_valid[k] |-> inst_valid[k-1])
-      else $error("timing probe: instant %0d valid without instant %0d", k, k - 1);
+    a_inst_prefix :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid[k] |-> inst_valid[k-1])
+    else $error("timing probe: instant %0d valid without instant %0d", k, k - 1);
   end
 
-  a_inst_follow_word: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |inst_valid |-> word_valid_q)
-    else $error("timing probe: instants without a word in the cycle before");
+  a_inst_follow_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |inst_valid |-> word_valid_q)
+  else $error("timing probe: instants without a word in the cycle before");
 
 endmodule

@@ -3,13 +3,12 @@
 // =============================================================================
 
 module rfl_tb_top #(
-  parameter int LANES = 8,
-  parameter int TAPS  = 12,
-  parameter int DEPTH = 32
+    parameter int LANES = 8,
+    parameter int TAPS  = 12,
+    parameter int DEPTH = 32
 );
 
-  timeunit 1ps;
-  timeprecision 1ps;
+  timeunit 1ps; timeprecision 1ps;
 
   import rfl_pkg::*;
   import rfl_tb_pkg::*;
@@ -27,7 +26,7 @@ module rfl_tb_top #(
   // Clocks
   // ===========================================================================
 
-  localparam int ClkHalf  = 1250;
+  localparam int ClkHalf = 1250;
   localparam int PclkHalf = 4850;
 
   logic clk;
@@ -48,10 +47,10 @@ module rfl_tb_top #(
   // Interfaces
   // ===========================================================================
 
-  rfl_tb_afe_if  afe_if (.clk(clk));
-  rfl_tb_apb_if  apb_if (.pclk(pclk));
+  rfl_tb_afe_if afe_if (.clk(clk));
+  rfl_tb_apb_if apb_if (.pclk(pclk));
   rfl_tb_axis_if axis_if (.clk(clk));
-  rfl_tb_rst_if  rst_if ();
+  rfl_tb_rst_if rst_if ();
 
   // Both resets fall after time zero, so asynchronous resets see an edge
   initial begin
@@ -93,8 +92,8 @@ module rfl_tb_top #(
   assign axis_if.tuser  = axis_req.tuser;
 
   always_comb begin
-    axis_if.tdata              = '0;
-    axis_if.tdata[LANES-1:0]   = axis_req.tdata;
+    axis_if.tdata            = '0;
+    axis_if.tdata[LANES-1:0] = axis_req.tdata;
   end
 
   if (LANES == 8) begin : g_default_types
@@ -103,36 +102,36 @@ module rfl_tb_top #(
     assign axis_req = axis_req_default;
 
     rfl_rdc #(
-      .Cfg(Cfg)
+        .Cfg(Cfg)
     ) u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_if.rst_n),
-      .adc_i     (afe_if.adc[LANES-1:0]),
-      .rd_gate_i (afe_if.rd_gate),
-      .axis_req_o(axis_req_default),
-      .axis_rsp_i(axis_rsp),
-      .pclk_i    (pclk),
-      .presetn_ni(rst_if.presetn),
-      .apb_req_i (apb_req),
-      .apb_rsp_o (apb_rsp),
-      .irq_o     (irq)
+        .clk_i     (clk),
+        .rst_ni    (rst_if.rst_n),
+        .adc_i     (afe_if.adc[LANES-1:0]),
+        .rd_gate_i (afe_if.rd_gate),
+        .axis_req_o(axis_req_default),
+        .axis_rsp_i(axis_rsp),
+        .pclk_i    (pclk),
+        .presetn_ni(rst_if.presetn),
+        .apb_req_i (apb_req),
+        .apb_rsp_o (apb_rsp),
+        .irq_o     (irq)
     );
   end else begin : g_narrow_types
     rfl_rdc #(
-      .Cfg       (Cfg),
-      .axis_req_t(axis_req_t)
+        .Cfg       (Cfg),
+        .axis_req_t(axis_req_t)
     ) u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_if.rst_n),
-      .adc_i     (afe_if.adc[LANES-1:0]),
-      .rd_gate_i (afe_if.rd_gate),
-      .axis_req_o(axis_req),
-      .axis_rsp_i(axis_rsp),
-      .pclk_i    (pclk),
-      .presetn_ni(rst_if.presetn),
-      .apb_req_i (apb_req),
-      .apb_rsp_o (apb_rsp),
-      .irq_o     (irq)
+        .clk_i     (clk),
+        .rst_ni    (rst_if.rst_n),
+        .adc_i     (afe_if.adc[LANES-1:0]),
+        .rd_gate_i (afe_if.rd_gate),
+        .axis_req_o(axis_req),
+        .axis_rsp_i(axis_rsp),
+        .pclk_i    (pclk),
+        .presetn_ni(rst_if.presetn),
+        .apb_req_i (apb_req),
+        .apb_rsp_o (apb_rsp),
+        .irq_o     (irq)
     );
   end
 
@@ -157,58 +156,58 @@ module rfl_tb_top #(
 endmodule
 
 bind rfl_rdc rfl_tb_port_sva #(
-  .Lanes(Cfg.lanes)
+    .Lanes(Cfg.lanes)
 ) u_port_sva (
-  .clk_i     (clk_i),
-  .rst_ni    (rst_ni),
-  .pclk_i    (pclk_i),
-  .presetn_ni(presetn_ni),
-  .tvalid    (axis_req_o.tvalid),
-  .tready    (axis_rsp_i.tready),
-  .tdata     (axis_req_o.tdata),
-  .tlast     (axis_req_o.tlast),
-  .tuser     (axis_req_o.tuser),
-  .psel      (apb_req_i.psel),
-  .penable   (apb_req_i.penable),
-  .pwrite    (apb_req_i.pwrite),
-  .paddr     (apb_req_i.paddr),
-  .pwdata    (apb_req_i.pwdata),
-  .pready    (apb_rsp_o.pready),
-  .pslverr   (apb_rsp_o.pslverr),
-  .irq       (irq_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .pclk_i    (pclk_i),
+    .presetn_ni(presetn_ni),
+    .tvalid    (axis_req_o.tvalid),
+    .tready    (axis_rsp_i.tready),
+    .tdata     (axis_req_o.tdata),
+    .tlast     (axis_req_o.tlast),
+    .tuser     (axis_req_o.tuser),
+    .psel      (apb_req_i.psel),
+    .penable   (apb_req_i.penable),
+    .pwrite    (apb_req_i.pwrite),
+    .paddr     (apb_req_i.paddr),
+    .pwdata    (apb_req_i.pwdata),
+    .pready    (apb_rsp_o.pready),
+    .pslverr   (apb_rsp_o.pslverr),
+    .irq       (irq_o)
 );
 
 bind rfl_timing rfl_tb_timing_probe #(
-  .Lanes(Cfg.lanes)
+    .Lanes(Cfg.lanes)
 ) u_timing_probe (
-  .clk_i     (clk_i),
-  .rst_ni    (rst_ni),
-  .word_valid(word_valid),
-  .word_side (word_side),
-  .inst_valid(inst_valid),
-  .inst_base (inst_base),
-  .inst_mu   (inst_mu)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .word_valid(word_valid),
+    .word_side (word_side),
+    .inst_valid(inst_valid),
+    .inst_base (inst_base),
+    .inst_mu   (inst_mu)
 );
 
 bind rfl_framer rfl_tb_mark_probe #(
-  .Lanes(Cfg.lanes)
+    .Lanes(Cfg.lanes)
 ) u_mark_probe (
-  .clk_i  (clk_i),
-  .rst_ni (rst_ni),
-  .valid_i(valid_i),
-  .llr_i  (llr_i),
-  .side_i (side_i)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(valid_i),
+    .llr_i  (llr_i),
+    .side_i (side_i)
 );
 
 bind rfl_frontend rfl_tb_gain_probe #(
-  .Lanes(Cfg.lanes)
+    .Lanes(Cfg.lanes)
 ) u_gain_probe (
-  .clk_i   (clk_i),
-  .rst_ni  (rst_ni),
-  .side_i  (side_i),
-  .gain_acc(gain_acc_q),
-  .eq_valid(eq_valid_i),
-  .eq_side (eq_side_i),
-  .eq_yhat (eq_yhat_i),
-  .eq_err  (eq_err_i)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .side_i  (side_i),
+    .gain_acc(gain_acc_q),
+    .eq_valid(eq_valid_i),
+    .eq_side (eq_side_i),
+    .eq_yhat (eq_yhat_i),
+    .eq_err  (eq_err_i)
 );

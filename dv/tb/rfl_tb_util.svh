@@ -81,41 +81,35 @@ class rfl_tb_regmap;
     if (addr >= RegPdnpWeight && addr < RegPdnpWeight + 4 * PdnpClasses) return 32'hFF0F;
     if (addr >= RegBranchM && addr < RegBranchM + 4 * Branches) return 32'hFF;
     case (addr)
-      RegId:             return 32'hFFFFFFFF;
-      RegBuild:          return 32'h00FFFFFF;
-      RegCtrl:           return 32'h1;
-      RegStatus:         return 32'h3F;
-      RegIrqStatus:      return EvAll;
-      RegIrqEnable:      return EvAll;
-      RegDescPush:       return 32'h0;
-      RegDescLevel:      return 32'hF;
-      RegCntSectors,
-      RegCntOverflow,
-      RegCntTrunc,
-      RegCntSyncTimeout,
-      RegCntTa,
-      RegCntDiscard:     return 32'hFFFFFFFF;
-      RegSectorBits:     return 32'hFFFF;
-      RegSyncPattern:    return 32'hFFFFFFFF;
-      RegSyncCtrl:       return 32'h33F;
-      RegSyncWindow:     return 32'hFFFFFFFF;
-      RegAcqDft:         return 32'hFFFFFFFF;
-      RegAcqTrack,
-      RegAcqLms,
-      RegAcqTa:          return 32'hFFFF;
-      RegOmegaNom:       return 32'h3FFFFFF;
-      RegLoopGains:      return 32'hFFFF;
-      RegLockCtrl:       return 32'hFFFF;
-      RegZpsTrim:        return 32'hFF;
-      RegAgcTarget:      return 32'hFFFF;
-      RegAgcCtrl:        return 32'hFF0FFF;
-      RegDcCtrl:         return 32'hFF;
-      RegTaCtrl:         return 32'h80FFFFFF;
-      RegTaMax:          return 32'hFFFF;
-      RegLmsMu:          return 32'hF;
-      RegTarget:         return 32'h3F3F3F;
-      RegLlrScale:       return 32'hF;
-      default:           return 32'h0;
+      RegId: return 32'hFFFFFFFF;
+      RegBuild: return 32'h00FFFFFF;
+      RegCtrl: return 32'h1;
+      RegStatus: return 32'h3F;
+      RegIrqStatus: return EvAll;
+      RegIrqEnable: return EvAll;
+      RegDescPush: return 32'h0;
+      RegDescLevel: return 32'hF;
+      RegCntSectors, RegCntOverflow, RegCntTrunc, RegCntSyncTimeout, RegCntTa, RegCntDiscard:
+      return 32'hFFFFFFFF;
+      RegSectorBits: return 32'hFFFF;
+      RegSyncPattern: return 32'hFFFFFFFF;
+      RegSyncCtrl: return 32'h33F;
+      RegSyncWindow: return 32'hFFFFFFFF;
+      RegAcqDft: return 32'hFFFFFFFF;
+      RegAcqTrack, RegAcqLms, RegAcqTa: return 32'hFFFF;
+      RegOmegaNom: return 32'h3FFFFFF;
+      RegLoopGains: return 32'hFFFF;
+      RegLockCtrl: return 32'hFFFF;
+      RegZpsTrim: return 32'hFF;
+      RegAgcTarget: return 32'hFFFF;
+      RegAgcCtrl: return 32'hFF0FFF;
+      RegDcCtrl: return 32'hFF;
+      RegTaCtrl: return 32'h80FFFFFF;
+      RegTaMax: return 32'hFFFF;
+      RegLmsMu: return 32'hF;
+      RegTarget: return 32'h3F3F3F;
+      RegLlrScale: return 32'hF;
+      default: return 32'h0;
     endcase
   endfunction
 
