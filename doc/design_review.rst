@@ -192,23 +192,23 @@ CR-19  ber_230 at 23.0 dB, ω = 1: an integer y       data         A tie takes y
        restoring force by about a fifth, and a 287                                                              jitter_minus)
        ppm preset error walked the phase into a
        slip at bit 4,297
-CR-20  The frontend's data-mode gain loop settles    lesser       None yet. The slips of lock_plus read 19 and  make test-targets (lock_plus, lock_minus,
-       at the minimum slicer error, which leaves y                lock_minus read 68 remain                     xfail)
+CR-20  The frontend's data-mode gain loop settles    lesser       Zero forcing on the decisions, see CR-23      make test-targets (agc_level_236,
+       at the minimum slicer error, which leaves y                                                              agc_level_300)
        at 0.96 of the level scale at 23 dB and
        takes about 15 % more of the detector gain
 CR-21  wander_fast: a baseline drift of 3 LSB over   data         A DC trim of y in the equalizer with an       make test-top (wander_fast,
        4,096 T gave 213 bit errors, because the      corruption   8-word loop, half of it added back to the     wander_fast_neg, wander_3k, wander_6lsb,
        data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta, events_ta, ta_erase, also on 4 lanes);
        of the zero-phase start's delay line                       preamble and for 255 words after an asperity  wander_2k still fails (xfail)
-CR-22  ber_240b at 24.0 dB: two detector errors      missed       None in the design, the tolerance is a        make test-targets (ber_240b, ber, xfail)
-       fell in the 16-bit mark, which the reset      target       register (0 to 2). With SYNC_TOL 2 the mark
-       SYNC_TOL of 1 refuses, so the read was lost                is found with 2 errors
+CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL 2, see CR-25                   make test-targets (ber_240b, ber)
+       fell in the 16-bit mark, which the reset      target
+       SYNC_TOL of 1 refuses, so the read was lost
        and the BER check formed no curve
 CR-23  The data-mode gain loop descended the         lesser       Zero forcing on the decisions (-Σ e·ŷ) holds  make test-targets (agc_level_236,
        squared slicer error and left y at 0.946 of                y at 0.994 and 0.998 of the level scale. The  agc_level_300, agc_ramp_up, agc_ramp_down,
-       the level scale at 23.6 dB and at 0.981 at                 adapted taps leak 2^-15 per update towards    agc_step, throughput_p4); the slips of
-       30 dB, read against the target levels of the               their loaded values, which bounds their       lock_plus read 19 and lock_minus read 68
-       written bits                                               drift over a long read and costs no bit       remain (xfail)
+       the level scale at 23.6 dB and at 0.981 at                 adapted taps leak 2^-15 per update towards    agc_step, throughput_p4). The gain alone
+       30 dB, read against the target levels of the               their loaded values, which bounds their       did not remove the slips of lock_plus read
+       written bits                                               drift over a long read and costs no bit       19 and lock_minus read 68, CR-24 did
                                                                   errors
 CR-24  lock_plus read 19 and lock_minus read 68      data         The gear counts the words at the phase        make unit-timing (gains of every used
        slipped at ±1,000 ppm and 23.6 dB. The gear   corruption   detector. Reset ACQ_GEAR 640 and tracking     word against the rule of the

@@ -647,6 +647,20 @@ Plusarg                 Meaning
 ``+dump=<file>``        observed and expected bits of every sector, for debug
 ======================  ==============================================================
 
+The measurements of the following table run outside ``make ci``.
+
+======================  ==============================================================
+Target                  What it runs
+======================  ==============================================================
+``test-lock-snr``       lock_plus and lock_minus at 24.5, 25 and 26 dB, and the lowest
+                        SNR at which both lock at least 99 of 100 reads. It fails if
+                        none does
+``sync-mark``           the least distance of the sync mark to every window before it,
+                        and the reads lost or misframed at SYNC_TOL 0 to 2 from the
+                        floating-point chain and from the BER cases' decisions
+``ber-loss``            the BER gap with its interval and the loss table of section 9
+======================  ==============================================================
+
 The build is selected with ``LANES``, ``TAPS`` and ``DEPTH``, for example
 ``make test-top LANES=4 TAPS=8 DEPTH=16``. ``TB_ONLY`` limits the run to the
 named cases. A case marked ``xfail`` that fails is reported as XFAIL and does
@@ -834,10 +848,14 @@ jitter_plus,
 jitter_minus
 slip_plus,         40 reads at ±1,000 ppm and 30 dB whose random data carries a
 slip_minus         pair of 18-bit runs every 128 bits: no slip, every bit right
+slip_plus_236,     the same 40 reads at 23.6 dB, bit errors counted and every
+slip_minus_236     mark either found or missed: no slip
 maxrun_plus,       two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
 maxrun_minus       only: every read locked, no slip, every bit right
 ber_225 to         one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
-ber_255            to 25.5 dB in steps of 0.5 dB, bit errors counted
+ber_255            to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
+                   and STATUS.SYNC_ERRS equal to the distance that the specified
+                   search finds on the decisions probed at the framer's input
 ber                the RTL curve against the floating-point model (below)
 lock_plus_p4,      the lock cases on the 4-lane build, in the long set because
 lock_minus_p4      each runs for about five minutes
@@ -852,6 +870,9 @@ agc_phase_0 to 7   a two-sector read at 30 dB at the sampling phases 0 to 7/8
                    of a sample, every bit intact
 agc_phase          the gain that the preamble loop settles to in each
                    agc_phase case, within 2 % of the mean over the eight
+agc_level_236,     one 40,960-bit sector at 23.6 and 30 dB: the level scale of y
+agc_level_300      against the target levels of the written bits, from data bit
+                   8,192 on, within ±2 % of 1.0
 =================  ===============================================================
 
 The interface datasheet states no run-length limit for the data. The
@@ -944,9 +965,9 @@ throughput_p4         64 sectors, no idle clock, latency at most 225 clocks  met
 agc_ramp_up           phase drift 0.002 T, taps within 3 LSB, no bit error   met
 agc_ramp_down         phase drift 0.004 T, taps within 3 LSB, no bit error   met
 agc_step              phase drift 0.017 T, taps within 6 LSB, no bit error   met
-agc_ramp_up (gain)    -0.76 dB over the +1 dB ramp, at most 0.27 dB from    none
+agc_ramp_up (gain)    -0.76 dB over the +1 dB ramp, at most 0.27 dB from     none
                       the start gain moved by the inverse of the ramp
-agc_ramp_down (gain)  +1.12 dB over the -1 dB ramp, at most 0.25 dB from    none
+agc_ramp_down (gain)  +1.12 dB over the -1 dB ramp, at most 0.25 dB from     none
                       the start gain moved by the inverse of the ramp
 agc_step (gain)       0.71 of the step made up at 2,048 bits, then within    met
                       0.161 dB of the expected gain

@@ -99,6 +99,9 @@ The following targets run outside `make ci`.
 |--------|--------------|-----------------------|
 | `make test-targets-long` | the lock cases on the 4-lane build | about 4 minutes of simulation on two cores |
 | `make ber-detector` | the BER of the fixed-point detector against the floating-point detector on the same FIR outputs, quantization step by step | about 25 minutes, a measurement that fails only when a curve misses BER 1e-3 |
+| `make test-lock-snr` | lock_plus and lock_minus at 24.5, 25 and 26 dB, failing if no SNR locks 99 of 100 reads at both offsets | 600 reads, a measurement |
+| `make sync-mark` | the sync mark's least distance to the windows before it, and the reads lost or misframed at each SYNC_TOL | needs the BER case folders of `make test-targets` |
+| `make ber-loss` | the BER gap over 36 reads with its 90 % interval, and the loss table stage by stage | about 9 minutes of simulation and 25 minutes of analysis on three slots, fails while the gap is over 0.25 dB |
 | `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit, slow- and fast-corner timing, clock-gate and clock-crossing checks | about 40 minutes |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
@@ -137,26 +140,31 @@ reaches BER 1e-3 with ideal timing.
 | ADC word to last beat of a sector, LDPC ready | 258 clocks at most | 320 | `make test-top` (throughput_4kib) |
 | Frequency offset ±1,000 ppm, 512-bit preamble | 0 bit errors | 0 | `make test-top` (offset_plus, offset_minus) |
 | Bit slips at ±1,000 ppm, 30 dB, 40 reads each with 18-bit runs mixed in, and two 40,960-bit reads of maximum runs | no slip, 0 bit errors | no slip | `make test-targets` (slip_plus, slip_minus, maxrun_plus, maxrun_minus) |
-| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 77 and 75 of 100 reads locked, one read slips at each offset | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
-| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0282 T, 0.0247 T and 0.0305 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
-| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms | no curve: at 24.0 dB one of three reads misses its sync mark (ber_240b). The other 13 points run without a slip, and the 23.0 dB read no longer slips | 0.25 dB | `make test-targets` (ber) |
-| Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 6 LSB, phase drift at most 0.009 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
+| Bit slips at ±1,000 ppm, 23.6 dB, 40 reads each with 18-bit runs mixed in | no slip | no slip | `make test-targets` (slip_plus_236, slip_minus_236) |
+| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 68 and 62 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
+| The same at P = 4 | 85 and 85 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
+| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0291 T, 0.0251 T and 0.0307 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
+| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms | BER 1e-3 at 24.22 dB in the RTL and 23.95 dB in the model, 0.27 dB apart, every read finds its mark at SYNC_TOL 2 | 0.25 dB | `make test-targets` (ber) |
+| The same gap over 36 reads (15.9 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval, on the RTL before the zero-forcing gain and the tap leak | 0.290 dB, 0.264 to 0.314 dB | 0.25 dB | `make ber-loss` |
+| Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.994 at 23.6 dB, 0.998 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
+| Reads that lose their sync mark at SYNC_TOL 2 (1 at the former reset) | 1.8e-4 (7.1e-3) in the floating-point chain at 23.6 dB, 1.0e-3 (1.0e-2) from the RTL's errors at 24.0 dB | none stated | `make sync-mark` |
+| Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 7 LSB, phase drift at most 0.0103 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
 | Preamble gain over the initial sampling phase, 8 phases 1/8 T apart, read by the gain probe | within 1.02 % of the mean | ±2 % | `make test-targets` (agc_phase) |
-| Gain after a 0.5 dB amplitude step | 0.64 of the step made up within 2,048 bits, then within 0.174 dB of the expected gain | at least half, 0.2 dB | `make test-targets` (agc_step) |
+| Gain after a 0.5 dB amplitude step | 0.63 of the step made up within 2,048 bits, then within 0.156 dB of the expected gain | at least half, 0.2 dB | `make test-targets` (agc_step) |
 | Main path on the builds P 4, taps 8 and 16, D 16 and 64 | 0 bit errors | 0 | `make test-builds` |
 | Farrow interpolator against an independent Lagrange model | bit-exact at ω 1, 1.0012, 1.37 | bit-exact | `make unit-timing` |
 | Timing loop latency, NCO decision to correction | 16 clocks | 18 | `make unit-timing` |
 | Zero-phase start frequency preset, noiseless preamble | within 20 ppm | none stated | `make unit-timing` |
 | Phase jump with the loop closed at once, noiseless 2T preamble at ±1,000 ppm, P 8 and 4 | one correction: landing within 0.004 T, at most 0.049 T of movement over the next 32 words | a quarter of the jump | `make unit-timing` |
-| Phase detector word sums against a reference with the slicer tie rule | bit-exact, 4,026 sums at P = 8 and 8,045 at P = 4 | bit-exact | `make unit-timing` |
+| Phase detector word sums against a reference with the slicer tie rule | bit-exact, 4,572 sums at P = 8 and 9,135 at P = 4 | bit-exact | `make unit-timing` |
 | SOVA against an independent fixed-point model, P 8 with D 16, 32, 64 and P 4 | bit-exact, 180 checks | bit-exact | `make unit-sova-ref` |
 | SOVA latency at the default build | 217 clocks | 224 (W + B/P + 16) | `make unit-sova-ref` |
 | SOVA block-edge LLRs against a continuous SOVA at BER 1e-3 | no LLR differs | at most 0.1 % in the edge bits | `make unit-sova-ref` |
 | Fixed-point detector against the floating-point PDNP Viterbi on the same FIR outputs, 22.5 to 25 dB | 0.083 dB mean loss | none stated | `make ber-detector` |
 | Output buffer: beat order and uniqueness in the beat FIFO, AXI4-Stream rules | proved unbounded | proved | `make formal-outbuf` |
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
-| Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 50 and 48 of 100 reads | 99 of 100 | `make test-acq` |
-| Residual jitter in the floating-point model, 23.6 dB | 2.76 % and 2.62 % of T RMS | below 3 % | `make test-acq` |
+| Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 57 and 53 of 100 reads | 99 of 100 | `make test-acq` |
+| Residual jitter in the floating-point model, 23.6 dB | 2.52 % and 2.38 % of T RMS | below 3 % | `make test-acq` |
 | RTL line and branch coverage over the top-level cases | 96.5 % (629 of 652) and 95.8 % (669 of 698), all 15 cover points of the test plan hit | 90 % | `make coverage` |
 | ASAP7 cells after synthesis, default build, macros not counted, RTL before the equalizer's DC trim and the detector's tie rule | 541,700 (SOVA 345,530, equalizer 74,940, timing 72,889, frontend 17,471) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
@@ -176,42 +184,56 @@ Each line is an open problem, a missed target or a part not built yet, with
 its reason. Expected failures are marked xfail in the cases files with the
 same reasons.
 
-- Bit slips at the BER operating point, an open data-corruption defect. At
-  23.6 dB and ±1,000 ppm one read in 100 still slips at each offset
-  (lock_plus read 19, lock_minus read 68, `make test-targets`), after
-  pulling in preset errors of -575 and -562 ppm, near three times the RMS
-  error of the frequency estimate. The phase detector now takes y itself at
-  a slicer tie, which removed the slips of jitter_minus and of the 23.0 dB
-  BER read. The frontend's data-mode gain loop still leaves y at 0.96 of the
-  level scale and so takes about 15 % of the detector gain, and the gain
-  steps are counted 32 words ahead of the word the loop corrects. Following
-  the model's gear timing removed both slips in a trial build but locked
-  only 64 and 54 reads, so it was not taken. The floating-point model slips
-  6 of 400 maximum-run reads whatever the loop latency from 18 down to 8
-  words (`acquisition.py --data maxrun --latency L`), so a shorter loop path
-  alone is no fix. At 30 dB no read slips in any case.
-- Timing lock within 256 preamble bits is missed at 23.6 dB: 77 and 75 of 100
-  RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`), 81
-  and 81 at P = 4 (`make test-targets-long`), and 50 and 48 in the
+- Bit slips at the BER operating point remain an open data-corruption
+  defect. No RTL case slips at 23.6 dB and ±1,000 ppm any more (lock_plus,
+  lock_minus, jitter_*, slip_plus_236 and slip_minus_236 of
+  `make test-targets`, 300 reads in all), after the gear was moved to the
+  word at the phase detector and the reset gains were chosen by slips. The
+  floating-point model of the same loop, however, slips 14 of 400
+  maximum-run reads at 23.6 dB, between bits 1,428 and 4,190, after preset
+  errors of -662 to +480 ppm (`acquisition.py --data maxrun --trials 200
+  --list-slips`), and none at 30 dB. The RTL has not been run over that many
+  maximum-run reads, so slips at this rate are expected in it too. The
+  detector slope doubles from 23.6 to 30 dB, and neither a loop gain scaled
+  by a measured slope nor better decisions for the detector have been built.
+- Timing lock within 256 preamble bits is missed at 23.6 dB: 68 and 62 of 100
+  RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`), 85
+  and 85 at P = 4 (`make test-targets-long`), and 57 and 53 in the
   floating-point model (`make test-acq`). The frequency estimate from a
   256-bit preamble has about 225 ppm RMS error at this SNR, and the first
-  correction of the loop arrives 144 bits after the jump. Model runs with
-  loop latencies down to 8 words lock at most 355 of 400 reads.
-- RMS timing jitter at -1,000 ppm is 0.0305 T at 23.6 dB, above the 3 % target
+  correction of the loop arrives 144 bits after the jump. The reset gains
+  and gear start were chosen by slips first, which cost 9 and 13 locked
+  reads against the former setting. `make test-lock-snr` finds no SNR of
+  24.5, 25 and 26 dB at which 99 of 100 reads lock: 75 and 74, 77 and 74,
+  80 and 83 reads, on the RTL before the zero-forcing gain and the gear
+  change.
+- RMS timing jitter at -1,000 ppm is 0.0307 T at 23.6 dB, above the 3 % target
   (`make test-targets`, jitter_minus).
-- The BER target is missed. At 24.0 dB one of the three reads (ber_240b)
-  misses its sync mark, because two detector errors fall in the 16-bit mark
-  and the reset SYNC_TOL is 1, so the BER check forms no curve
-  (`make test-targets`, ber). With SYNC_TOL 2 the mark of that read is found
-  with 2 errors (a single run with `+sync_tol=2`), and the testbench then
-  fails the run on STATUS.SYNC_ERRS, which it expects to be 0 even when it
-  counts bit errors. Over the other twelve BER cases, `ber_check.py` run by
-  hand on their folders put BER 1e-3 at 24.16 dB in the RTL and 23.88 dB in
-  the floating-point chain replayed on the same waveforms, 0.28 dB apart
-  against 0.25 dB. The fixed-point detector accounts for 0.083 dB of it
-  (`make ber-detector`). The RTL's LMS and decision-directed gain bring no
-  measurable BER gain on these waveforms.
-- A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 435 bit
+- The BER target is missed. BER 1e-3 is reached 0.27 dB after the
+  floating-point chain replayed on the same waveforms in `make test-targets`
+  (ber), and 0.290 dB after it, with a 90 % interval of 0.264 to 0.314 dB,
+  over 36 reads in `make ber-loss`. The loss table of that target puts
+  0.161 dB on the LMS (the adapted taps walk in reads sampled near
+  mid-sample), 0.037 dB on the FIR's tap and output rounding, 0.041 dB on the
+  detector and 0.023 dB on the DC trim. LMS_MU from 10 to 15 and a slower
+  data-mode gain do not close it. `make ber-loss` ran on the RTL before the
+  zero-forcing gain and the tap leak.
+- The LLRs are nearly hard: 99.8 % of them sit at 31 in the BER cases,
+  because the SOVA's 5-bit reliability saturates while the path-metric
+  differences have a median of 447. LLR_SCALE cannot lift this, and the
+  reset of 4 maps the reliability one to one (`make ber-loss`). The LDPC
+  decoder therefore gets little soft information.
+- On 87 of 18,022,400 bits of the `make ber-loss` runs the SOVA model and the
+  RTL give different LLRs. The two looked at (case bl_240, data bits
+  425,728 and 425,729, the first bits of a block) are decided right by the
+  RTL with reliability 31 and the other way by the model with 6. The other
+  85 were not looked into.
+- At the reset SYNC_TOL of 2, 44 % of the reads that miss their mark match
+  falsely inside the data and are misframed instead of timing out. Over all
+  reads this is 4.4e-4 per read against 6.8e-4 at SYNC_TOL 1, from the RTL's
+  errors at 24.0 dB (`make sync-mark`). The cases that may miss their mark
+  (`sync_either`) still program SYNC_TOL 1.
+- A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 148 bit
   errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_2k). The
   equalizer's DC trim fixed the same drift over 4,096 T. The trim's gain,
   share, limit and rest after an asperity are fixed values with no register.
@@ -224,10 +246,6 @@ same reasons.
   `make test-top`). The datasheet states no bound for that case.
 - LMS_MU must be 10 or more in closed loop. At 9 the main_32k scenario shows
   2 bit errors.
-- The PDNP training now scales the metrics so that the shift-add weights keep
-  the class ratios, which makes the path-metric differences and the LLRs
-  about a third smaller at the same LLR_SCALE. No test checks the LLR
-  magnitudes that the LDPC decoder sees, and LLR_SCALE was not retuned.
 - In reads whose mark may be found or missed (the lock and jitter cases),
   the scoreboard ties each sector to the candidate fragment whose written
   bits it matches best, so a sector framed from the wrong one of two such
