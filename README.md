@@ -9,6 +9,11 @@ per clock on AXI4-Stream to an LDPC decoder, with sector start and end
 sideband. Firmware configures it over APB4 and pushes one descriptor per
 fragment.
 
+The block is not yet released as 1.0, and its ID register reads version 01.
+A release needs no known data corruption, and the floating-point model of
+the timing loop still slips about one maximum-run read in 28 at the BER
+operating point (see the known issues).
+
 ```
               clk domain                                                        
  adc_i ──► frontend ──► timing ──► equalizer ──► SOVA ──► framer ──► outbuf ──► AXI4-Stream
