@@ -34,13 +34,15 @@ FORMAL_OUTBUF_RUNS   := $(foreach s,$(FORMAL_OUTBUF_SEEDS),formal-outbuf-sva-p4-
 formal-outbuf: formal-outbuf-proof formal-outbuf-sva
 
 # sby resolves its file list from the working directory. Each task runs on
-# its own so that its timeout is not spent waiting for another.
+# its own so that its timeout is not spent waiting for another. Each gets
+# its own folder with -d, because tasks under one prefix share a status
+# database that parallel runs corrupt.
 formal-outbuf-proof: $(FORMAL_OUTBUF_PROOFS)
 
 $(FORMAL_OUTBUF_PROOFS): formal-outbuf-proof-%:
 	rm -rf $(FORMAL_OUTBUF_BUILD)/proof/outbuf_$*
 	mkdir -p $(FORMAL_OUTBUF_BUILD)/proof
-	cd $(FORMAL_OUTBUF_DIR) && sby --prefix $(FORMAL_OUTBUF_BUILD)/proof/outbuf -f outbuf.sby $*
+	cd $(FORMAL_OUTBUF_DIR) && sby -d $(FORMAL_OUTBUF_BUILD)/proof/outbuf_$* -f outbuf.sby $*
 	grep -q '^PASS' $(FORMAL_OUTBUF_BUILD)/proof/outbuf_$*/status
 
 formal-outbuf-sva: $(FORMAL_OUTBUF_RUNS)
