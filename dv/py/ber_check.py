@@ -294,8 +294,8 @@ def main(argv):
     passed = gap <= MARGIN_DB and not unclean
     note = f", runs not clean at {' '.join(unclean)} dB" if unclean else ""
     note += f", RTL read slipped at {' '.join(slipped)} dB" if slipped else ""
-    print(f"{'pass' if passed else 'FAIL'}  ber: BER {BER_POINT:g} at {rtl_snr:.2f} dB (RTL) and "
-          f"{model_snr:.2f} dB (model on the same waveforms), RTL {gap:+.2f} dB, "
+    print(f"{'pass' if passed else 'FAIL'}  ber: BER {BER_POINT:g} at {rtl_snr:.3f} dB (RTL) and "
+          f"{model_snr:.3f} dB (model on the same waveforms), RTL {gap:+.3f} dB, "
           f"limit {MARGIN_DB} dB{note}")
     return 0 if passed else 1
 
