@@ -149,7 +149,7 @@ reaches BER 1e-3 with ideal timing.
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 68 and 62 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
 | The same at P = 4 | 85 and 85 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0291 T, 0.0251 T and 0.0307 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
-| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms | BER 1e-3 at 24.22 dB in the RTL and 23.95 dB in the model, 0.27 dB apart, every read finds its mark at SYNC_TOL 2 | 0.25 dB | `make test-targets` (ber) |
+| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms | BER 1e-3 at 24.19 dB in the RTL and 23.94 dB in the model over 13 reads, 0.248 dB apart, every read finds its mark at SYNC_TOL 2 | 0.25 dB | `make test-targets` (ber) |
 | The same gap over 36 reads (15.9 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval, on the RTL before the zero-forcing gain and the tap leak | 0.290 dB, 0.264 to 0.314 dB | 0.25 dB | `make ber-loss` |
 | Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.994 at 23.6 dB, 0.998 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
 | Reads that lose their sync mark at SYNC_TOL 2 (1 at the former reset) | 1.8e-4 (7.1e-3) in the floating-point chain at 23.6 dB, 1.0e-3 (1.0e-2) from the RTL's errors at 24.0 dB | none stated | `make sync-mark` |
@@ -214,15 +214,15 @@ same reasons.
   change.
 - RMS timing jitter at -1,000 ppm is 0.0307 T at 23.6 dB, above the 3 % target
   (`make test-targets`, jitter_minus).
-- The BER target is missed. BER 1e-3 is reached 0.27 dB after the
-  floating-point chain replayed on the same waveforms in `make test-targets`
-  (ber), and 0.290 dB after it, with a 90 % interval of 0.264 to 0.314 dB,
-  over 36 reads in `make ber-loss`. The loss table of that target puts
+- The BER target is met only at the edge. BER 1e-3 is reached 0.248 dB
+  after the floating-point chain replayed on the same waveforms over the 13
+  reads of `make test-targets` (ber), against 0.25 dB. On the RTL before the
+  zero-forcing gain and the tap leak, `make ber-loss` put the gap at
+  0.290 dB, with a 90 % interval of 0.264 to 0.314 dB, over 36 reads. The loss table of that target puts
   0.161 dB on the LMS (the adapted taps walk in reads sampled near
   mid-sample), 0.037 dB on the FIR's tap and output rounding, 0.041 dB on the
   detector and 0.023 dB on the DC trim. LMS_MU from 10 to 15 and a slower
-  data-mode gain do not close it. `make ber-loss` ran on the RTL before the
-  zero-forcing gain and the tap leak.
+  data-mode gain did not close it.
 - The LLRs are nearly hard: 99.8 % of them sit at 31 in the BER cases,
   because the SOVA's 5-bit reliability saturates while the path-metric
   differences have a median of 447. LLR_SCALE cannot lift this, and the
