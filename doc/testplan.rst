@@ -746,17 +746,17 @@ waived      m32, m33
 
 The same verdicts came out of the ``make mutants`` step of the ``make ci``
 run of ``.ci/run`` on a clean clone, pinned to two cores alongside the other
-targets, in 2,398 s. The time per row of that run is given in the following
+targets, in 1,592 s. The time per row of that run is given in the following
 table, with the baseline of each test.
 
 =================  ====  ===============  =============
 Test               Rows  Baseline (s)     Per row (s)
 =================  ====  ===============  =============
-test-top cases     11    351              69 to 205
-unit-outbuf        7     249              50 to 61
-unit-timing        6     74               65 to 71
-unit-sova-ref      2     192              102 to 132
-equiv              4     none             2 to 28
+test-top cases     11    84               69 to 79
+unit-outbuf        7     52               28 to 53
+unit-timing        6     54               54 to 57
+unit-sova-ref      2     127              109
+equiv              4     none             2 to 20
 =================  ====  ===============  =============
 
 Every copy of a top-level row spends most of its time building the

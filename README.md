@@ -89,7 +89,7 @@ with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
 
 `.ci/run` on a clean clone, pinned to two cores (`taskset -c 0,1`), took
-48 minutes of wall-clock time and 80 minutes of processor time. On the
+33 minutes of wall-clock time and 66 minutes of processor time. On the
 8-core build machine `make ci` is expected to take about 15 minutes, but
 this was not measured.
 
