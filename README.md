@@ -150,7 +150,8 @@ reaches BER 1e-3 with ideal timing.
 | The same at P = 4 | 85 and 85 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0291 T, 0.0251 T and 0.0307 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
 | Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms | BER 1e-3 at 24.19 dB in the RTL and 23.94 dB in the model over 13 reads, 0.248 dB apart, every read finds its mark at SYNC_TOL 2 | 0.25 dB | `make test-targets` (ber) |
-| The same gap over 36 reads (15.9 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval, on the RTL before the zero-forcing gain and the tap leak | 0.290 dB, 0.264 to 0.314 dB | 0.25 dB | `make ber-loss` |
+| The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors | 0.333 dB, 0.301 to 0.363 dB | 0.25 dB | `make ber-loss` |
+| Timing lock at 24.5, 25 and 26 dB, 100 reads at each offset | 69 and 66, 68 and 69, 73 and 72 of 100 reads locked | 99 of 100 at some SNR | `make test-lock-snr` |
 | Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.994 at 23.6 dB, 0.998 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
 | Reads that lose their sync mark at SYNC_TOL 2 (1 at the former reset) | 1.8e-4 (7.1e-3) in the floating-point chain at 23.6 dB, 1.0e-3 (1.0e-2) from the RTL's errors at 24.0 dB | none stated | `make sync-mark` |
 | Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 7 LSB, phase drift at most 0.0103 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
@@ -209,19 +210,20 @@ same reasons.
   correction of the loop arrives 144 bits after the jump. The reset gains
   and gear start were chosen by slips first, which cost 9 and 13 locked
   reads against the former setting. `make test-lock-snr` finds no SNR of
-  24.5, 25 and 26 dB at which 99 of 100 reads lock: 75 and 74, 77 and 74,
-  80 and 83 reads, on the RTL before the zero-forcing gain and the gear
-  change.
+  24.5, 25 and 26 dB at which 99 of 100 reads lock: 69 and 66, 68 and 69,
+  73 and 72 reads at +1,000 and -1,000 ppm. The lock figure is therefore
+  not reached below 26 dB.
 - RMS timing jitter at -1,000 ppm is 0.0307 T at 23.6 dB, above the 3 % target
   (`make test-targets`, jitter_minus).
-- The BER target is met only at the edge. BER 1e-3 is reached 0.248 dB
-  after the floating-point chain replayed on the same waveforms over the 13
-  reads of `make test-targets` (ber), against 0.25 dB. On the RTL before the
-  zero-forcing gain and the tap leak, `make ber-loss` put the gap at
-  0.290 dB, with a 90 % interval of 0.264 to 0.314 dB, over 36 reads. The loss table of that target puts
-  0.161 dB on the LMS (the adapted taps walk in reads sampled near
-  mid-sample), 0.037 dB on the FIR's tap and output rounding, 0.041 dB on the
-  detector and 0.023 dB on the DC trim. LMS_MU from 10 to 15 and a slower
+- The BER target is missed. Over the 36 reads of `make ber-loss` the RTL
+  reaches BER 1e-3 0.333 dB after the floating-point chain replayed on the
+  same waveforms, with a 90 % interval of 0.301 to 0.363 dB, against
+  0.25 dB. The 13 reads of the BER check in `make test-targets` give
+  0.248 dB, so that check passes while the target is missed. The loss table
+  puts 0.170 dB on the LMS (the adapted taps walk in reads sampled near
+  mid-sample), 0.054 dB on the FIR's tap and output rounding, 0.067 dB on the
+  detector and 0.015 dB on the DC trim. The zero-forcing gain and the tap
+  leak raised the gap from 0.290 dB. LMS_MU from 10 to 15 and a slower
   data-mode gain did not close it.
 - The LLRs are nearly hard: 99.8 % of them sit at 31 in the BER cases,
   because the SOVA's 5-bit reliability saturates while the path-metric
