@@ -127,9 +127,11 @@ synth:
 	  WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(FLOW_JOBS) SYNTH_HIERARCHICAL=1 synth
 	awk -f syn/cells.awk $(SYNTH_REPORTS)/synth_stat.txt | tee $(SYNTH_DIR)/cells.txt
 	grep -q '^  u_sova ' $(SYNTH_DIR)/cells.txt
+	! grep -q 'missing from the netlist' $(SYNTH_DIR)/cells.txt
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RFL_SYNTH_RESULTS=$(SYNTH_RESULTS) \
 	  RFL_RECURSIONS='$(RECURSIONS)' sta -no_init -exit syn/sta.tcl | \
 	  grep -v 'Warning 1212\|Warning 1111' | tee $(SYNTH_DIR)/sta.log
+	grep -q '^worst slack per unit, BC' $(SYNTH_DIR)/sta.log
 	grep -q '^clock gate hold  BC' $(SYNTH_DIR)/sta.log
 	grep -q '^crossing pclk to clk' $(SYNTH_DIR)/sta.log
 	! grep -q '^FAIL' $(SYNTH_DIR)/sta.log

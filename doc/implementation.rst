@@ -83,7 +83,11 @@ checks recovery and removal at the unit's flops.
 
 The figures below were measured by ``make synth`` at the default build, before
 placement, with ideal clocks and no wire load. Cell counts leave out the
-macros, which are listed on their own.
+macros, which are listed on their own. ``make synth`` writes the cells of
+each unit against its area budget to ``cells.txt`` and the timing to
+``sta.log``, both in its build folder. It fails when a unit is missing from
+the netlist, when a setup slack at the slow corner, a clock-gate check or a
+crossing bound is negative, or when a section of the report is missing.
 
 The figures are listed in the following table. Slacks are at the slow corner
 unless the row names the fast one.
@@ -91,37 +95,47 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          541,700
+cells, whole block                          539,200
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +868.4 ps, SOVA branch metrics (``u_bm``)
-recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,269.5, +1,294.2, +1,219.9 and
+worst setup slack                           +814.2 ps, SOVA branch metrics (``u_bm``)
+worst setup slack, fast corner              +1,309.3 ps, sequencer ``reads_finished_o``
+recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,264.4, +1,295.1, +1,165.4 and
 output buffer pointers                      +1,851.7 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
-clock gate enable, setup                    +1,668.5 ps, +2,182.3 ps at the fast corner
+clock gate enable, setup                    +1,660.9 ps, +2,179.6 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
 worst crossing, ``clk`` to ``pclk``         +2,333.0 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,596.7 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,650.8 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 ==========================================  ==================================================
 
-The cells and the worst setup slack of each unit are given below.
+The budget of each unit is set in section 9 of the Riffle-RDC Interface
+Datasheet, and a unit more than 10 % over it carries the reason in its
+microarchitecture note. The cells and the worst setup slack of each unit at
+both corners are given below, with the worst endpoint at the slow corner.
 
-===============  ========  ==========  =================================================
-Unit             Cells     Slack (ps)  Worst endpoint
-===============  ========  ==========  =================================================
-frontend         17,471    +1,312.1    ``part_low_q``
-timing           72,889    +1,166.3    zero-phase start ``rho_q``
-equalizer        74,940    +994.7      product pad register
-SOVA             345,530   +868.4      branch metric ``error_q`` of an engine
-framer           4,311     +983.2      ``sector_left_q``
-output buffer    8,034     +1,180.1    prefetch data
-registers        11,546    +1,206.2    counters
-sequencer        5,638     +926.2      ``reads_finished_o``
-top level        1,341
-ports                      +1,610.8    ``axis_req_o``
-===============  ========  ==========  =================================================
+===============  ========  ========  =======  ========  ========  ==================================
+Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
+===============  ========  ========  =======  ========  ========  ==================================
+frontend         16,184    17,089    +5.6 %   +1,255.7  +1,743.7  ``agc_level_square_q``
+timing           64,406    76,415    +18.6 %  +993.2    +1,780.2  phase detector ``prod_b_q``
+equalizer        75,287    74,794    -0.7 %   +933.5    +1,743.4  product pad register
+SOVA             343,925   340,214   -1.1 %   +814.2    +1,725.5  branch metric ``error_q`` of an
+                                                                  engine
+framer           4,300     4,229     -1.7 %   +1,091.1  +1,828.8  ``op_valid_q``
+output buffer    8,000     8,031     +0.4 %   +1,219.7  +1,496.3  prefetch data
+registers        11,500    11,518    +0.2 %   +1,199.7  +1,489.7  counters
+sequencer        5,700     5,569     -2.3 %   +833.3    +1,309.3  ``reads_finished_o``
+top level                  1,341
+ports                                         +1,611.3  +1,686.5  ``axis_req_o``
+total            530,646   539,200   +1.6 %
+===============  ========  ========  =======  ========  ========  ==================================
+
+The timing unit is the only unit past its budget by more than 10 %, with the
+reason in section 7 of the Riffle-RDC Timing Recovery Unit note. The budgets of
+the four smaller units are the rounded figures of the datasheet.
 
 4. Layout
 =========

@@ -455,9 +455,34 @@ With the present reset gains (LOOP_GAINS 0x9765) the lock cases give 70 and
 7. Area
 =======
 
-The timing unit synthesizes to 72,889 cells (``make synth``), 13 % over its
+The timing unit synthesizes to 76,415 cells (``make synth``), 18.6 % over its
 budget of 64,406 cells, the count of the first complete synthesis. The
-growth comes from the zero-phase start's least-squares solve (its constant
-tables, chunk products and 32-bit sums) and from the delay line into the
-interpolator, which grew from 11 to 16 words to cover the longer solve. Both
-were needed to remove the preset error that slipped reads at 30 dB.
+growth comes from three parts, each needed to remove a failure seen in
+simulation:
+
+* the zero-phase start's least-squares solve (its constant tables, chunk
+  products and 32-bit sums), which removed the preset error that slipped
+  reads at 30 dB,
+* the delay line into the interpolator, which grew from 11 to 16 words to
+  cover the longer solve,
+* the phase detector's tie rule (four level magnitudes, and in each lane two
+  absolute values, a difference, five compares and a decision multiplexer),
+  which removed the slips of long reads at a frequency offset. It added
+  3,526 cells, the difference between the runs before and after it.
+
+The cells of each submodule are given in the following table.
+
+=========================  ========
+Submodule                  Cells
+=========================  ========
+Farrow (``u_horner``)      23,300
+zero-phase start           19,225
+of which CORDIC            5,774
+phase detector             12,131
+sub-filters                9,011
+NCO                        5,418
+repacker                   2,748
+loop filter                2,164
+unit top level             2,418
+total                      76,415
+=========================  ========

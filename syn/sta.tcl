@@ -55,26 +55,31 @@ puts "worst setup slack, slow corner"
 report_worst_slack -max
 report_tns -max
 report_checks -path_delay max -scenes WC -format end -group_path_count 5
+puts "worst setup slack, fast corner"
+report_checks -path_delay max -scenes BC -format end -group_path_count 5
 
-# Worst setup slack per unit
-set paths [find_timing_paths -path_delay max -scenes WC -group_path_count 50000 \
-  -endpoint_path_count 1 -sort_by_slack]
-array set worst {}
-foreach path $paths {
-  set name [get_full_name [get_property $path endpoint]]
-  set unit [lindex [split $name "/."] 0]
-  if {![string match u_* $unit]} {
-    set unit ports
+# Worst setup slack per unit at each corner
+foreach corner {WC BC} {
+  set paths [find_timing_paths -path_delay max -scenes $corner -group_path_count 50000 \
+    -endpoint_path_count 1 -sort_by_slack]
+  array unset worst
+  array unset where
+  foreach path $paths {
+    set name [get_full_name [get_property $path endpoint]]
+    set unit [lindex [split $name "/."] 0]
+    if {![string match u_* $unit]} {
+      set unit ports
+    }
+    set slack [get_property $path slack]
+    if {![info exists worst($unit)] || $slack < $worst($unit)} {
+      set worst($unit) $slack
+      set where($unit) $name
+    }
   }
-  set slack [get_property $path slack]
-  if {![info exists worst($unit)] || $slack < $worst($unit)} {
-    set worst($unit) $slack
-    set where($unit) $name
+  puts "worst slack per unit, $corner (ps)"
+  foreach unit [lsort [array names worst]] {
+    puts [format "  %-16s %8.1f  %s" $unit $worst($unit) $where($unit)]
   }
-}
-puts "worst slack per unit (ps)"
-foreach unit [lsort [array names worst]] {
-  puts [format "  %-16s %8.1f  %s" $unit $worst($unit) $where($unit)]
 }
 report_checks -path_delay max -scenes WC -format full -fields {fanout capacitance}
 
