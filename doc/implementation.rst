@@ -95,7 +95,7 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          539,200
+cells, whole block                          539,150
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
 worst setup slack                           +814.2 ps, SOVA branch metrics (``u_bm``)
@@ -122,20 +122,22 @@ Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint
 frontend         16,184    17,089    +5.6 %   +1,255.7  +1,743.7  ``agc_level_square_q``
 timing           64,406    76,415    +18.6 %  +993.2    +1,780.2  phase detector ``prod_b_q``
 equalizer        75,287    74,794    -0.7 %   +933.5    +1,743.4  product pad register
-SOVA             343,925   340,214   -1.1 %   +814.2    +1,725.5  branch metric ``error_q`` of an
+SOVA             343,925   340,173   -1.1 %   +814.2    +1,725.5  branch metric ``error_q`` of an
                                                                   engine
 framer           4,300     4,229     -1.7 %   +1,091.1  +1,828.8  ``op_valid_q``
-output buffer    8,000     8,031     +0.4 %   +1,219.7  +1,496.3  prefetch data
+output buffer    8,000     8,022     +0.3 %   +1,219.7  +1,496.3  prefetch data
 registers        11,500    11,518    +0.2 %   +1,199.7  +1,489.7  counters
 sequencer        5,700     5,569     -2.3 %   +833.3    +1,309.3  ``reads_finished_o``
 top level                  1,341
 ports                                         +1,611.3  +1,686.5  ``axis_req_o``
-total            530,646   539,200   +1.6 %
+total            530,646   539,150   +1.6 %
 ===============  ========  ========  =======  ========  ========  ==================================
 
 The timing unit is the only unit past its budget by more than 10 %, with the
 reason in section 7 of the Riffle-RDC Timing Recovery Unit note. The budgets of
-the four smaller units are the rounded figures of the datasheet.
+the four smaller units are the rounded figures of the datasheet. The counts
+leave out the 50 macros (41 in the SOVA, 9 in the output buffer), which the
+earlier counts of ``make synth`` included as cells.
 
 4. Layout
 =========

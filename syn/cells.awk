@@ -3,7 +3,8 @@
 # =============================================================================
 
 # The hierarchy section lists each module's own cells, so a unit is the sum
-# of the modules below its instance
+# of the modules below its instance. Macros are counted there as cells, so
+# each module's macros, listed in its own section, are taken off.
 BEGIN {
   # Area budgets of the Interface Datasheet, section 9. The four largest are
   # the exact counts of the first complete synthesis, the rest its rounded
@@ -20,17 +21,22 @@ BEGIN {
   margin                = 0.10
 }
 
-/=== design hierarchy ===/ { on = 1 }
+/^=== .* ===$/ { module = $2 }
+/=== design hierarchy ===/ { on = 1; summary = 1 }
 on && / wires$/ { on = 0 }
-on && $3 == "rfl_rdc" { top = $1 }
+!summary && $3 ~ /^fake/ && $1 ~ /^[0-9]+$/ {
+  own_macros[module] += $1
+  macros[$3] += $1
+  macro_total += $1
+}
+on && $3 == "rfl_rdc" { top = $1 - macro_total }
 on && $3 ~ /\$rfl_rdc\.u_/ {
   path = $3
   sub(/.*\$rfl_rdc\./, "", path)
   split(path, part, ".")
-  cells[part[1]] += $1
-  total += $1
+  cells[part[1]] += $1 - own_macros[$3]
+  total += $1 - own_macros[$3]
 }
-$3 ~ /^fake/ && $1 ~ /^[0-9]+$/ { macros[$3] = $1 }
 
 function row(name, count, limit) {
   if (limit == "") return sprintf("  %-20s %8d", name, count)
