@@ -210,8 +210,17 @@ in detailed placement with DPL-0036. The cause was not looked into.
 The netlist written by ``make synth`` is simulated at zero delay with the
 platform's RVT cell models (``verilog/stdcell``, with ``empty.v``) and the
 macro models of the testbench. The netlist is taken from the synthesis
-results in the build folder, or from ``GLS_NETLIST``, and both targets stop
-with a message when it is missing. Neither target is part of ``make ci``.
+results in the build folder, or from ``GLS_NETLIST``, and every target stops
+with a message when it is missing. The targets are listed in the following
+table. None of them is part of ``make ci``.
+
+==================  ==========================================  ==============
+Target              Run                                         Simulator
+==================  ==========================================  ==============
+``make gls-reset``  whole netlist from X through reset          Icarus Verilog
+``make gls-test``   ``main_4k`` with eight units as gates       Verilator
+``make gls-top``    ``main_4k`` on the whole netlist            Verilator
+==================  ==========================================  ==============
 
 5.1 Reset from X
 ----------------
@@ -239,29 +248,29 @@ control     ``tvalid``, ``tlast``, ``tuser[3:0]``, ``pready``,        known, res
 data        ``tdata`` (48 bits), ``prdata`` (32 bits)                 reported
 ==========  ========================================================  ================
 
-The results of ``make gls-reset`` on the present netlist are given in the
-following table.
+The results of ``make gls-reset`` on the netlist of section 3 are given in
+the following table.
 
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             541,700 standard cells and 50 macros, whole block
+cells simulated                             539,150 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             88 s, 5.9 GB
-run                                         124 s, 2.1 GB
+compile, Icarus                             77 s, 5.8 GB
+run                                         147 s, 2.1 GB
 result                                      passes
 ==========================================  ==================================================
 
 With ``rst_ni`` held unknown instead of asserted, the same bench reports
 ``tvalid``, ``tlast`` and ``tuser`` unknown on every sampled cycle and fails.
 
-5.2 One top-level case
-----------------------
+5.2 One top-level case on unit netlists
+---------------------------------------
 
 ``make gls-test`` runs one case of the top-level testbench (``GLS_CASE``,
 by default ``main_4k``) in Verilator, built as the tool notes describe for a
@@ -276,21 +285,29 @@ shell of the same name, parameters and struct ports under ``dv/gls/units``,
 which holds the unit's module from the hierarchical netlist. The netlist
 modules are cut out by ``syn/gls_units.awk``. The units run as gates by
 default are listed in the following table, with the cell counts of the
-netlist.
+netlist of section 3.
 
 =======================  ==========  ===========================================
 Unit (``GLS_UNITS``)     Cells       Note
 =======================  ==========  ===========================================
-``rfl_frontend``         17,471
-``rfl_equalizer``        74,940      the FIR output check binds to the shell
-``rfl_framer``           4,311       with ``rfl_framer_sync``
-``rfl_outbuf``           8,025       with ``rfl_ob_data``, 9 fakeram7_2048x39
-``rfl_sequencer``        5,638
-``rfl_regs_file``        7,520
+``rfl_frontend``         17,089      the gain probe binds to the shell
+``rfl_equalizer``        74,794      the FIR output check binds to the shell
+``rfl_framer``           4,229       with ``rfl_framer_sync``
+``rfl_outbuf``           8,022       with ``rfl_ob_data``, 9 fakeram7_2048x39
+``rfl_sequencer``        5,569
+``rfl_regs_file``        7,492
 ``rfl_regs_counters``    1,095
 ``rfl_regs_snapshot``    2,931
-total                    121,931
+total                    121,221
 =======================  ==========  ===========================================
+
+The testbench's FIR output check reads the trim of each input word
+(``trim_used``) and its gain probe reads the gain accumulator
+(``gain_acc_q``), both inside the RTL. The equalizer shell takes the trim
+from the D inputs of the first stage of the netlist's trim pipeline, and the
+frontend shell takes the gain from the inverted outputs of the accumulator
+flops. Both are hierarchical references to cell names of the netlist, so a
+synthesis that renames those flops stops the build rather than the check.
 
 The timing unit, the SOVA and the top level run as RTL. The timing unit
 stays RTL because the testbench's timing probe binds to its internal
@@ -308,11 +325,53 @@ RTL, run by hand outside the make targets, found the netlist one clock ahead
 on most output bits with the UDP models and no difference with the plain
 models. Icarus runs keep the platform models.
 
-``GLS_UNITS=rfl_rdc`` runs the whole netlist instead, through the shell
-``dv/gls/rfl_rdc_gates.sv`` and with the FIR output check bound to the
-netlist's equalizer module. It has not completed a build (section 5.3).
+The results of ``make gls-test`` on the netlist of section 3 are given in
+the following table.
 
-The results of ``make gls-test`` on the present netlist are given in the
+==========================================  ==================================================
+Figure                                      Result
+==========================================  ==================================================
+case                                        ``main_4k``, seed 4101, one read of 6 sectors of
+                                            4,096 bits
+cells simulated                             121,221 standard cells and 9 macros as gates, the
+                                            rest as RTL
+simulated time                              9,788 ``clk_i`` cycles
+Verilator build                             658 s, 2.6 GB
+case, with planning and waveform            3.3 s, 0.2 GB
+sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
+FIR output check                            6,573 words checked, no lane differs
+result                                      passes
+==========================================  ==================================================
+
+5.3 One top-level case on the whole netlist
+-------------------------------------------
+
+``make gls-top`` runs ``main_4k`` (``GLS_TOP_CASE``) through the same case
+runner on the whole netlist, every unit as gates. The netlist's top is
+renamed and wrapped in the shell ``dv/gls/rfl_rdc_gates.sv``, which keeps the
+name, parameters and struct ports of ``rfl_rdc``.
+
+Before Verilator reads it, Yosys expands every cell instance into the
+expressions of its model inside the unit module that holds it, with the
+combinational models of the platform (their specify blocks and UDP tables
+cut, since neither is used) and the sequential models of section 5.2. The
+unit modules, their port names and the macros stay as they are. With the
+cell instances kept, Verilator had not finished after 23 minutes at 6.5 GB,
+when it was stopped to free memory for the expanded build. Verilator runs
+with ``-O1`` and the C++ is compiled with ``-O0`` on two jobs, under a limit
+of 90 minutes (``GLS_TOP_LIMIT``).
+
+The testbench's timing and gain probes bind to ``rfl_timing`` and
+``rfl_frontend``, which the whole netlist does not contain, so both are left
+out of this run. ``main_4k`` checks nothing that needs them. The FIR output
+check binds to the netlist's equalizer module through
+``dv/gls/rfl_gls_fir_check.sv``, which feeds it from the equalizer's ports
+alone. The trim of an input word leaves on ``trim_o`` 5 clocks after the
+word enters, so the input words are delayed by 5 clocks to meet their trim.
+This adapter was checked beside the testbench's own check on the RTL, where
+``main_4k`` passed with neither check finding a difference.
+
+The results of ``make gls-top`` on the netlist of section 3 are given in the
 following table.
 
 ==========================================  ==================================================
@@ -320,24 +379,30 @@ Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             121,931 standard cells and 9 macros as gates, the
-                                            rest as RTL
+cells simulated                             539,150 standard cells and 50 macros, whole block
 simulated time                              9,788 ``clk_i`` cycles
-Verilator build                             1,204 s, 2.6 GB
-run, with planning and waveform             6.7 s, 0.2 GB
+cell expansion, Yosys                       323 s, 7.4 GB
+Verilator build                             1,000 s, 8.9 GB (elaboration 139 s, conversion
+                                            540 s, C++ 257 s)
+case, with planning and waveform            81 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
-FIR output check                            6,578 words checked, no lane differs
+FIR output check                            6,603 words checked, no lane differs
+timing and gain probes                      not bound
 result                                      passes
 ==========================================  ==================================================
 
-5.3 Not run
+A first build of this netlist with the FIR output check connected to no trim
+failed the check on every lane of every word while the sectors came out
+right, which shows that the check reaches the netlist's outputs.
+
+5.4 Not run
 -----------
 
 The following were not run.
 
-* The whole block in Verilator (``GLS_UNITS=rfl_rdc``). With the platform
-  cell models Verilator ran for 15 minutes at 7.1 GB without finishing
-  elaboration and was stopped. It has not been tried with the plain models.
-* The timing unit and the SOVA as gates in a top-level case.
+* The whole netlist in Verilator with its cell instances kept, past the 23
+  minutes above.
+* A top-level case with the timing probe on gates, and any case that needs
+  it (lock, jitter and slip figures).
 * Any case other than ``main_4k``, and any build other than the default.
 * Simulation with delays (SDF) and simulation of a routed netlist.

@@ -31,7 +31,7 @@ GLS_FLAT_V    := $(GLS_DIR)/rfl_rdc_flat.v
 GLS_COMB_V    := $(GLS_DIR)/comb_cells.v
 GLS_RTL       := $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GLS_UNITS))),$(shell cat $(RTL_F)))
 GLS_SOURCES   := $(if $(GLS_WHOLE), \
-                   $(GLS_PKGS) dv/gls/rfl_rdc_gates.sv dv/gls/rfl_gls_bind.sv \
+                   $(GLS_PKGS) dv/gls/rfl_rdc_gates.sv dv/gls/rfl_gls_fir_check.sv dv/gls/rfl_gls_bind.sv \
                    $(if $(GLS_FLAT),$(GLS_FLAT_V),$(GLS_TOP_V)), \
                    $(GLS_RTL) $(foreach u,$(GLS_UNITS),dv/gls/units/$(u)_gates.sv) $(GLS_UNITS_V))
 GLS_BUILD_CELLS = $(if $(and $(GLS_WHOLE),$(GLS_FLAT)),,$(GLS_VL_CELLS))
@@ -137,11 +137,14 @@ gls-test: gls-netlist $(GLS_TB_BIN)
 # The whole netlist keeps the unit modules under their netlist names, so the
 # testbench's timing and gain probes, which bind to rfl_timing and
 # rfl_frontend, find no instance and are left out. The case checks nothing
-# that needs them. The build is stopped after GLS_TOP_LIMIT seconds.
+# that needs them. Verilator builds the netlist with its cells expanded
+# (GLS_FLAT), because with the cell instances kept it had not finished
+# after 23 minutes. The build is stopped after GLS_TOP_LIMIT
+# seconds.
 GLS_TOP_CASE   ?= main_4k
 GLS_TOP_LIMIT  ?= 5400
 GLS_TOP_VFLAGS ?= -O1 -CFLAGS -O0 --verilate-jobs 2 --stats
 
 gls-top: gls-netlist
-	@$(MAKE) --no-print-directory gls-test GLS_UNITS=rfl_rdc GLS_CASE=$(GLS_TOP_CASE) \
-	  GLS_FLAT=$(GLS_FLAT) GLS_LIMIT=$(GLS_TOP_LIMIT) GLS_VFLAGS='$(GLS_TOP_VFLAGS)'
+	@$(MAKE) --no-print-directory gls-test GLS_UNITS=rfl_rdc GLS_FLAT=1 GLS_CASE=$(GLS_TOP_CASE) \
+	  GLS_LIMIT=$(GLS_TOP_LIMIT) GLS_VFLAGS='$(GLS_TOP_VFLAGS)'

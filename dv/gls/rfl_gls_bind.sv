@@ -3,9 +3,9 @@
 // =============================================================================
 
 // The netlist keeps the equalizer as its own module with the RTL port names,
-// so the testbench FIR check binds to it as it does to rfl_equalizer. The
-// netlist is the default build (8 lanes, 12 taps).
-bind \rfl_equalizer$rfl_rdc.u_equalizer  rfl_tb_fir_check #(
+// so the FIR check binds to it through its ports. The netlist is the default
+// build (8 lanes, 12 taps).
+bind \rfl_equalizer$rfl_rdc.u_equalizer  rfl_gls_fir_check #(
   .Lanes(8),
   .Taps (12)
 ) u_fir_check (
@@ -13,6 +13,7 @@ bind \rfl_equalizer$rfl_rdc.u_equalizer  rfl_tb_fir_check #(
   .rst_ni (rst_ni),
   .valid_i(valid_i),
   .data_i (data_i),
+  .trim_o (trim_o),
   .valid_o(valid_o),
   .y_o    (y_o),
   .taps_o (taps_o)

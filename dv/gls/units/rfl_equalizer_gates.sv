@@ -19,7 +19,8 @@ module rfl_equalizer
     output logic         [Cfg.lanes-1:0][     YWidth-1:0] yhat_o,
     output logic         [Cfg.lanes-1:0][     YWidth-1:0] err_o,
     output rfl_side_t                                     side_o,
-    output logic         [  MaxTaps-1:0][   TapWidth-1:0] taps_o
+    output logic         [  MaxTaps-1:0][   TapWidth-1:0] taps_o,
+    output logic         [TrimWidth-1:0]                  trim_o
 );
 
   \rfl_equalizer$rfl_rdc.u_equalizer u_netlist (
@@ -35,8 +36,38 @@ module rfl_equalizer
       .yhat_o  (yhat_o),
       .err_o   (err_o),
       .side_o  (side_o),
-      .taps_o  (taps_o)
+      .taps_o  (taps_o),
+      .trim_o  (trim_o)
   );
+
+  // ===========================================================================
+  // Trim of the input word
+  // ===========================================================================
+
+  // The testbench's FIR check reads trim_used inside the equalizer. The
+  // netlist keeps it only as the D inputs of the first trim pipeline stage.
+  logic [TrimWidth-1:0] trim_used;
+
+  assign trim_used[0]  = u_netlist.\trim_pipe_q[0]$_DFF_P_ .D;
+  assign trim_used[1]  = u_netlist.\trim_pipe_q[1]$_DFF_P_ .D;
+  assign trim_used[2]  = u_netlist.\trim_pipe_q[2]$_DFF_P_ .D;
+  assign trim_used[3]  = u_netlist.\trim_pipe_q[3]$_DFF_P_ .D;
+  assign trim_used[4]  = u_netlist.\trim_pipe_q[4]$_DFF_P_ .D;
+  assign trim_used[5]  = u_netlist.\trim_pipe_q[5]$_DFF_P_ .D;
+  assign trim_used[6]  = u_netlist.\trim_pipe_q[6]$_DFF_P_ .D;
+  assign trim_used[7]  = u_netlist.\trim_pipe_q[7]$_DFF_P_ .D;
+  assign trim_used[8]  = u_netlist.\trim_pipe_q[8]$_DFF_P_ .D;
+  assign trim_used[9]  = u_netlist.\trim_pipe_q[9]$_DFF_P_ .D;
+  assign trim_used[10] = u_netlist.\trim_pipe_q[10]$_DFF_P_ .D;
+  assign trim_used[11] = u_netlist.\trim_pipe_q[11]$_DFF_P_ .D;
+  assign trim_used[12] = u_netlist.\trim_pipe_q[12]$_DFF_P_ .D;
+  assign trim_used[13] = u_netlist.\trim_pipe_q[13]$_DFF_P_ .D;
+  assign trim_used[14] = u_netlist.\trim_pipe_q[14]$_DFF_P_ .D;
+  assign trim_used[15] = u_netlist.\trim_pipe_q[15]$_DFF_P_ .D;
+
+  // ===========================================================================
+  // Build check
+  // ===========================================================================
 
   initial begin
     assert (Cfg == RflCfgDefault)
