@@ -162,7 +162,7 @@ pnr:
 # Gate-level runs of the synthesized netlist (outside CI)
 # =============================================================================
 
-.PHONY: gls-reset gls-test
+.PHONY: gls-reset gls-test gls-top
 include syn/gls.mk
 
 # =============================================================================

@@ -40,7 +40,7 @@ GLS_MACRO_LIBS  = $(foreach m,fakeram7_2048x39 fakeregfile_32x46 fakeregfile_128
 
 .PHONY: gls gls-netlist gls-top
 
-gls: gls-reset gls-test
+gls: gls-reset gls-test gls-top
 
 gls-netlist:
 	@test -s $(GLS_NETLIST) || \
