@@ -361,9 +361,10 @@ when it was stopped to free memory for the expanded build. Verilator runs
 with ``-O1`` and the C++ is compiled with ``-O0`` on two jobs, under a limit
 of 90 minutes (``GLS_TOP_LIMIT``).
 
-The testbench's timing and gain probes bind to ``rfl_timing`` and
-``rfl_frontend``, which the whole netlist does not contain, so both are left
-out of this run. ``main_4k`` checks nothing that needs them. The FIR output
+The testbench's timing, gain and sync-mark probes bind to ``rfl_timing``,
+``rfl_frontend`` and ``rfl_framer``, which the whole netlist does not
+contain, so all three are left out of this run. ``main_4k`` checks nothing
+that needs them. The FIR output
 check binds to the netlist's equalizer module through
 ``dv/gls/rfl_gls_fir_check.sv``, which feeds it from the equalizer's ports
 alone. The trim of an input word leaves on ``trim_o`` 5 clocks after the
@@ -387,7 +388,7 @@ Verilator build                             1,000 s, 8.9 GB (elaboration 139 s, 
 case, with planning and waveform            81 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
 FIR output check                            6,603 words checked, no lane differs
-timing and gain probes                      not bound
+timing, gain and sync-mark probes           not bound
 result                                      passes
 ==========================================  ==================================================
 

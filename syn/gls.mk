@@ -135,9 +135,9 @@ gls-test: gls-netlist $(GLS_TB_BIN)
 # =============================================================================
 
 # The whole netlist keeps the unit modules under their netlist names, so the
-# testbench's timing and gain probes, which bind to rfl_timing and
-# rfl_frontend, find no instance and are left out. The case checks nothing
-# that needs them. Verilator builds the netlist with its cells expanded
+# testbench's timing, gain and mark probes, which bind to rfl_timing,
+# rfl_frontend and rfl_framer, find no instance and are left out. The case
+# checks nothing that needs them. Verilator builds the netlist with its cells expanded
 # (GLS_FLAT), because with the cell instances kept it had not finished
 # after 23 minutes. The build is stopped after GLS_TOP_LIMIT
 # seconds.
