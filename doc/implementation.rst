@@ -95,19 +95,19 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          539,150
+cells, whole block                          541,798
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +814.2 ps, SOVA branch metrics (``u_bm``)
-worst setup slack, fast corner              +1,309.3 ps, sequencer ``reads_finished_o``
-recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,264.4, +1,295.1, +1,165.4 and
+worst setup slack                           +845.7 ps, SOVA branch metrics (``u_bm``)
+worst setup slack, fast corner              +1,377.3 ps, sequencer ``reads_finished_o``
+recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,264.0, +1,293.7, +1,096.7 and
 output buffer pointers                      +1,851.7 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
-clock gate enable, setup                    +1,660.9 ps, +2,179.6 ps at the fast corner
+clock gate enable, setup                    +1,660.1 ps, +2,179.3 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
 worst crossing, ``clk`` to ``pclk``         +2,333.0 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,650.8 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,626.2 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 ==========================================  ==================================================
 
@@ -119,18 +119,18 @@ both corners are given below, with the worst endpoint at the slow corner.
 ===============  ========  ========  =======  ========  ========  ==================================
 Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
 ===============  ========  ========  =======  ========  ========  ==================================
-frontend         16,184    17,089    +5.6 %   +1,255.7  +1,743.7  ``agc_level_square_q``
-timing           64,406    76,415    +18.6 %  +993.2    +1,780.2  phase detector ``prod_b_q``
-equalizer        75,287    74,794    -0.7 %   +933.5    +1,743.4  product pad register
-SOVA             343,925   340,173   -1.1 %   +814.2    +1,725.5  branch metric ``error_q`` of an
+frontend         16,184    17,361    +7.3 %   +1,265.7  +1,743.7  ``agc_error_q``
+timing           64,406    75,887    +17.8 %  +966.8    +1,764.6  phase detector ``prod_a_q``
+equalizer        75,287    77,209    +2.6 %   +905.3    +1,730.7  product pad register
+SOVA             343,925   340,689   -0.9 %   +845.7    +1,742.5  branch metric ``error_q`` of an
                                                                   engine
-framer           4,300     4,229     -1.7 %   +1,091.1  +1,828.8  ``op_valid_q``
-output buffer    8,000     8,022     +0.3 %   +1,219.7  +1,496.3  prefetch data
-registers        11,500    11,518    +0.2 %   +1,199.7  +1,489.7  counters
-sequencer        5,700     5,569     -2.3 %   +833.3    +1,309.3  ``reads_finished_o``
+framer           4,300     4,248     -1.2 %   +1,083.2  +1,820.0  ``sector_left_q``
+output buffer    8,000     7,917     -1.0 %   +1,149.5  +1,464.6  prefetch data
+registers        11,500    11,522    +0.2 %   +1,188.6  +1,478.2  descriptor FIFO read pointer
+sequencer        5,700     5,624     -1.3 %   +966.1    +1,377.3  ``reads_finished_o``
 top level                  1,341
-ports                                         +1,611.3  +1,686.5  ``axis_req_o``
-total            530,646   539,150   +1.6 %
+ports                                         +1,598.4  +1,679.9  ``axis_req_o``
+total            530,646   541,798   +2.1 %
 ===============  ========  ========  =======  ========  ========  ==================================
 
 The timing unit is the only unit past its budget by more than 10 %, with the
@@ -254,15 +254,15 @@ the following table.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             539,150 standard cells and 50 macros, whole block
+cells simulated                             541,798 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             77 s, 5.8 GB
-run                                         147 s, 2.1 GB
+compile, Icarus                             49 s, 5.9 GB
+run                                         78 s, 2.1 GB
 result                                      passes
 ==========================================  ==================================================
 

@@ -463,7 +463,7 @@ each sign with none slipped at P = 4 (``make test-targets-long``).
 7. Area
 =======
 
-The timing unit synthesizes to 76,415 cells (``make synth``), 18.6 % over its
+The timing unit synthesizes to 75,887 cells (``make synth``), 17.8 % over its
 budget of 64,406 cells, the count of the first complete synthesis. The
 growth comes from three parts, each needed to remove a failure seen in
 simulation:
@@ -484,13 +484,13 @@ The cells of each submodule are given in the following table.
 Submodule                  Cells
 =========================  ========
 Farrow (``u_horner``)      23,300
-zero-phase start           19,225
+zero-phase start           19,346
 of which CORDIC            5,774
-phase detector             12,131
+phase detector             11,652
 sub-filters                9,011
 NCO                        5,418
-repacker                   2,748
+repacker                   2,522
 loop filter                2,164
-unit top level             2,418
-total                      76,415
+unit top level             2,474
+total                      75,887
 =========================  ========
