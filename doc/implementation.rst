@@ -290,15 +290,15 @@ netlist of section 3.
 =======================  ==========  ===========================================
 Unit (``GLS_UNITS``)     Cells       Note
 =======================  ==========  ===========================================
-``rfl_frontend``         17,089      the gain probe binds to the shell
-``rfl_equalizer``        74,794      the FIR output check binds to the shell
-``rfl_framer``           4,229       with ``rfl_framer_sync``
-``rfl_outbuf``           8,022       with ``rfl_ob_data``, 9 fakeram7_2048x39
-``rfl_sequencer``        5,569
-``rfl_regs_file``        7,492
+``rfl_frontend``         17,361      the gain probe binds to the shell
+``rfl_equalizer``        77,209      the FIR output check binds to the shell
+``rfl_framer``           4,248       with ``rfl_framer_sync``
+``rfl_outbuf``           7,917       with ``rfl_ob_data``, 9 fakeram7_2048x39
+``rfl_sequencer``        5,624
+``rfl_regs_file``        7,496
 ``rfl_regs_counters``    1,095
 ``rfl_regs_snapshot``    2,931
-total                    121,221
+total                    123,881
 =======================  ==========  ===========================================
 
 The testbench's FIR output check reads the trim of each input word
@@ -333,13 +333,13 @@ Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             121,221 standard cells and 9 macros as gates, the
+cells simulated                             123,881 standard cells and 9 macros as gates, the
                                             rest as RTL
 simulated time                              9,788 ``clk_i`` cycles
-Verilator build                             658 s, 2.6 GB
-case, with planning and waveform            3.3 s, 0.2 GB
+Verilator build                             621 s, 2.6 GB
+case, with planning and waveform            2.9 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
-FIR output check                            6,573 words checked, no lane differs
+FIR output check                            6,678 words checked, no lane differs
 result                                      passes
 ==========================================  ==================================================
 
@@ -380,21 +380,21 @@ Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             539,150 standard cells and 50 macros, whole block
+cells simulated                             541,798 standard cells and 50 macros, whole block
 simulated time                              9,788 ``clk_i`` cycles
-cell expansion, Yosys                       323 s, 7.4 GB
-Verilator build                             1,000 s, 8.9 GB (elaboration 139 s, conversion
-                                            540 s, C++ 257 s)
-case, with planning and waveform            81 s, 0.2 GB
+cell expansion, Yosys                       212 s, 7.5 GB
+Verilator build                             872 s, 8.9 GB (elaboration 127 s, conversion
+                                            501 s, C++ 195 s)
+case, with planning and waveform            55 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
-FIR output check                            6,603 words checked, no lane differs
+FIR output check                            6,730 words checked, no lane differs
 timing, gain and sync-mark probes           not bound
 result                                      passes
 ==========================================  ==================================================
 
-A first build of this netlist with the FIR output check connected to no trim
-failed the check on every lane of every word while the sectors came out
-right, which shows that the check reaches the netlist's outputs.
+A first build of an earlier netlist with the FIR output check connected to
+no trim failed the check on every lane of every word while the sectors came
+out right, which shows that the check reaches the netlist's outputs.
 
 5.4 Not run
 -----------
