@@ -364,12 +364,12 @@ of 90 minutes (``GLS_TOP_LIMIT``).
 The testbench's timing, gain and sync-mark probes bind to ``rfl_timing``,
 ``rfl_frontend`` and ``rfl_framer``, which the whole netlist does not
 contain, so all three are left out of this run. ``main_4k`` checks nothing
-that needs them. The FIR output
-check binds to the netlist's equalizer module through
-``dv/gls/rfl_gls_fir_check.sv``, which feeds it from the equalizer's ports
-alone. The trim of an input word leaves on ``trim_o`` 5 clocks after the
-word enters, so the input words are delayed by 5 clocks to meet their trim.
-This adapter was checked beside the testbench's own check on the RTL, where
+that needs them. The FIR output check binds to the netlist's equalizer
+module through ``dv/gls/rfl_gls_fir_check.sv``, which feeds it from the
+equalizer's ports alone. The trim of an input word leaves on ``trim_o`` 5
+clocks after the word enters, so the input words are delayed by 5 clocks to
+meet their trim. In a run by hand outside the make targets, this adapter
+was bound to the RTL equalizer beside the testbench's own check, and
 ``main_4k`` passed with neither check finding a difference.
 
 The results of ``make gls-top`` on the netlist of section 3 are given in the
