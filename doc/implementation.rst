@@ -83,7 +83,11 @@ checks recovery and removal at the unit's flops.
 
 The figures below were measured by ``make synth`` at the default build, before
 placement, with ideal clocks and no wire load. Cell counts leave out the
-macros, which are listed on their own.
+macros, which are listed on their own. ``make synth`` writes the cells of
+each unit against its area budget to ``cells.txt`` and the timing to
+``sta.log``, both in its build folder. It fails when a unit is missing from
+the netlist, when a setup slack at the slow corner, a clock-gate check or a
+crossing bound is negative, or when a section of the report is missing.
 
 The figures are listed in the following table. Slacks are at the slow corner
 unless the row names the fast one.
@@ -91,37 +95,49 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          541,700
+cells, whole block                          541,798
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +868.4 ps, SOVA branch metrics (``u_bm``)
-recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,269.5, +1,294.2, +1,219.9 and
+worst setup slack                           +845.7 ps, SOVA branch metrics (``u_bm``)
+worst setup slack, fast corner              +1,377.3 ps, sequencer ``reads_finished_o``
+recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,264.0, +1,293.7, +1,096.7 and
 output buffer pointers                      +1,851.7 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
-clock gate enable, setup                    +1,668.5 ps, +2,182.3 ps at the fast corner
+clock gate enable, setup                    +1,660.1 ps, +2,179.3 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
 worst crossing, ``clk`` to ``pclk``         +2,333.0 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,596.7 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,626.2 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 ==========================================  ==================================================
 
-The cells and the worst setup slack of each unit are given below.
+The budget of each unit is set in section 9 of the Riffle-RDC Interface
+Datasheet, and a unit more than 10 % over it carries the reason in its
+microarchitecture note. The cells and the worst setup slack of each unit at
+both corners are given below, with the worst endpoint at the slow corner.
 
-===============  ========  ==========  =================================================
-Unit             Cells     Slack (ps)  Worst endpoint
-===============  ========  ==========  =================================================
-frontend         17,471    +1,312.1    ``part_low_q``
-timing           72,889    +1,166.3    zero-phase start ``rho_q``
-equalizer        74,940    +994.7      product pad register
-SOVA             345,530   +868.4      branch metric ``error_q`` of an engine
-framer           4,311     +983.2      ``sector_left_q``
-output buffer    8,034     +1,180.1    prefetch data
-registers        11,546    +1,206.2    counters
-sequencer        5,638     +926.2      ``reads_finished_o``
-top level        1,341
-ports                      +1,610.8    ``axis_req_o``
-===============  ========  ==========  =================================================
+===============  ========  ========  =======  ========  ========  ==================================
+Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
+===============  ========  ========  =======  ========  ========  ==================================
+frontend         16,184    17,361    +7.3 %   +1,265.7  +1,743.7  ``agc_error_q``
+timing           64,406    75,887    +17.8 %  +966.8    +1,764.6  phase detector ``prod_a_q``
+equalizer        75,287    77,209    +2.6 %   +905.3    +1,730.7  product pad register
+SOVA             343,925   340,689   -0.9 %   +845.7    +1,742.5  branch metric ``error_q`` of an
+                                                                  engine
+framer           4,300     4,248     -1.2 %   +1,083.2  +1,820.0  ``sector_left_q``
+output buffer    8,000     7,917     -1.0 %   +1,149.5  +1,464.6  prefetch data
+registers        11,500    11,522    +0.2 %   +1,188.6  +1,478.2  descriptor FIFO read pointer
+sequencer        5,700     5,624     -1.3 %   +966.1    +1,377.3  ``reads_finished_o``
+top level                  1,341
+ports                                         +1,598.4  +1,679.9  ``axis_req_o``
+total            530,646   541,798   +2.1 %
+===============  ========  ========  =======  ========  ========  ==================================
+
+The timing unit is the only unit past its budget by more than 10 %, with the
+reason in section 7 of the Riffle-RDC Timing Recovery Unit note. The budgets of
+the four smaller units are the rounded figures of the datasheet. The counts
+leave out the 50 macros (41 in the SOVA, 9 in the output buffer), which the
+earlier counts of ``make synth`` included as cells.
 
 4. Layout
 =========
@@ -194,8 +210,17 @@ in detailed placement with DPL-0036. The cause was not looked into.
 The netlist written by ``make synth`` is simulated at zero delay with the
 platform's RVT cell models (``verilog/stdcell``, with ``empty.v``) and the
 macro models of the testbench. The netlist is taken from the synthesis
-results in the build folder, or from ``GLS_NETLIST``, and both targets stop
-with a message when it is missing. Neither target is part of ``make ci``.
+results in the build folder, or from ``GLS_NETLIST``, and every target stops
+with a message when it is missing. The targets are listed in the following
+table. None of them is part of ``make ci``.
+
+==================  ==========================================  ==============
+Target              Run                                         Simulator
+==================  ==========================================  ==============
+``make gls-reset``  whole netlist from X through reset          Icarus Verilog
+``make gls-test``   ``main_4k`` with eight units as gates       Verilator
+``make gls-top``    ``main_4k`` on the whole netlist            Verilator
+==================  ==========================================  ==============
 
 5.1 Reset from X
 ----------------
@@ -223,29 +248,29 @@ control     ``tvalid``, ``tlast``, ``tuser[3:0]``, ``pready``,        known, res
 data        ``tdata`` (48 bits), ``prdata`` (32 bits)                 reported
 ==========  ========================================================  ================
 
-The results of ``make gls-reset`` on the present netlist are given in the
-following table.
+The results of ``make gls-reset`` on the netlist of section 3 are given in
+the following table.
 
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             541,700 standard cells and 50 macros, whole block
+cells simulated                             541,798 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             88 s, 5.9 GB
-run                                         124 s, 2.1 GB
+compile, Icarus                             49 s, 5.9 GB
+run                                         78 s, 2.1 GB
 result                                      passes
 ==========================================  ==================================================
 
 With ``rst_ni`` held unknown instead of asserted, the same bench reports
 ``tvalid``, ``tlast`` and ``tuser`` unknown on every sampled cycle and fails.
 
-5.2 One top-level case
-----------------------
+5.2 One top-level case on unit netlists
+---------------------------------------
 
 ``make gls-test`` runs one case of the top-level testbench (``GLS_CASE``,
 by default ``main_4k``) in Verilator, built as the tool notes describe for a
@@ -260,21 +285,29 @@ shell of the same name, parameters and struct ports under ``dv/gls/units``,
 which holds the unit's module from the hierarchical netlist. The netlist
 modules are cut out by ``syn/gls_units.awk``. The units run as gates by
 default are listed in the following table, with the cell counts of the
-netlist.
+netlist of section 3.
 
 =======================  ==========  ===========================================
 Unit (``GLS_UNITS``)     Cells       Note
 =======================  ==========  ===========================================
-``rfl_frontend``         17,471
-``rfl_equalizer``        74,940      the FIR output check binds to the shell
-``rfl_framer``           4,311       with ``rfl_framer_sync``
-``rfl_outbuf``           8,025       with ``rfl_ob_data``, 9 fakeram7_2048x39
-``rfl_sequencer``        5,638
-``rfl_regs_file``        7,520
+``rfl_frontend``         17,361      the gain probe binds to the shell
+``rfl_equalizer``        77,209      the FIR output check binds to the shell
+``rfl_framer``           4,248       with ``rfl_framer_sync``
+``rfl_outbuf``           7,917       with ``rfl_ob_data``, 9 fakeram7_2048x39
+``rfl_sequencer``        5,624
+``rfl_regs_file``        7,496
 ``rfl_regs_counters``    1,095
 ``rfl_regs_snapshot``    2,931
-total                    121,931
+total                    123,881
 =======================  ==========  ===========================================
+
+The testbench's FIR output check reads the trim of each input word
+(``trim_used``) and its gain probe reads the gain accumulator
+(``gain_acc_q``), both inside the RTL. The equalizer shell takes the trim
+from the D inputs of the first stage of the netlist's trim pipeline, and the
+frontend shell takes the gain from the inverted outputs of the accumulator
+flops. Both are hierarchical references to cell names of the netlist, so a
+synthesis that renames those flops stops the build rather than the check.
 
 The timing unit, the SOVA and the top level run as RTL. The timing unit
 stays RTL because the testbench's timing probe binds to its internal
@@ -292,11 +325,54 @@ RTL, run by hand outside the make targets, found the netlist one clock ahead
 on most output bits with the UDP models and no difference with the plain
 models. Icarus runs keep the platform models.
 
-``GLS_UNITS=rfl_rdc`` runs the whole netlist instead, through the shell
-``dv/gls/rfl_rdc_gates.sv`` and with the FIR output check bound to the
-netlist's equalizer module. It has not completed a build (section 5.3).
+The results of ``make gls-test`` on the netlist of section 3 are given in
+the following table.
 
-The results of ``make gls-test`` on the present netlist are given in the
+==========================================  ==================================================
+Figure                                      Result
+==========================================  ==================================================
+case                                        ``main_4k``, seed 4101, one read of 6 sectors of
+                                            4,096 bits
+cells simulated                             123,881 standard cells and 9 macros as gates, the
+                                            rest as RTL
+simulated time                              9,788 ``clk_i`` cycles
+Verilator build                             621 s, 2.6 GB
+case, with planning and waveform            2.9 s, 0.2 GB
+sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
+FIR output check                            6,678 words checked, no lane differs
+result                                      passes
+==========================================  ==================================================
+
+5.3 One top-level case on the whole netlist
+-------------------------------------------
+
+``make gls-top`` runs ``main_4k`` (``GLS_TOP_CASE``) through the same case
+runner on the whole netlist, every unit as gates. The netlist's top is
+renamed and wrapped in the shell ``dv/gls/rfl_rdc_gates.sv``, which keeps the
+name, parameters and struct ports of ``rfl_rdc``.
+
+Before Verilator reads it, Yosys expands every cell instance into the
+expressions of its model inside the unit module that holds it, with the
+combinational models of the platform (their specify blocks and UDP tables
+cut, since neither is used) and the sequential models of section 5.2. The
+unit modules, their port names and the macros stay as they are. With the
+cell instances kept, Verilator had not finished after 23 minutes at 6.5 GB,
+when it was stopped to free memory for the expanded build. Verilator runs
+with ``-O1`` and the C++ is compiled with ``-O0`` on two jobs, under a limit
+of 90 minutes (``GLS_TOP_LIMIT``).
+
+The testbench's timing, gain and sync-mark probes bind to ``rfl_timing``,
+``rfl_frontend`` and ``rfl_framer``, which the whole netlist does not
+contain, so all three are left out of this run. ``main_4k`` checks nothing
+that needs them. The FIR output check binds to the netlist's equalizer
+module through ``dv/gls/rfl_gls_fir_check.sv``, which feeds it from the
+equalizer's ports alone. The trim of an input word leaves on ``trim_o`` 5
+clocks after the word enters, so the input words are delayed by 5 clocks to
+meet their trim. In a run by hand outside the make targets, this adapter
+was bound to the RTL equalizer beside the testbench's own check, and
+``main_4k`` passed with neither check finding a difference.
+
+The results of ``make gls-top`` on the netlist of section 3 are given in the
 following table.
 
 ==========================================  ==================================================
@@ -304,24 +380,30 @@ Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             121,931 standard cells and 9 macros as gates, the
-                                            rest as RTL
+cells simulated                             541,798 standard cells and 50 macros, whole block
 simulated time                              9,788 ``clk_i`` cycles
-Verilator build                             1,204 s, 2.6 GB
-run, with planning and waveform             6.7 s, 0.2 GB
+cell expansion, Yosys                       212 s, 7.5 GB
+Verilator build                             872 s, 8.9 GB (elaboration 127 s, conversion
+                                            501 s, C++ 195 s)
+case, with planning and waveform            55 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
-FIR output check                            6,578 words checked, no lane differs
+FIR output check                            6,730 words checked, no lane differs
+timing, gain and sync-mark probes           not bound
 result                                      passes
 ==========================================  ==================================================
 
-5.3 Not run
+A first build of an earlier netlist with the FIR output check connected to
+no trim failed the check on every lane of every word while the sectors came
+out right, which shows that the check reaches the netlist's outputs.
+
+5.4 Not run
 -----------
 
 The following were not run.
 
-* The whole block in Verilator (``GLS_UNITS=rfl_rdc``). With the platform
-  cell models Verilator ran for 15 minutes at 7.1 GB without finishing
-  elaboration and was stopped. It has not been tried with the plain models.
-* The timing unit and the SOVA as gates in a top-level case.
+* The whole netlist in Verilator with its cell instances kept, past the 23
+  minutes above.
+* A top-level case with the timing probe on gates, and any case that needs
+  it (lock, jitter and slip figures).
 * Any case other than ``main_4k``, and any build other than the default.
 * Simulation with delays (SDF) and simulation of a routed netlist.
