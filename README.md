@@ -107,10 +107,11 @@ The following targets run outside `make ci`.
 | `make test-lock-snr` | lock_plus and lock_minus at 24.5, 25 and 26 dB, failing if no SNR locks 99 of 100 reads at both offsets | 600 reads, a measurement |
 | `make sync-mark` | the sync mark's least distance to the windows before it, and the reads lost or misframed at each SYNC_TOL | needs the BER case folders of `make test-targets` |
 | `make ber-loss` | the BER gap over 36 reads with its 90 % interval, and the loss table stage by stage | about 9 minutes of simulation and 25 minutes of analysis on three slots, fails while the gap is over 0.25 dB |
-| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit, slow- and fast-corner timing, clock-gate and clock-crossing checks | about 40 minutes |
+| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | about 40 minutes |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
-| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build takes about 20 minutes |
+| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build takes about 11 minutes |
+| `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 9 GB and about 20 minutes |
 
 ## Parameter builds
 
@@ -172,16 +173,17 @@ reaches BER 1e-3 with ideal timing.
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 57 and 53 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.52 % and 2.38 % of T RMS | below 3 % | `make test-acq` |
 | RTL line and branch coverage over the top-level cases | 96.5 % (629 of 652) and 95.8 % (669 of 698), all 15 cover points of the test plan hit | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted, RTL before the equalizer's DC trim and the detector's tie rule | 541,700 (SOVA 345,530, equalizer 74,940, timing 72,889, frontend 17,471) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
+| ASAP7 cells after synthesis, default build, macros not counted | 541,798 (SOVA 340,689, equalizer 77,209, timing 75,887, frontend 17,361) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
-| Worst setup slack before placement, slow corner, 2,500 ps | +868.4 ps (SOVA branch metrics), every unit positive | 0 or more | `make synth` |
-| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,394.4, +1,269.5, +1,294.2, +1,219.9 and +1,851.7 ps of slack | 0 or more | `make synth` |
-| Clock-gate enables (37 ICGx1 cells) | setup +1,668.5 ps (WC), +2,182.3 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
-| Worst clock-domain crossing against its 2,500 ps bound | +1,596.7 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
+| Worst setup slack before placement, 2,500 ps | +845.7 ps at the slow corner (SOVA branch metrics), +1,377.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
+| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,394.4, +1,264.0, +1,293.7, +1,096.7 and +1,851.7 ps of slack | 0 or more | `make synth` |
+| Clock-gate enables (37 ICGx1 cells) | setup +1,660.1 ps (WC), +2,179.3 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
+| Worst clock-domain crossing against its 2,500 ps bound | +1,626.2 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
 | Layout of the frontend alone, 42 % utilization | every net routed, 0 DRC violations, setup +675.7 ps (WC), +1,279.9 ps (BC), hold +39.0 ps (WC), +29.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Layout of one SOVA engine (26,491 cells), 43 % utilization | every net routed, 0 DRC violations, setup +655.1 ps (WC), +844.8 ps (BC), hold +58.8 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
-| Whole netlist from X in Icarus, 541,700 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
-| main_4k with eight units as gates (121,931 cells and 9 macros) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
+| Whole netlist from X in Icarus, 541,798 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
+| main_4k with eight units as gates (123,881 cells and 9 macros) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
+| main_4k on the whole netlist (541,798 cells and 50 macros), the timing, gain and sync-mark probes not bound | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 24 killed, 4 proved equivalent (m03, m04, m08, m35), 2 waived (m32, m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
@@ -264,27 +266,26 @@ same reasons.
 - The zero-phase start's solve splits one product into two 13 x 6 products
   and uses 32-bit adds, past the plan's one-stage rule of a 10 x 10 multiply
   or two 16-bit adds.
-- The timing unit synthesizes to 72,889 cells, 13 % over its budget of
-  64,406, because of the zero-phase start's least-squares solve and its
-  longer delay line (reason in the timing note, section 7).
-- `make synth`, the layouts and the gate-level runs used the RTL from before
-  the equalizer's DC trim and the phase detector's tie rule, and were not
-  run again. The tie test adds a compare and a multiplexer ahead of the
-  detector's products.
+- The timing unit synthesizes to 75,887 cells, 18 % over its budget of
+  64,406, because of the zero-phase start's least-squares solve, its longer
+  delay line and the phase detector's tie rule (reasons in the timing note,
+  section 7).
 - Layout: the frontend and one SOVA engine have been laid out
   (`make pnr UNIT=rfl_frontend`, `make pnr UNIT=rfl_sova_engine`). The
   output buffer failed in detailed placement (DPL-0036) on its one attempt,
   which was not looked into. The equalizer (76k cells) and the timing unit
   (65k) need more memory than the build machine has, and the framer, register
   file and sequencer were not run. The whole block was not laid out.
-- Gate-level: `make gls-test` runs main_4k with eight units as gates
-  (121,931 of 541,700 cells). The timing unit stays RTL because the
-  testbench's probe binds to its internal signals, and the SOVA was not run
-  as gates. A Verilator build of the whole netlist did not finish
-  elaboration in 15 minutes. Verilator runs use the project's own models of
-  the sequential cells (`dv/gls/rfl_gls_seq_cells.sv`), because with the
-  platform's models the equalizer netlist ran one clock ahead of its RTL.
-  No run used delays (SDF) or a routed netlist.
+- Gate-level: `make gls-top` runs main_4k on the whole netlist only after
+  Yosys has expanded every cell into its logic. A Verilator build with the
+  cell instances kept was stopped at 23 minutes for memory, so whether that
+  form builds is not known. The timing, gain and sync-mark probes bind to RTL
+  module names and are left out of the gate-level runs, so no case that
+  needs them (lock, jitter, BER, gain) has run on gates. Verilator runs use
+  the project's own models of the sequential cells
+  (`dv/gls/rfl_gls_seq_cells.sv`), because with the platform's models the
+  equalizer netlist ran one clock ahead of its RTL. No run used delays (SDF)
+  or a routed netlist.
 - The reset of one FIFO side asserting inside the running side's setup
   window (review finding DR-17) is covered only in part: the edge cases
   sweep the reset over ten clock offsets around a pop, and a zero-delay
