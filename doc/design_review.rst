@@ -54,7 +54,7 @@ DR-8   A descriptor pushed while an aborted read's   data         Without an act
        read that no longer existed
 DR-9   The last U core bits of each SOVA block were  lesser       Window tail of D + U with U = D/2             make unit-sova-ref, no LLR differs at 23.5
        decided on unsettled states                                                                              dB; tolerance in the datasheet
-DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 345,530 cells against
+DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 340,689 cells against
        buffers in enable flops put the SOVA over                  wrappers or clock-gated storage. The first    343,925 + 10 %
        its cell budget                                            budgets were replaced by the figures of the
                                                                   first complete synthesis
@@ -154,8 +154,8 @@ CR-9   The first form of the per-engine address      lesser       The read addre
 CR-10  make test reported the expected failure of    lesser       Expected failures are counted and listed      make test summary
        the acquisition check as a pass, and a case                apart, and a case marked xfail that passes
        marked xfail that passed went unnoticed                    fails its target
-CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   make synth (541,700 cells against 530,646
-       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      + 10 %; timing 13 % over, with its reason)
+CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   make synth (541,798 cells against 530,646
+       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      + 10 %; timing 18 % over, with its reason)
        arithmetic was sized, so every complete                    past its figure by at most 10 % with a
        synthesis missed them                                      reason in its microarchitecture note
 CR-12  Nothing compared the equalizer output with    lesser       Bound FIR checker on the equalizer's ports    make test-top (every case)

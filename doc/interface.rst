@@ -569,27 +569,27 @@ the block. The bottom-up budgets set before the arithmetic was sized
 (240,000 cells in all) were replaced by these figures. A unit may grow past
 its budget by at most 10 % without a reason in its microarchitecture note.
 The table gives the budgets and the count from the OpenROAD flow at the slow
-corner (make synth), macros not counted. The timing unit is 13 % over its
+corner (make synth), macros not counted. The timing unit is 18 % over its
 budget, with the reason in its microarchitecture note.
 
 ===============  ========  ========  ==============================================
 Unit             Budget    make      Main items
                            synth
 ===============  ========  ========  ==============================================
-frontend         16.2k     17.5k     multiplies for gain and power, loops, TA
-timing           64.4k     72.9k     9 Farrow outputs with 3 multiplies each,
+frontend         16.2k     17.4k     multiplies for gain and power, loops, TA
+timing           64.4k     75.9k     9 Farrow outputs with 3 multiplies each,
                                      repacker, NCO candidates, DFT, CORDIC,
                                      16-word delay line
-equalizer        75.3k     74.9k     96 multiplies 10x8, 8 adder trees, LMS
-SOVA             343.9k    345.5k    12 engines of branch metrics (16.6k each),
+equalizer        75.3k     77.2k     96 multiplies 10x8, 8 adder trees, LMS
+SOVA             343.9k    340.7k    12 engines of branch metrics (16.6k each),
                                      ACS (5.7k), register exchange and
                                      reliability (5.0k), plus 41 fakeregfile
-framer           4.3k      4.3k      8 Hamming distances of 32 bits, aligner
-outbuf           8.0k      8.0k      staging, sector queue, plus 9 fakeram7_2048x39
+framer           4.3k      4.2k      8 Hamming distances of 32 bits, aligner
+outbuf           8.0k      7.9k      staging, sector queue, plus 9 fakeram7_2048x39
 regs             11.5k     11.5k     about 1,000 configuration bits, snapshot,
                                      counters
 sequencer        5.7k      5.6k      captured configuration (about 1,000 bits)
-total            530.6k    541.7k
+total            530.6k    541.8k
 ===============  ========  ========  ==============================================
 
 10. Signal processing rules
