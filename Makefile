@@ -138,9 +138,13 @@ synth:
 # Layout, one unit at a time (outside CI)
 # =============================================================================
 
-# The equalizer (75k cells) and the timing unit (64k) need more memory for
-# layout than the build machine has, so they are not among the units
-PNR_UNITS     := rfl_frontend rfl_framer rfl_outbuf rfl_regs rfl_sequencer rfl_sova_engine
+# The equalizer and the timing unit need more memory for layout than the
+# build machine has. The equalizer is laid out in its four-lane build and the
+# timing unit by its submodules.
+PNR_UNITS     := rfl_frontend rfl_framer rfl_outbuf rfl_regs rfl_sequencer \
+                 rfl_sova_engine rfl_sova_dispatch rfl_sova_collect rfl_sova_side_fifo \
+                 rfl_tim_zps rfl_tim_subfilt rfl_tim_horner rfl_tim_nco rfl_tim_pd \
+                 rfl_tim_loop rfl_equalizer_4lanes
 UNIT          ?= rfl_frontend
 PNR_DIR       := $(abspath $(BUILD))/pnr
 PNR_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -10,7 +10,9 @@ export PLATFORM             = asap7
 
 RFL_ROOT                   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES        = $(addprefix $(RFL_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(RFL_ROOT)/rtl/rfl_rdc.f))
+# A unit laid out at a reduced size is a shell of its own name under syn/
+export VERILOG_FILES        = $(addprefix $(RFL_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(RFL_ROOT)/rtl/rfl_rdc.f)) \
+                              $(wildcard $(RFL_ROOT)/syn/$(RFL_UNIT).sv)
 export SDC_FILE             = $(RFL_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
@@ -35,3 +37,22 @@ export ADDER_MAP_FILE       =
 
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
+
+# Units whose ports need a longer die edge than 40 % utilization gives
+RFL_PIN_LIMITED            := rfl_sequencer
+ifneq ($(filter $(RFL_UNIT),$(RFL_PIN_LIMITED)),)
+export CORE_UTILIZATION     = 25
+endif
+
+# Output buffer: nine RAMs 166.6 um tall. At a 2 um halo the macro placer
+# packs them into one row with 4 um gaps, which the 2 um row halo leaves
+# without rows, and the buffers on the long RAM pin wires then land in a gap
+# and cannot be legalized (DPL-0036). A 5 um halo keeps 6 um of rows in every
+# gap. The core is kept just large enough for the row of RAMs, because the
+# detailed router's memory grows with the area of placement rows (its V1 vias
+# of the power rails).
+ifeq ($(RFL_UNIT),rfl_outbuf)
+export MACRO_PLACE_HALO     = 5 5
+export CORE_UTILIZATION     = 50
+export CORE_ASPECT_RATIO    = 0.65
+endif
