@@ -126,67 +126,143 @@ ports                      +1,610.8    ``axis_req_o``
 4. Layout
 =========
 
-``make pnr UNIT=<unit>`` runs the stock flow from synthesis to the final
-report on one unit, with ``DESIGN_NAME`` set to the unit's module and the same
+4.1 Unit runs
+-------------
+
+The whole block, about 541,700 cells after synthesis, is beyond the build
+machine's memory for layout, so it is laid out unit by unit. ``make pnr
+UNIT=<unit>`` runs the stock flow from synthesis to the final report on one
+module, with ``DESIGN_NAME`` set to that module and the same
 ``syn/config.mk`` and ``syn/constraints.sdc`` as the whole block. It then
-loads the finished unit with its extracted parasitics and fails unless every
-net is routed, the router reports no DRC violation, and no setup or hold
-slack is negative at the WC or the BC corner. The units that fit the build
-machine's memory are listed in the following table. The SOVA is laid out as
-one engine, since its engines are identical and its shared parts are small.
+loads the finished unit with its extracted parasitics (OpenRCX) and fails
+unless every net is routed, the router reports no DRC violation, and no setup
+or hold slack is negative at the WC or the BC corner. Every run uses 40 %
+core utilization and a placement density of 0.55 unless section 4.3 says
+otherwise.
 
-=====================  ========  ==================================================
-Unit (``UNIT``)        Cells     Layout
-=====================  ========  ==================================================
-``rfl_frontend``       16.0k     run, passes
-``rfl_sova_engine``    26.5k     run, passes
-``rfl_outbuf``         7.9k      run once, fails in detailed placement (DPL-0036),
-                                 with 9 fakeram7_2048x39
-``rfl_regs``           11.5k     not run, both clocks
-``rfl_sequencer``      5.6k      not run
-``rfl_framer``         4.3k      not run
-=====================  ========  ==================================================
+A unit too large for the machine is laid out at a reduced size or by its
+submodules. For the equalizer ``make pnr`` accepts the shell
+``rfl_equalizer_4lanes``, which sets the configuration to the four-lane
+parameter build (4 lanes, 12 taps, SOVA depth 32). A shell under ``syn/``
+named after the unit is added to the file list of that run only. The timing
+unit is taken by its submodules. Neither has been run yet (section 4.4). The
+SOVA is taken as one engine and its three shared parts, because its engines
+are identical.
 
-The equalizer (75k cells) and the timing unit (65k cells) need more memory
-for layout than the build machine has (about 18 GB at 60,000 cells), so they
-are not laid out. The whole block is not laid out either.
+4.2 Interface budgets
+---------------------
 
-The frontend was laid out with ``make pnr UNIT=rfl_frontend`` at 40 % core
-utilization, which took 38 minutes on 4 threads with a peak of 5.9 GB. The
-results are given in the following table, with parasitics extracted by
-OpenRCX from the routed unit.
+Each unit run bounds its interface with the port delays of section 2.1. An
+input is taken to arrive 750 ps after the ``clk`` edge at the latest and
+125 ps at the earliest, and an output must settle 750 ps before the next edge
+(1,500 ps and 250 ps for ``pclk`` ports). A path from an input straight to an
+output has the remaining 40 % of the period. The port delays are referred to
+the ideal clock edge, while the unit's own flops see its clock tree latency,
+so the latency counts against the setup margin of outputs and the hold margin
+of inputs.
 
-===========================================  ==========================================
-Check                                        Result
-===========================================  ==========================================
-nets routed                                  all
-router DRC violations                        0, after 5 router iterations
-setup slack, WC                              +675.7 ps
-hold slack, WC                               +39.0 ps
-setup slack, BC                              +1,279.9 ps
-hold slack, BC                               +29.4 ps
-core utilization after layout                42 %
-===========================================  ==========================================
+The runs check each side of a path between two units against the budget that
+the other side assumes, not the joined path. The driving unit's part is
+checked against 70 % of the period, as is the receiving unit's part, so the
+joined path fits one period only where one side stays within 30 %. The joined
+paths are timed by ``make synth`` before placement (section 3). A hold check
+at a unit input assumes that the driving unit changes its output no earlier
+than 125 ps after the edge, which no unit run checks.
 
-One SOVA engine was laid out with ``make pnr UNIT=rfl_sova_engine`` from the
-RTL before the equalizer's DC trim and the detector's tie rule, neither of
-which touches the engine. Synthesis of the engine alone gave 26,491 cells
-and 3,623 um² of cells. The results are given in the following table.
+4.3 Results
+-----------
 
-===========================================  ==========================================
-Check                                        Result
-===========================================  ==========================================
-nets routed                                  all
-router DRC violations                        0
-setup slack, WC                              +655.1 ps (to ``fetch_o``)
-hold slack, WC                               +58.8 ps
-setup slack, BC                              +844.8 ps
-hold slack, BC                               +2.4 ps (delay RAM write data)
-core utilization after layout                43 %
-===========================================  ==========================================
+The units laid out are listed in the following table. Cells are those of the
+unit's own synthesis in the run, macros not counted, and the utilization is
+the core utilization after layout. Slacks are the worst of each check, in
+ps. Every unit that passes has every net routed and no router DRC violation.
 
-The output buffer was run once with ``make pnr UNIT=rfl_outbuf`` and stopped
-in detailed placement with DPL-0036. The cause was not looked into.
+===========================  =======  =====  ========  =======  ========  =======  ========
+Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Result
+===========================  =======  =====  ========  =======  ========  =======  ========
+``rfl_frontend``             16.0k    42 %   +675.7    +39.0    +1,279.9  +29.4    passes
+``rfl_sova_engine``          26,491   43 %   +655.1    +58.8    +844.8    +2.4     passes
+``rfl_framer``               4,390    44 %   +692.1    +14.7    +950.3    +26.6    passes
+``rfl_sequencer``            5,616    34 %   +450.7    +17.1    +762.9    +35.9    passes
+``rfl_outbuf``               8,113    51 %   +59.2     +83.1    +562.0    +8.4     passes
+``rfl_regs``                 11,850   45 %   +807.1    +34.0    +1,335.8  +19.7    passes
+===========================  =======  =====  ========  =======  ========  =======  ========
+
+The run time and peak memory of each run are given below. The build machine
+was shared with other jobs during every run.
+
+========================  ==========  ===========  ========
+Unit (``UNIT``)           Run time    Peak memory  Threads
+========================  ==========  ===========  ========
+``rfl_frontend``          38 min      5.9 GB       4
+``rfl_sova_engine``       not kept    not kept     not kept
+``rfl_framer``            19 min      3.7 GB       3
+``rfl_sequencer``         24 min      3.5 GB       3
+``rfl_outbuf``            43 min      12.8 GB      3
+``rfl_regs``              28 min      4.9 GB       3
+========================  ==========  ===========  ========
+
+The frontend and the SOVA engine were laid out from earlier RTL, before the
+equalizer's DC trim and the phase detector's tie rule, neither of which
+touches them. The other units were laid out from the present RTL.
+
+The sequencer has 2,100 port bits, more than the die edge holds at 40 %
+utilization, and pin placement stopped with PPL-0024. It is laid out at 25 %
+core utilization.
+
+The register block is laid out with both clocks, so its runs time the
+crossings of section 2.2 against their 2,500 ps bound, and its resets
+``rst_ni`` and ``prst_ni`` are timed as inputs of their own clocks.
+
+The output buffer holds nine fakeram7_2048x39 RAMs, each 20.3 um wide and
+166.6 um tall, and has its own floorplan settings. At the common 2 um macro
+halo the macro placer set the RAMs side by side along one edge with 4 um
+gaps, and the platform's 2 um row halo leaves no placement row in such a gap.
+A buffer that the resizer put on a long wire to two RAMs landed in
+a gap, 89 um from the nearest row and beyond the 100-row reach of the
+legalizer, and detailed placement stopped with DPL-0036. With a 10 um halo,
+30 % core utilization and a core aspect ratio of 0.6 the unit was placed,
+but detailed routing was stopped by the out-of-memory killer at 12.7 GB
+while other jobs held about 9 GB of the machine. The output buffer is laid
+out with a 5 um halo, 50 % core utilization and an aspect ratio of 0.65,
+which leaves 6 um of rows in every 10 um gap and sizes the core (312 um by
+202 um) to the row of RAMs.
+
+The clock tree of the output buffer reaches its flops about 320 ps after the
+clock port at the WC corner. Because the earliest input arrival of 125 ps is
+referred to the ideal edge, hold repair added 2,136 buffers on input paths.
+Its worst setup path runs from ``tready`` through the unit to
+``read_end_o`` without a register, and it crosses 19 of those hold buffers
+(about 490 ps) on its way. The utilization of the output buffer counts its
+RAMs.
+
+4.4 Units not laid out
+----------------------
+
+The following are not laid out. Every unit named here, other than the whole
+block, is accepted by ``make pnr``.
+
+=============================  ==================================================
+Unit                           Reason
+=============================  ==================================================
+whole block (``rfl_rdc``)      beyond the build machine's memory
+``rfl_sova_dispatch``,         not run in the time given to layout
+``rfl_sova_collect``,
+``rfl_sova_side_fifo``
+``rfl_tim_zps``,               the timing unit by submodules, not run in the
+``rfl_tim_subfilt``,           time given to layout
+``rfl_tim_horner``,
+``rfl_tim_nco``,
+``rfl_tim_pd``,
+``rfl_tim_loop``
+``rfl_equalizer_4lanes``       the equalizer in its four-lane build, not run in
+                               the time given to layout
+=============================  ==================================================
+
+The timing unit's submodules leave out its lock detector (``rfl_tim_lock``),
+its output repacker (``rfl_tim_repack``) and its own glue logic, including the
+delay line. The equalizer at eight lanes and the timing unit whole are not
+laid out at all.
 
 5. Gate-level simulation
 ========================

@@ -48,9 +48,7 @@ endif
 # packs them into one row with 4 um gaps, which the 2 um row halo leaves
 # without rows, and the buffers on the long RAM pin wires then land in a gap
 # and cannot be legalized (DPL-0036). A 5 um halo keeps 6 um of rows in every
-# gap. The core is kept just large enough for the row of RAMs, because the
-# detailed router's memory grows with the area of placement rows (its V1 vias
-# of the power rails).
+# gap, and the core is sized to the row of RAMs with their halos.
 ifeq ($(RFL_UNIT),rfl_outbuf)
 export MACRO_PLACE_HALO     = 5 5
 export CORE_UTILIZATION     = 50
