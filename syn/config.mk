@@ -44,6 +44,12 @@ ifneq ($(filter $(RFL_UNIT),$(RFL_PIN_LIMITED)),)
 export CORE_UTILIZATION     = 25
 endif
 
+# SOVA collector: 510 cells beside a 33.6 um tall register file, which a
+# core at 40 % utilization cannot hold
+ifeq ($(RFL_UNIT),rfl_sova_collect)
+export CORE_UTILIZATION     = 20
+endif
+
 # Output buffer: nine RAMs 166.6 um tall. At a 2 um halo the macro placer
 # packs them into one row with 4 um gaps, which the 2 um row halo leaves
 # without rows, and the buffers on the long RAM pin wires then land in a gap
