@@ -174,8 +174,8 @@ than 125 ps after the edge, which no unit run checks.
 
 The units laid out are listed in the following table. Cells are those of the
 unit's own synthesis in the run, macros not counted, and the utilization is
-the core utilization after layout. Slacks are the worst of each check, in
-ps. Every unit that passes has every net routed and no router DRC violation.
+the core utilization after layout, macros included. Slacks are the worst of
+each check, in ps. Every unit that passes has every net routed and no router DRC violation.
 
 ===========================  =======  =====  ========  =======  ========  =======  ========
 Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Result
@@ -216,11 +216,11 @@ core utilization.
 
 The register block is laid out with both clocks, so its runs time the
 crossings of section 2.2 against their 2,500 ps bound, and its resets
-``rst_ni`` and ``prst_ni`` are timed as inputs of their own clocks. The
-SOVA's sideband FIFO holds two fakeregfile_32x46 besides its cells. The
+``rst_ni`` and ``prst_ni`` are timed as inputs of their own clocks.
+
+The SOVA's sideband FIFO holds two fakeregfile_32x46 besides its cells. The
 collector holds one fakeregfile_128x64, 33.6 um tall, which a core at 40 %
-utilization cannot hold, so it is laid out at 20 % and the utilization in the
-table counts the register file.
+utilization cannot hold, so it is laid out at 20 %.
 
 The output buffer holds nine fakeram7_2048x39 RAMs, each 20.3 um wide and
 166.6 um tall, and has its own floorplan settings. At the common 2 um macro
@@ -241,8 +241,7 @@ clock port at the WC corner. Because the earliest input arrival of 125 ps is
 referred to the ideal edge, hold repair added 2,136 buffers on input paths.
 Its worst setup path runs from ``tready`` through the unit to
 ``read_end_o`` without a register, and it crosses 19 of those hold buffers
-(about 490 ps) on its way. The utilization of the output buffer counts its
-RAMs.
+(about 490 ps) on its way.
 
 4.4 Units not laid out
 ----------------------
