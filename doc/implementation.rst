@@ -175,7 +175,8 @@ than 125 ps after the edge, which no unit run checks.
 The units laid out are listed in the following table. Cells are those of the
 unit's own synthesis in the run, macros not counted, and the utilization is
 the core utilization after layout, macros included. Slacks are the worst of
-each check, in ps. Every unit that passes has every net routed and no router DRC violation.
+each check, in ps. Every unit that passes has every net routed and no router
+DRC violation.
 
 ===========================  =======  =====  ========  =======  ========  =======  ========
 Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Result
