@@ -179,8 +179,14 @@ reaches BER 1e-3 with ideal timing.
 | Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,394.4, +1,264.0, +1,293.7, +1,096.7 and +1,851.7 ps of slack | 0 or more | `make synth` |
 | Clock-gate enables (37 ICGx1 cells) | setup +1,660.1 ps (WC), +2,179.3 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
 | Worst clock-domain crossing against its 2,500 ps bound | +1,626.2 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
-| Layout of the frontend alone, 42 % utilization | every net routed, 0 DRC violations, setup +675.7 ps (WC), +1,279.9 ps (BC), hold +39.0 ps (WC), +29.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
+| Layout of the frontend alone, 42 % utilization, RTL before the zero-forcing gain and the DC trim | every net routed, 0 DRC violations, setup +675.7 ps (WC), +1,279.9 ps (BC), hold +39.0 ps (WC), +29.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Layout of one SOVA engine (26,491 cells), 43 % utilization | every net routed, 0 DRC violations, setup +655.1 ps (WC), +844.8 ps (BC), hold +58.8 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
+| Layout of the framer (4,390 cells), 44 % utilization | every net routed, 0 DRC violations, setup +692.1 ps (WC), +950.3 ps (BC), hold +14.7 ps (WC), +26.6 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
+| Layout of the sequencer (5,616 cells), 34 % utilization | every net routed, 0 DRC violations, setup +450.7 ps (WC), +762.9 ps (BC), hold +17.1 ps (WC), +35.9 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
+| Layout of the output buffer (8,113 cells and 9 macros), 51 % utilization | every net routed, 0 DRC violations, setup +59.2 ps (WC), +562.0 ps (BC), hold +83.1 ps (WC), +8.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
+| Layout of the register block on pclk (11,850 cells), 45 % utilization | every net routed, 0 DRC violations, setup +807.1 ps (WC), +1,335.8 ps (BC), hold +34.0 ps (WC), +19.7 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
+| Layout of the SOVA sideband FIFO (352 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
+| Layout of the SOVA collector (510 cells), 24 % utilization | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
 | Whole netlist from X in Icarus, 541,798 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with eight units as gates (123,881 cells and 9 macros) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
 | main_4k on the whole netlist (541,798 cells and 50 macros), the timing, gain and sync-mark probes not bound | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
@@ -270,12 +276,15 @@ same reasons.
   64,406, because of the zero-phase start's least-squares solve, its longer
   delay line and the phase detector's tie rule (reasons in the timing note,
   section 7).
-- Layout: the frontend and one SOVA engine have been laid out
-  (`make pnr UNIT=rfl_frontend`, `make pnr UNIT=rfl_sova_engine`). The
-  output buffer failed in detailed placement (DPL-0036) on its one attempt,
-  which was not looked into. The equalizer (76k cells) and the timing unit
-  (65k) need more memory than the build machine has, and the framer, register
-  file and sequencer were not run. The whole block was not laid out.
+- Layout: the frontend, one SOVA engine, the SOVA's sideband FIFO and
+  collector, the framer, the sequencer, the output buffer and the register
+  block have been laid out one by one (`make pnr`, implementation note
+  section 4). The frontend's layout is of its RTL before the zero-forcing
+  gain and the equalizer's DC trim. The SOVA dispatcher, the timing unit
+  (by its submodules) and the equalizer (in its four-lane build) are
+  accepted by `make pnr` but were not run. The whole block is beyond the
+  build machine's memory and was not laid out, so the paths between units
+  are timed only before placement (`make synth`).
 - Gate-level: `make gls-top` runs main_4k on the whole netlist only after
   Yosys has expanded every cell into its logic. A Verilator build with the
   cell instances kept was stopped at 23 minutes for memory, so whether that
