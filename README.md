@@ -93,10 +93,11 @@ in the order above when all have ended. The top-level testbench is built
 with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
 
-`.ci/run` on a clean clone, pinned to two cores (`taskset -c 0,1`), took
-33 minutes of wall-clock time and 66 minutes of processor time. On the
-8-core build machine `make ci` is expected to take about 15 minutes, but
-this was not measured.
+`.ci/run` on a clean clone with an empty HOME, pinned to two cores
+(`taskset -c 0,1`), took 31 minutes of wall-clock time and 61 minutes of
+processor time. Pinned to six cores (`taskset -c 2-7`), while layout,
+synthesis and simulation jobs shared those cores, it took 27 minutes. It was
+not run alone on all eight cores of the build machine.
 
 The following targets run outside `make ci`.
 
@@ -172,7 +173,7 @@ reaches BER 1e-3 with ideal timing.
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 57 and 53 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.52 % and 2.38 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 96.5 % (629 of 652) and 95.8 % (669 of 698), all 15 cover points of the test plan hit | 90 % | `make coverage` |
+| RTL line and branch coverage over the top-level cases | 96.5 % (629 of 652) and 95.9 % (679 of 708), all 15 cover points of the test plan hit | 90 % | `make coverage` |
 | ASAP7 cells after synthesis, default build, macros not counted | 541,798 (SOVA 340,689, equalizer 77,209, timing 75,887, frontend 17,361) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, 2,500 ps | +845.7 ps at the slow corner (SOVA branch metrics), +1,377.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
