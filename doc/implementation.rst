@@ -189,6 +189,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_regs``                 11,850   45 %   +807.1    +34.0    +1,335.8  +19.7    passes
 ``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     passes
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    passes
+``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    passes
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
 The run time and peak memory of each run are given below. The build machine
@@ -205,6 +206,7 @@ Unit (``UNIT``)           Run time    Peak memory  Threads
 ``rfl_regs``              28 min      4.9 GB       3
 ``rfl_sova_side_fifo``    2 min       1.3 GB       3
 ``rfl_sova_collect``      4 min       2.0 GB       3
+``rfl_sova_dispatch``     4 min       1.9 GB       3
 ========================  ==========  ===========  ========
 
 The frontend and the SOVA engine were laid out from earlier RTL, before the
@@ -222,6 +224,13 @@ crossings of section 2.2 against their 2,500 ps bound, and its resets
 The SOVA's sideband FIFO holds two fakeregfile_32x46 besides its cells. The
 collector holds one fakeregfile_128x64, 33.6 um tall, which a core at 40 %
 utilization cannot hold, so it is laid out at 20 %.
+
+In the dispatcher, flops drive the write data of the two fakeregfile_128x64
+of the ring directly, against the macro's 50 ps hold time. Its first run
+failed the hold check at the BC corner by 8.4 ps at a write-data pin, because
+the routed parasitics differed from the estimate that hold repair works from.
+The dispatcher is laid out with a hold margin of 20 ps in the repair
+(``HOLD_SLACK_MARGIN``), and the check itself is unchanged.
 
 The output buffer holds nine fakeram7_2048x39 RAMs, each 20.3 um wide and
 166.6 um tall, and has its own floorplan settings. At the common 2 um macro
@@ -254,7 +263,6 @@ block, is accepted by ``make pnr``.
 Unit                           Reason
 =============================  ==================================================
 whole block (``rfl_rdc``)      beyond the build machine's memory
-``rfl_sova_dispatch``          not run in the time given to layout
 ``rfl_tim_zps``,               the timing unit by submodules, not run in the
 ``rfl_tim_subfilt``,           time given to layout
 ``rfl_tim_horner``,

@@ -50,6 +50,13 @@ ifeq ($(RFL_UNIT),rfl_sova_collect)
 export CORE_UTILIZATION     = 20
 endif
 
+# SOVA dispatcher: flops feed the ring register files directly, against a
+# 50 ps macro hold time. Repair to 20 ps of hold margin, because the routed
+# parasitics took 8 ps more than the estimate that the repair works from.
+ifeq ($(RFL_UNIT),rfl_sova_dispatch)
+export HOLD_SLACK_MARGIN    = 20
+endif
+
 # Output buffer: nine RAMs 166.6 um tall. At a 2 um halo the macro placer
 # packs them into one row with 4 um gaps, which the 2 um row halo leaves
 # without rows, and the buffers on the long RAM pin wires then land in a gap
