@@ -143,9 +143,11 @@ otherwise.
 A unit too large for the machine is laid out at a reduced size or by its
 submodules. For the equalizer ``make pnr`` accepts the shell
 ``rfl_equalizer_4lanes``, which sets the configuration to the four-lane
-parameter build (4 lanes, 12 taps, SOVA depth 32). A shell under ``syn/``
+parameter build (4 lanes, 12 taps, SOVA depth 32), but it has not been run.
+A shell under ``syn/``
 named after the unit is added to the file list of that run only. The timing
-unit is taken by its submodules. Neither has been run yet (section 4.4). The
+unit is taken by its submodules, of which only the loop filter
+(``rfl_tim_loop``) has been run (section 4.4). The
 SOVA is taken as one engine and its three shared parts, because its engines
 are identical.
 
@@ -190,6 +192,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     passes
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    passes
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    passes
+``rfl_tim_loop``             1,930    42 %   +388.8    +63.7    +1,151.6  +59.3    passes
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
 The run time and peak memory of each run are given below. The build machine
@@ -207,6 +210,7 @@ Unit (``UNIT``)           Run time    Peak memory  Threads
 ``rfl_sova_side_fifo``    2 min       1.3 GB       3
 ``rfl_sova_collect``      4 min       2.0 GB       3
 ``rfl_sova_dispatch``     4 min       1.9 GB       3
+``rfl_tim_loop``          4 min       1.6 GB       3
 ========================  ==========  ===========  ========
 
 The frontend and the SOVA engine were laid out from earlier RTL, before the
@@ -267,8 +271,7 @@ whole block (``rfl_rdc``)      beyond the build machine's memory
 ``rfl_tim_subfilt``,           time given to layout
 ``rfl_tim_horner``,
 ``rfl_tim_nco``,
-``rfl_tim_pd``,
-``rfl_tim_loop``
+``rfl_tim_pd``
 ``rfl_equalizer_4lanes``       the equalizer in its four-lane build, not run in
                                the time given to layout
 =============================  ==================================================
