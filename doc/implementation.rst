@@ -144,12 +144,10 @@ A unit too large for the machine is laid out at a reduced size or by its
 submodules. For the equalizer ``make pnr`` accepts the shell
 ``rfl_equalizer_4lanes``, which sets the configuration to the four-lane
 parameter build (4 lanes, 12 taps, SOVA depth 32), but it has not been run.
-A shell under ``syn/``
-named after the unit is added to the file list of that run only. The timing
-unit is taken by its submodules, of which only the loop filter
-(``rfl_tim_loop``) has been run (section 4.4). The
-SOVA is taken as one engine and its three shared parts, because its engines
-are identical.
+A shell under ``syn/`` named after the unit is added to the file list of that
+run only. The timing unit is taken by its submodules, of which only the loop
+filter (``rfl_tim_loop``) has been run (section 4.4). The SOVA is taken as
+one engine and its three shared parts, because its engines are identical.
 
 4.2 Interface budgets
 ---------------------
