@@ -188,6 +188,8 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the register block on pclk (11,850 cells), 45 % utilization | every net routed, 0 DRC violations, setup +807.1 ps (WC), +1,335.8 ps (BC), hold +34.0 ps (WC), +19.7 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Layout of the SOVA sideband FIFO (352 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
 | Layout of the SOVA collector (510 cells), 24 % utilization | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
+| Layout of the SOVA dispatcher (746 cells), 45 % utilization | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
+| Layout of the timing loop filter (1,930 cells), 42 % utilization | every net routed, 0 DRC violations, setup +388.8 ps (WC), +1,151.6 ps (BC), hold +63.7 ps (WC), +59.3 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_loop` |
 | Whole netlist from X in Icarus, 541,798 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with eight units as gates (123,881 cells and 9 macros) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
 | main_4k on the whole netlist (541,798 cells and 50 macros), the timing, gain and sync-mark probes not bound | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
@@ -277,15 +279,20 @@ same reasons.
   64,406, because of the zero-phase start's least-squares solve, its longer
   delay line and the phase detector's tie rule (reasons in the timing note,
   section 7).
-- Layout: the frontend, one SOVA engine, the SOVA's sideband FIFO and
-  collector, the framer, the sequencer, the output buffer and the register
-  block have been laid out one by one (`make pnr`, implementation note
-  section 4). The frontend's layout is of its RTL before the zero-forcing
-  gain and the equalizer's DC trim. The SOVA dispatcher, the timing unit
-  (by its submodules) and the equalizer (in its four-lane build) are
-  accepted by `make pnr` but were not run. The whole block is beyond the
-  build machine's memory and was not laid out, so the paths between units
-  are timed only before placement (`make synth`).
+- Layout: the frontend, one SOVA engine, the SOVA's dispatcher, collector
+  and sideband FIFO, the framer, the sequencer, the output buffer, the
+  register block and the timing loop filter pass `make pnr` one by one
+  (implementation note, section 4). The layouts ran on the RTL before the
+  zero-forcing gain and the gear change, and the frontend's layout on its
+  RTL before the DC trim as well. The other timing submodules and the
+  equalizer's four-lane build are accepted by `make pnr` but were not run.
+  The whole block, the eight-lane equalizer and the whole timing unit are
+  beyond the build machine's memory. Each unit run checks its own side of
+  an interface against the port budget, so the paths between units are
+  timed only before placement (`make synth`), and the port delays ignore
+  each unit's clock-tree latency, which made hold repair add 2,136 buffers
+  to the output buffer's inputs. The output buffer's worst path runs from
+  `tready` to `read_end_o` without a register, at +59.2 ps (WC).
 - Gate-level: `make gls-top` runs main_4k on the whole netlist only after
   Yosys has expanded every cell into its logic. A Verilator build with the
   cell instances kept was stopped at 23 minutes for memory, so whether that
