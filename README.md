@@ -31,17 +31,18 @@ operating point (see the known issues).
 ## Features
 
 - Baseline-wander and DC correction, digital AGC with a phase-independent
-  preamble power estimate that leaves out the residual DC, a decision-directed
-  gain loop through the data field, a fast DC trim of the equalizer output
+  preamble power estimate that leaves out the residual DC, a zero-forcing
+  gain loop on the decisions through the data field, a fast DC trim of the equalizer output
   beside the data DC loop, and thermal-asperity detection that freezes the
   loops.
 - Interpolated timing recovery: NCO over P + 1 candidate positions, cubic
   Lagrange Farrow interpolator, Mueller-Muller phase detector that takes the
   midpoint at a slicer tie, second-order loop whose gains step down every
-  256 bits, and a zero-phase start that fits a least-squares line to the
+  256 bits counted at the phase detector, and a zero-phase start that fits a least-squares line to the
   preamble phase and applies phase and frequency in one clock.
 - Adaptive FIR of 8 to 16 taps (12 by default), P-parallel, LMS toward a
-  programmable three-tap target with the cursor and its two neighbours held.
+  programmable three-tap target with the cursor and its two neighbours held
+  and the other taps leaking slowly toward their loaded values.
 - 16-state PDNP SOVA: eight pattern classes with two-tap predictors, 12-bit
   modulo path metrics, register-exchange survivors, Hagenauer reliability
   update, overlapped sliding-window blocks on N_E engines.
