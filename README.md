@@ -205,7 +205,7 @@ same reasons.
 - Bit slips at the BER operating point remain an open data-corruption
   defect. No RTL case slips at 23.6 dB and ±1,000 ppm any more (lock_plus,
   lock_minus, jitter_*, slip_plus_236 and slip_minus_236 of
-  `make test-targets`, 300 reads in all), after the gear was moved to the
+  `make test-targets`, 370 reads in all), after the gear was moved to the
   word at the phase detector and the reset gains were chosen by slips. The
   floating-point model of the same loop, however, slips 14 of 400
   maximum-run reads at 23.6 dB, between bits 1,428 and 4,190, after preset
@@ -252,7 +252,7 @@ same reasons.
   reads this is 4.4e-4 per read against 6.8e-4 at SYNC_TOL 1, from the RTL's
   errors at 24.0 dB (`make sync-mark`). The cases that may miss their mark
   (`sync_either`) still program SYNC_TOL 1.
-- A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 148 bit
+- A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 175 bit
   errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_2k). The
   equalizer's DC trim fixed the same drift over 4,096 T. The trim's gain,
   share, limit and rest after an asperity are fixed values with no register.
