@@ -533,9 +533,10 @@ The RTL's timing loop takes its detector input from the equalizer, whose y
 is an integer and whose slicer gives a y exactly midway between two level
 magnitudes the smaller one. With the reset target (8, 16, 8) the levels are
 multiples of 16, so every y of ±8 and ±24 is such a tie, about 4 % of the
-samples at 23 dB. The frontend's data-mode gain loop also settles at the
-minimum squared slicer error, which leaves y at 0.96 of the level scale at
-this SNR (the factor 384 / (384 + 16) of a 4 LSB RMS slicer error). The
+samples at 23 dB. The frontend's data-mode gain loop, as it was then, also
+settled at the minimum squared slicer error, which left y at 0.96 of the
+level scale at this SNR (the factor 384 / (384 + 16) of a 4 LSB RMS slicer
+error). The loop now forces e·ŷ to zero and holds y at the level scale. The
 model slices an unquantized y at the trained gain and has neither effect.
 Both push decisions toward the smaller level and flatten the S-curve. The
 table gives the mean word sum of the detector at a fixed phase error, on the

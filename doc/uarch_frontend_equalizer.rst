@@ -542,7 +542,10 @@ frontend's DC estimate.
 
 The following table gives the bit errors of single 32,768-bit sectors at
 30 dB with 3 LSB of DC (-3 for wander_fast_neg) and a sine baseline wander,
-from make test-top, next to the same cases on the RTL before the trim.
+from make test-top, next to the same cases on the RTL before the trim. The
+wander_2k count is that of the present design, with the zero-forcing gain,
+the tap leak and the gear counted at the phase detector. Before those it was
+435.
 
 ================  =========  =========  ==========  ======================
 Case              Wander     Period     Bit errors  Bit errors without
@@ -553,7 +556,7 @@ wander_fast       3          4,096      0           213
 wander_fast_neg   3          4,096      0           9
 wander_3k         3          3,072      0           10,448
 wander_6lsb       6          4,096      0           15,323
-wander_2k         3          2,048      435         15,260
+wander_2k         3          2,048      175         15,260
 ================  =========  =========  ==========  ======================
 
 Case wander_2k is marked xfail. At a period of 2,048 T the frontend loop is
