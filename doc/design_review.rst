@@ -205,7 +205,7 @@ CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL
        SYNC_TOL of 1 refuses, so the read was lost
        and the BER check formed no curve
 CR-23  The data-mode gain loop descended the         lesser       Zero forcing on the decisions (-Σ e·ŷ) holds  make test-targets (agc_level_236,
-       squared slicer error and left y at 0.946 of                y at 0.994 and 0.998 of the level scale. The  agc_level_300, agc_ramp_up, agc_ramp_down,
+       squared slicer error and left y at 0.946 of                y at 0.993 and 0.999 of the level scale. The  agc_level_300, agc_ramp_up, agc_ramp_down,
        the level scale at 23.6 dB and at 0.981 at                 adapted taps leak 2^-15 per update towards    agc_step, throughput_p4). The gain alone
        30 dB, read against the target levels of the               their loaded values, which bounds their       did not remove the slips of lock_plus read
        written bits                                               drift over a long read and costs no bit       19 and lock_minus read 68, CR-24 did

@@ -118,7 +118,7 @@ frontend). The present design also leaks the adapted taps (section 2.3).
 =======  ===============  ==============
 SNR      -Σ e·y           -Σ e·ŷ
 =======  ===============  ==============
-23.6 dB  0.9459           0.9937
+23.6 dB  0.9459           0.9933
 30 dB    0.9811           0.9985
 =======  ===============  ==============
 
