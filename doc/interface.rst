@@ -408,6 +408,11 @@ Offset    Name              Access  Reset        Fields
                                                  [15:12] KI_TRK (right shifts)
 0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
 0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T
+0x090     TIM_NORM          CFG     0x0          [0] SNR_EN, [1] PAT_EN, [5:4] PAT_WINDOW,
+                                                 [15:8] PAT_REF (unsigned 4.4),
+                                                 [23:16] PAT_MIN, [31:24] PAT_MAX (signed)
+0x094     TIM_SNR_THRESH    CFG     0x0          [8i+7:8i] SNR_THRESH[i], i 0 to 3, unsigned
+0x098     TIM_SNR_GAIN      CFG     0x0          [8i+7:8i] SNR_GAIN[i], i 0 to 3, signed
 0x0A0     AGC_TARGET        CFG     0x200        [15:0] mean x² of the preamble at the
                                                  frontend output
 0x0A4     AGC_CTRL          CFG     0x440200     [11:0] GAIN_INIT (unsigned 4.8),
@@ -418,7 +423,9 @@ Offset    Name              Access  Reset        Fields
 0x0B0     TA_MAX            CFG     0x400        [15:0] longest ``ta`` in words
 0x0C0     LMS_MU            CFG     0xC          [3:0] right shift of the LMS step
 0x0C4     TARGET            CFG     0x081008     [5:0] G0, [13:8] G1, [21:16] G2, signed
-0x0C8     LLR_SCALE         CFG     0x4          [3:0] unsigned 2.2
+0x0C8     LLR_SCALE         CFG     0x4          [3:0] LLR_SCALE, unsigned 2.2,
+                                                 [10:8] REL_SHIFT
+0x0E0+4r  TIM_SLOPE[r]      CFG     0x0          [4j+3:4j] slope entry 8r + j, unsigned, r 0 to 7
 0x100+4i  FIR_TAP[i]        CFG     see text     [9:0] initial tap i, signed 2.8, i below N
 0x140+4i  FIR_ADAPT[i]      RO      FIR_TAP      [9:0] adapted tap i, i below N
 0x200+4c  PDNP_PRED[c]      CFG     0x0          [7:0] P1, [15:8] P2, signed 1.6

@@ -38,6 +38,9 @@ package rfl_reg_pkg;
   localparam logic [ApbAddrWidth-1:0] RegLoopGains      = 12'h084;
   localparam logic [ApbAddrWidth-1:0] RegLockCtrl       = 12'h088;
   localparam logic [ApbAddrWidth-1:0] RegZpsTrim        = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] RegTimNorm        = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] RegTimSnrThresh   = 12'h094;
+  localparam logic [ApbAddrWidth-1:0] RegTimSnrGain     = 12'h098;
   localparam logic [ApbAddrWidth-1:0] RegAgcTarget      = 12'h0A0;
   localparam logic [ApbAddrWidth-1:0] RegAgcCtrl        = 12'h0A4;
   localparam logic [ApbAddrWidth-1:0] RegDcCtrl         = 12'h0A8;
@@ -46,6 +49,7 @@ package rfl_reg_pkg;
   localparam logic [ApbAddrWidth-1:0] RegLmsMu          = 12'h0C0;
   localparam logic [ApbAddrWidth-1:0] RegTarget         = 12'h0C4;
   localparam logic [ApbAddrWidth-1:0] RegLlrScale       = 12'h0C8;
+  localparam logic [ApbAddrWidth-1:0] RegTimSlope0      = 12'h0E0;
   localparam logic [ApbAddrWidth-1:0] RegFirTap0        = 12'h100;
   localparam logic [ApbAddrWidth-1:0] RegFirAdapt0      = 12'h140;
   localparam logic [ApbAddrWidth-1:0] RegPdnpPred0      = 12'h200;
@@ -60,6 +64,7 @@ package rfl_reg_pkg;
 
   localparam int unsigned PdnpPredCount  = PdnpClasses;
   localparam int unsigned BranchCount    = Branches;
+  localparam int unsigned SlopeRegCount  = SlopeEntries / 8;
   localparam int unsigned CounterCount   = 6;
   localparam int unsigned DescLevelWidth = 4;
 
@@ -159,6 +164,20 @@ package rfl_reg_pkg;
   localparam int unsigned PdnpWeightBiasLsb     = 8;
   localparam int unsigned PdnpWeightBiasWidth   = 8;
 
+  localparam int unsigned LlrScaleScaleLsb      = 0;
+  localparam int unsigned LlrScaleScaleWidth    = 4;
+  localparam int unsigned LlrScaleRelShiftLsb   = 8;
+  localparam int unsigned LlrScaleRelShiftWidth = 3;
+
+  localparam int unsigned TimNormSnrEnLsb    = 0;
+  localparam int unsigned TimNormPatEnLsb    = 1;
+  localparam int unsigned TimNormWindowLsb   = 4;
+  localparam int unsigned TimNormWindowWidth = 2;
+  localparam int unsigned TimNormRefLsb      = 8;
+  localparam int unsigned TimNormMinLsb      = 16;
+  localparam int unsigned TimNormMaxLsb      = 24;
+  localparam int unsigned TimNormFieldWidth  = 8;
+
   // Single-field registers
   localparam int unsigned SectorBitsValueWidth  = SectorBitsWidth;
   localparam int unsigned SyncPatternValueWidth = 32;
@@ -168,7 +187,6 @@ package rfl_reg_pkg;
   localparam int unsigned AgcTargetValueWidth   = 16;
   localparam int unsigned TaMaxValueWidth       = 16;
   localparam int unsigned LmsMuValueWidth       = 4;
-  localparam int unsigned LlrScaleValueWidth    = 4;
   localparam int unsigned FirTapValueWidth      = TapWidth;
   localparam int unsigned BranchMValueWidth     = 8;
 
@@ -200,6 +218,14 @@ package rfl_reg_pkg;
   localparam logic [ApbDataWidth-1:0] LoopGainsReset   = 32'h0000_A765;
   localparam logic [ApbDataWidth-1:0] LockCtrlReset    = 32'h0000_2010;
   localparam logic [ApbDataWidth-1:0] ZpsTrimReset     = 32'h0000_0000;
+  localparam logic [ApbDataWidth-1:0] TimNormReset     = 32'h0000_0000;
+  localparam logic [ApbDataWidth-1:0] TimSnrThreshReset = 32'h0000_0000;
+  localparam logic [ApbDataWidth-1:0] TimSnrGainReset   = 32'h0000_0000;
+  // TIM_SLOPE0 is the last word of the list
+  localparam logic [SlopeRegCount-1:0][ApbDataWidth-1:0] TimSlopeReset = '{
+      32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
+      32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
+  };
   localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0200;
   // The package holds MU_DD 4, so the word is 0x440200 and not 0x44200
   localparam logic [ApbDataWidth-1:0] AgcCtrlReset = 32'h0044_0200;
@@ -284,6 +310,15 @@ package rfl_reg_pkg;
     cfg.lock_thresh           = 8'h10;
     cfg.lock_count            = 8'h20;
     cfg.zps_trim              = 8'sh00;
+    cfg.snr_norm_en           = TimNormReset[TimNormSnrEnLsb];
+    cfg.pat_norm_en           = TimNormReset[TimNormPatEnLsb];
+    cfg.pat_window            = TimNormReset[TimNormWindowLsb+:TimNormWindowWidth];
+    cfg.pat_ref               = TimNormReset[TimNormRefLsb+:TimNormFieldWidth];
+    cfg.pat_min               = TimNormReset[TimNormMinLsb+:TimNormFieldWidth];
+    cfg.pat_max               = TimNormReset[TimNormMaxLsb+:TimNormFieldWidth];
+    cfg.snr_thresh            = TimSnrThreshReset;
+    cfg.snr_gain              = TimSnrGainReset;
+    cfg.slope                 = TimSlopeReset;
     cfg.agc_target            = 16'h0200;
     cfg.agc_gain_init         = 12'h200;
     cfg.agc_mu_pre            = 4'h4;
@@ -300,7 +335,8 @@ package rfl_reg_pkg;
     cfg.g0                    = G0Reset;
     cfg.g1                    = G1Reset;
     cfg.g2                    = G2Reset;
-    cfg.llr_scale             = 4'h4;
+    cfg.llr_scale             = LlrScaleReset[LlrScaleScaleLsb+:LlrScaleScaleWidth];
+    cfg.rel_shift             = LlrScaleReset[LlrScaleRelShiftLsb+:LlrScaleRelShiftWidth];
     for (int unsigned c = 0; c < PdnpClasses; c++) begin
       cfg.pdnp[c].wshift = 3'd2;
     end

@@ -84,6 +84,10 @@ module rfl_regs_file
   localparam reg_sel_t SelPdnpWeight  = 6'd33;
   localparam reg_sel_t SelBranchM     = 6'd34;
   localparam reg_sel_t SelAcqGear     = 6'd35;
+  localparam reg_sel_t SelTimNorm     = 6'd36;
+  localparam reg_sel_t SelSnrThresh   = 6'd37;
+  localparam reg_sel_t SelSnrGain     = 6'd38;
+  localparam reg_sel_t SelTimSlope    = 6'd39;
   // verilog_format: on
 
   // ===========================================================================
@@ -106,7 +110,7 @@ module rfl_regs_file
 
   function automatic logic is_cfg(reg_sel_t sel);
     return sel inside {[SelSectorBits : SelFirTap], SelPdnpPred, SelPdnpWeight, SelBranchM,
-                       SelAcqGear};
+                       [SelAcqGear : SelTimSlope]};
   endfunction
 
   function automatic logic is_read_only(reg_sel_t sel);
@@ -171,7 +175,21 @@ module rfl_regs_file
         word[TargetG1Lsb+:TargetWidth] = unsigned'(cfg.g1);
         word[TargetG2Lsb+:TargetWidth] = unsigned'(cfg.g2);
       end
-      SelLlrScale:    word[LlrScaleValueWidth-1:0] = cfg.llr_scale;
+      SelLlrScale: begin
+        word[LlrScaleScaleLsb+:LlrScaleScaleWidth]       = cfg.llr_scale;
+        word[LlrScaleRelShiftLsb+:LlrScaleRelShiftWidth] = cfg.rel_shift;
+      end
+      SelTimNorm: begin
+        word[TimNormSnrEnLsb]                      = cfg.snr_norm_en;
+        word[TimNormPatEnLsb]                      = cfg.pat_norm_en;
+        word[TimNormWindowLsb+:TimNormWindowWidth] = cfg.pat_window;
+        word[TimNormRefLsb+:TimNormFieldWidth]     = cfg.pat_ref;
+        word[TimNormMinLsb+:TimNormFieldWidth]     = unsigned'(cfg.pat_min);
+        word[TimNormMaxLsb+:TimNormFieldWidth]     = unsigned'(cfg.pat_max);
+      end
+      SelSnrThresh:   word = cfg.snr_thresh;
+      SelSnrGain:     word = cfg.snr_gain;
+      SelTimSlope:    word = cfg.slope[8*index[2:0]+:8];
       SelFirTap:      word[FirTapValueWidth-1:0] = cfg.fir_tap[index[3:0]];
       SelPdnpPred: begin
         word[PdnpPredP1Lsb+:PdnpPredWidth] = unsigned'(cfg.pdnp[index[2:0]].p1);
@@ -247,7 +265,21 @@ module rfl_regs_file
         next.g1 = signed'(word[TargetG1Lsb+:TargetWidth]);
         next.g2 = signed'(word[TargetG2Lsb+:TargetWidth]);
       end
-      SelLlrScale:    next.llr_scale = word[LlrScaleValueWidth-1:0];
+      SelLlrScale: begin
+        next.llr_scale = word[LlrScaleScaleLsb+:LlrScaleScaleWidth];
+        next.rel_shift = word[LlrScaleRelShiftLsb+:LlrScaleRelShiftWidth];
+      end
+      SelTimNorm: begin
+        next.snr_norm_en = word[TimNormSnrEnLsb];
+        next.pat_norm_en = word[TimNormPatEnLsb];
+        next.pat_window  = word[TimNormWindowLsb+:TimNormWindowWidth];
+        next.pat_ref     = word[TimNormRefLsb+:TimNormFieldWidth];
+        next.pat_min     = signed'(word[TimNormMinLsb+:TimNormFieldWidth]);
+        next.pat_max     = signed'(word[TimNormMaxLsb+:TimNormFieldWidth]);
+      end
+      SelSnrThresh:   next.snr_thresh = word;
+      SelSnrGain:     next.snr_gain = word;
+      SelTimSlope:    next.slope[8*index[2:0]+:8] = word;
       SelFirTap:      next.fir_tap[index[3:0]] = word[FirTapValueWidth-1:0];
       SelPdnpPred: begin
         next.pdnp[index[2:0]].p1 = signed'(word[PdnpPredP1Lsb+:PdnpPredWidth]);
@@ -314,40 +346,43 @@ module rfl_regs_file
     setup_index = '0;
     if (addr[1:0] == 2'b00) begin
       case (addr)
-        RegId:          setup_sel = SelId;
-        RegBuild:       setup_sel = SelBuild;
-        RegCtrl:        setup_sel = SelCtrl;
-        RegStatus:      setup_sel = SelStatus;
-        RegIrqStatus:   setup_sel = SelIrqStatus;
-        RegIrqEnable:   setup_sel = SelIrqEnable;
-        RegDescPush:    setup_sel = SelDescPush;
-        RegDescLevel:   setup_sel = SelDescLevel;
+        RegId:           setup_sel = SelId;
+        RegBuild:        setup_sel = SelBuild;
+        RegCtrl:         setup_sel = SelCtrl;
+        RegStatus:       setup_sel = SelStatus;
+        RegIrqStatus:    setup_sel = SelIrqStatus;
+        RegIrqEnable:    setup_sel = SelIrqEnable;
+        RegDescPush:     setup_sel = SelDescPush;
+        RegDescLevel:    setup_sel = SelDescLevel;
         RegCntSectors, RegCntOverflow, RegCntTrunc, RegCntSyncTimeout, RegCntTa,
         RegCntDiscard: begin
           setup_sel   = SelCounter;
           setup_index = array_index(addr, RegCntSectors);
         end
-        RegSectorBits:  setup_sel = SelSectorBits;
-        RegSyncPattern: setup_sel = SelSyncPattern;
-        RegSyncCtrl:    setup_sel = SelSyncCtrl;
-        RegSyncWindow:  setup_sel = SelSyncWindow;
-        RegAcqDft:      setup_sel = SelAcqDft;
-        RegAcqTrack:    setup_sel = SelAcqTrack;
-        RegAcqLms:      setup_sel = SelAcqLms;
-        RegAcqTa:       setup_sel = SelAcqTa;
-        RegAcqGear:     setup_sel = SelAcqGear;
-        RegOmegaNom:    setup_sel = SelOmegaNom;
-        RegLoopGains:   setup_sel = SelLoopGains;
-        RegLockCtrl:    setup_sel = SelLockCtrl;
-        RegZpsTrim:     setup_sel = SelZpsTrim;
-        RegAgcTarget:   setup_sel = SelAgcTarget;
-        RegAgcCtrl:     setup_sel = SelAgcCtrl;
-        RegDcCtrl:      setup_sel = SelDcCtrl;
-        RegTaCtrl:      setup_sel = SelTaCtrl;
-        RegTaMax:       setup_sel = SelTaMax;
-        RegLmsMu:       setup_sel = SelLmsMu;
-        RegTarget:      setup_sel = SelTarget;
-        RegLlrScale:    setup_sel = SelLlrScale;
+        RegSectorBits:   setup_sel = SelSectorBits;
+        RegSyncPattern:  setup_sel = SelSyncPattern;
+        RegSyncCtrl:     setup_sel = SelSyncCtrl;
+        RegSyncWindow:   setup_sel = SelSyncWindow;
+        RegAcqDft:       setup_sel = SelAcqDft;
+        RegAcqTrack:     setup_sel = SelAcqTrack;
+        RegAcqLms:       setup_sel = SelAcqLms;
+        RegAcqTa:        setup_sel = SelAcqTa;
+        RegAcqGear:      setup_sel = SelAcqGear;
+        RegOmegaNom:     setup_sel = SelOmegaNom;
+        RegLoopGains:    setup_sel = SelLoopGains;
+        RegLockCtrl:     setup_sel = SelLockCtrl;
+        RegZpsTrim:      setup_sel = SelZpsTrim;
+        RegAgcTarget:    setup_sel = SelAgcTarget;
+        RegAgcCtrl:      setup_sel = SelAgcCtrl;
+        RegDcCtrl:       setup_sel = SelDcCtrl;
+        RegTaCtrl:       setup_sel = SelTaCtrl;
+        RegTaMax:        setup_sel = SelTaMax;
+        RegLmsMu:        setup_sel = SelLmsMu;
+        RegTarget:       setup_sel = SelTarget;
+        RegLlrScale:     setup_sel = SelLlrScale;
+        RegTimNorm:      setup_sel = SelTimNorm;
+        RegTimSnrThresh: setup_sel = SelSnrThresh;
+        RegTimSnrGain:   setup_sel = SelSnrGain;
         default: begin
           if (in_array(addr, RegFirTap0, Taps)) begin
             setup_sel   = SelFirTap;
@@ -361,6 +396,9 @@ module rfl_regs_file
           end else if (in_array(addr, RegPdnpWeight0, PdnpPredCount)) begin
             setup_sel   = SelPdnpWeight;
             setup_index = array_index(addr, RegPdnpWeight0);
+          end else if (in_array(addr, RegTimSlope0, SlopeRegCount)) begin
+            setup_sel   = SelTimSlope;
+            setup_index = array_index(addr, RegTimSlope0);
           end else if (in_array(addr, RegBranchM0, BranchCount)) begin
             setup_sel   = SelBranchM;
             setup_index = array_index(addr, RegBranchM0);
@@ -674,6 +712,16 @@ module rfl_regs_file
       ) != TargetReset || cfg_word(
           SelLlrScale, '0, CfgReset
       ) != LlrScaleReset || cfg_word(
+          SelTimNorm, '0, CfgReset
+      ) != TimNormReset || cfg_word(
+          SelSnrThresh, '0, CfgReset
+      ) != TimSnrThreshReset || cfg_word(
+          SelSnrGain, '0, CfgReset
+      ) != TimSnrGainReset || cfg_word(
+          SelTimSlope, '0, CfgReset
+      ) != TimSlopeReset[0] || cfg_word(
+          SelTimSlope, index_t'(SlopeRegCount - 1), CfgReset
+      ) != TimSlopeReset[SlopeRegCount-1] || cfg_word(
           SelFirTap, index_t'(Taps / 2 - 1), CfgReset
       ) != FirTapCursorReset || cfg_word(
           SelPdnpPred, '0, CfgReset

@@ -36,6 +36,9 @@
 #define RFL_REG_LOOP_GAINS           0x084u
 #define RFL_REG_LOCK_CTRL            0x088u
 #define RFL_REG_ZPS_TRIM             0x08Cu
+#define RFL_REG_TIM_NORM             0x090u
+#define RFL_REG_TIM_SNR_THRESH       0x094u
+#define RFL_REG_TIM_SNR_GAIN         0x098u
 #define RFL_REG_AGC_TARGET           0x0A0u
 #define RFL_REG_AGC_CTRL             0x0A4u
 #define RFL_REG_DC_CTRL              0x0A8u
@@ -44,6 +47,7 @@
 #define RFL_REG_LMS_MU               0x0C0u
 #define RFL_REG_TARGET               0x0C4u
 #define RFL_REG_LLR_SCALE            0x0C8u
+#define RFL_REG_TIM_SLOPE0           0x0E0u
 #define RFL_REG_FIR_TAP0             0x100u
 #define RFL_REG_FIR_ADAPT0           0x140u
 #define RFL_REG_PDNP_PRED0           0x200u
@@ -56,6 +60,7 @@
 #define RFL_REG_PDNP_PRED(c)         (RFL_REG_PDNP_PRED0 + 4u * (unsigned)(c))
 #define RFL_REG_PDNP_WEIGHT(c)       (RFL_REG_PDNP_WEIGHT0 + 4u * (unsigned)(c))
 #define RFL_REG_BRANCH_M(t)          (RFL_REG_BRANCH_M0 + 4u * (unsigned)(t))
+#define RFL_REG_TIM_SLOPE(r)         (RFL_REG_TIM_SLOPE0 + 4u * (unsigned)(r))
 
 #define RFL_FIR_TAPS_MAX             16u
 #define RFL_PDNP_CLASSES             8u
@@ -196,8 +201,31 @@
 #define RFL_TARGET_G2_SHIFT          16u
 #define RFL_TARGET_G2_MASK           0x003F0000u
 
-#define RFL_LLR_SCALE_SHIFT          0u
-#define RFL_LLR_SCALE_MASK           0x0000000Fu
+#define RFL_LLR_SCALE_SCALE_SHIFT    0u
+#define RFL_LLR_SCALE_SCALE_MASK     0x0000000Fu
+#define RFL_LLR_SCALE_REL_SHIFT_SHIFT 8u
+#define RFL_LLR_SCALE_REL_SHIFT_MASK 0x00000700u
+
+#define RFL_TIM_NORM_SNR_EN_SHIFT    0u
+#define RFL_TIM_NORM_SNR_EN_MASK     0x00000001u
+#define RFL_TIM_NORM_PAT_EN_SHIFT    1u
+#define RFL_TIM_NORM_PAT_EN_MASK     0x00000002u
+#define RFL_TIM_NORM_WINDOW_SHIFT    4u
+#define RFL_TIM_NORM_WINDOW_MASK     0x00000030u
+#define RFL_TIM_NORM_REF_SHIFT       8u
+#define RFL_TIM_NORM_REF_MASK        0x0000FF00u
+#define RFL_TIM_NORM_MIN_SHIFT       16u
+#define RFL_TIM_NORM_MIN_MASK        0x00FF0000u
+#define RFL_TIM_NORM_MAX_SHIFT       24u
+#define RFL_TIM_NORM_MAX_MASK        0xFF000000u
+
+/* Four 8-bit entries per word, entry i at bits 8i + 7 to 8i */
+#define RFL_TIM_SNR_ENTRY_SHIFT(i)   (8u * (unsigned)(i))
+#define RFL_TIM_SNR_ENTRY_MASK(i)    (0xFFu << RFL_TIM_SNR_ENTRY_SHIFT(i))
+
+/* Slope entry i = 8 * slot(yhat_k) + slot(yhat_k-1) is in TIM_SLOPE(i / 8) */
+#define RFL_TIM_SLOPE_ENTRY_SHIFT(i) (4u * ((unsigned)(i) % 8u))
+#define RFL_TIM_SLOPE_ENTRY_MASK(i)  (0xFu << RFL_TIM_SLOPE_ENTRY_SHIFT(i))
 
 #define RFL_FIR_TAP_SHIFT            0u
 #define RFL_FIR_TAP_MASK             0x000003FFu
@@ -250,6 +278,10 @@
 #define RFL_LMS_MU_RESET             0x0000000Cu
 #define RFL_TARGET_RESET             0x00081008u
 #define RFL_LLR_SCALE_RESET          0x00000004u
+#define RFL_TIM_NORM_RESET           0x00000000u
+#define RFL_TIM_SNR_THRESH_RESET     0x00000000u
+#define RFL_TIM_SNR_GAIN_RESET       0x00000000u
+#define RFL_TIM_SLOPE_RESET(r)       0x00000000u
 #define RFL_FIR_TAP_CURSOR_RESET     0x00000100u
 #define RFL_PDNP_PRED_RESET          0x00000000u
 #define RFL_PDNP_WEIGHT_RESET        0x00000002u

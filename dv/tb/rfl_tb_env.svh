@@ -854,6 +854,11 @@ class rfl_tb_env;
     apb.write_check(RegLmsMu, 32'hFFFFFFF6, taps);
     apb.write_check(RegTarget, 32'hFFFFFFFF, taps);
     apb.write_check(RegLlrScale, 32'hFFFFFFF5, taps);
+    apb.write_check(RegTimNorm, 32'(rng.next64()), taps);
+    apb.write_check(RegTimSnrThresh, 32'(rng.next64()), taps);
+    apb.write_check(RegTimSnrGain, 32'(rng.next64()), taps);
+    for (int r = 0; r < int'(TimSlopeRegs); r++)
+      apb.write_check(RegTimSlope + 12'(4 * r), 32'(rng.next64()), taps);
     apb.write_check(RegIrqEnable, 32'hFFFFFFFF, taps);
     for (int i = 0; i < int'(taps); i++)
       apb.write_check(RegFirTap + 12'(4 * i), 32'(rng.next64()), taps);

@@ -80,6 +80,7 @@ class rfl_tb_regmap;
     if (addr >= RegPdnpPred && addr < RegPdnpPred + 4 * PdnpClasses) return 32'hFFFF;
     if (addr >= RegPdnpWeight && addr < RegPdnpWeight + 4 * PdnpClasses) return 32'hFF0F;
     if (addr >= RegBranchM && addr < RegBranchM + 4 * Branches) return 32'hFF;
+    if (addr >= RegTimSlope && addr < RegTimSlope + 4 * TimSlopeRegs) return 32'hFFFFFFFF;
     case (addr)
       RegId: return 32'hFFFFFFFF;
       RegBuild: return 32'h00FFFFFF;
@@ -108,7 +109,9 @@ class rfl_tb_regmap;
       RegTaMax: return 32'hFFFF;
       RegLmsMu: return 32'hF;
       RegTarget: return 32'h3F3F3F;
-      RegLlrScale: return 32'hF;
+      RegLlrScale: return 32'h70F;
+      RegTimNorm: return 32'hFFFFFF33;
+      RegTimSnrThresh, RegTimSnrGain: return 32'hFFFFFFFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -120,13 +123,14 @@ class rfl_tb_regmap;
     if (addr >= RegPdnpPred && addr < RegPdnpPred + 4 * PdnpClasses) return 1;
     if (addr >= RegPdnpWeight && addr < RegPdnpWeight + 4 * PdnpClasses) return 1;
     if (addr >= RegBranchM && addr < RegBranchM + 4 * Branches) return 1;
+    if (addr >= RegTimSlope && addr < RegTimSlope + 4 * TimSlopeRegs) return 1;
     return addr == RegDescPush || read_mask(addr, taps) != 0;
   endfunction
 
   static function bit is_cfg(bit [11:0] addr, int unsigned taps);
     if (addr >= RegFirTap && addr < RegFirTap + 4 * taps) return 1;
     if (addr >= RegPdnpPred && addr < RegBranchM + 4 * Branches) return mapped(addr, taps);
-    return addr >= RegSectorBits && addr <= RegLlrScale && mapped(addr, taps);
+    return addr >= RegSectorBits && addr < RegTimSlope + 4 * TimSlopeRegs && mapped(addr, taps);
   endfunction
 
   static function bit is_ro(bit [11:0] addr, int unsigned taps);
