@@ -184,7 +184,9 @@ first bit of the word that carries ``rise``. The sum of a word whose first
 bit is bit b takes KP_ACQ and KI_ACQ while b < ACQ_GEAR, and otherwise the
 shifts of step n = 1 + floor((b - ACQ_GEAR)/256), which are
 min(KI_ACQ + n, KI_TRK) and min(KP_ACQ + floor(n/2), KP_TRK). They hold once
-both reach their tracking values.
+both reach their tracking values. When a normalization factor is enabled,
+its code moves these shifts and scales the word sums as given in section
+10.7.
 
 4.4 Back half
 -------------
@@ -561,7 +563,7 @@ Path                                        Budget    Figure
 ADC word to frontend output                 4         4 by design, registered input plus 3
 frontend to timing output                   8         26 by design, 16 of them the delay line
 timing to equalizer output                  5         5 by design
-timing loop, NCO decision to correction     18        16 (make unit-timing)
+timing loop, NCO decision to correction     18        16, 17 normalized (make unit-timing)
 SOVA input to output                        256       217 (make unit-sova-ref)
 SOVA output to output buffer                3         3 by design
 output buffer, cut-through                  2         2 (make unit-outbuf)
@@ -816,3 +818,65 @@ jump is applied to the last word of the window, so that its first instant
 lies on the line fitted through the φ_i, moved by the target and FIR phases
 at 1/(4T) and by ZPS_TRIM. When ``ta`` is seen in the window the jump is
 zero and ω is not preset.
+
+10.7 Timing loop normalization
+------------------------------
+
+The correction of the timing loop can be scaled by two measured factors, an
+SNR factor taken once per fragment on the preamble and a pattern factor
+taken over blocks of data words. Each is a signed code c in quarter octaves,
+which stands for a gain of 2^(c/4). TIM_NORM.SNR_EN and TIM_NORM.PAT_EN
+enable them. A disabled factor has the code 0. With both disabled the loop
+and its latency are exactly those without the normalization, and with either
+enabled the loop latency grows by one clock.
+
+Both factors use the log code L(v) = 16·floor(log2 v) plus the four bits
+below the leading one of v, a piecewise-linear log2 in 1/16 octave. L(0) is
+taken as 0.
+
+The SNR code is measured over the samples of the zero-phase start window
+(N = 16K samples, section 10.6). E is the sum of the squared samples, and I
+and Q are the sums of the samples against the sequence 1, -j, -1, j over the
+whole window. With tone = 2(I² + Q²) and noise = N·E - tone, the measure is
+snr = min(max(L(tone) - L(noise), 0), 255), or 255 when noise is 0 or
+less. Its unit is 1/16 octave of power ratio (0.188 dB). The code is
+TIM_SNR_GAIN[i] for the highest i with snr ≥ TIM_SNR_THRESH[i], and 0 when
+snr is below every threshold. The thresholds must ascend. The code is 0 for
+a fragment whose window saw ``ta`` and for one where the zero-phase start
+does not run. It applies from the jump to the next ``rise``.
+
+The pattern code is formed from the slicer decisions ŷ at the phase
+detector. A decision has the 3-bit slot {s, m}, where s is 1 when ŷ is
+negative and m is the first of the four level magnitudes |G0 + G1 + G2|,
+|G0 + G1 - G2|, |G0 - G1 + G2| and |-G0 + G1 + G2| that equals |ŷ|. Lane k
+of a word adds the weight TIM_SLOPE[8·slot(ŷ_k) + slot(ŷ_(k-1))] to the
+block sum S, where lane 0 pairs with lane P-1 of the word before. Only the
+words whose detector sums the loop takes are counted. A block holds
+32·2^PAT_WINDOW counted words and the first block of a fragment starts at
+its first counted word after the jump. At the end of a block, with
+R = PAT_REF·P·(words in the block)/16, the code is
+
+  pat = min(max(floor((L(R) - L(S) + 2) / 4), PAT_MIN), PAT_MAX)
+
+and PAT_MAX when S is 0. The code applies to every word of the next block.
+It is 0 from the ``rise`` until the first block of the fragment ends, and a
+block left open at the end of a fragment is dropped.
+
+For each counted word the codes are added and limited, code =
+min(max(snr + pat, -32), 31), and split into shift = floor(code/4) and
+frac = code - 4·shift. The word sum err of the detector is replaced by err,
+err + floor(err/4), err + floor(err/2) or 2·err - floor(err/4) for frac 0 to
+3, and the geared shifts of section 4.3 become min(max(Kp - shift, 0), 15)
+and min(max(Ki - shift, 0), 15). Both paths of the loop filter then see
+err·m·2^shift with m = 1, 1.25, 1.5 or 1.75.
+
+The following cases need care.
+
+* Words without transitions usually have weight 0, but they count as block
+  words and raise R. Only the ratio R/S matters, so a block of long runs
+  gives a high code and a block with S = 0 gives PAT_MAX.
+* Words under ``ta`` are not counted and do not advance the block.
+* Both codes restart at every fragment. The SNR code of the previous
+  fragment stays with that fragment's words still in the loop.
+* R scales with P and a block holds the same number of words at every P, so
+  at P = 4 a block spans half as many bits as at P = 8.

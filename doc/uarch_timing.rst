@@ -11,7 +11,9 @@ samples there, and a repacker groups them into words of P. A Mueller-Muller
 phase detector on the equalizer's y and ŷ drives a PI loop filter that sets
 the NCO step ω. At the start of every fragment a zero-phase start (ZPS)
 measures the preamble phase and frequency on the frontend output and
-corrects both in one clock, after which the loop closes.
+corrects both in one clock, after which the loop closes. Two measured
+factors can scale the loop's correction, an SNR factor taken on the preamble
+and a pattern factor taken over blocks of data (section 3.9).
 
 The unit is built from the modules below.
 
@@ -28,6 +30,9 @@ Module                Function
 ``rfl_tim_pd``        MM phase detector, blanking
 ``rfl_tim_loop``      PI filter, integrator, ω register
 ``rfl_tim_lock``      lock detector
+``rfl_tim_snr``       preamble energy and DFT total, SNR code per fragment
+``rfl_tim_pattern``   slope table, block sum, pattern code
+``rfl_tim_norm``      combined code, mantissa and shift, bypass
 ====================  ==========================================================
 
 2. Ports
@@ -280,6 +285,82 @@ jump at -1,000 ppm could move the first bit after the window into the word
 before the jump. The DFT assumes ω_nom near 1 (within about ±0.5 %). The FIR
 taps are read two cycles after the last sub-window has been summed.
 
+3.9 Loop normalization
+----------------------
+
+The codes and their use are defined in section 10.7 of the Riffle-RDC
+Interface Datasheet. This section describes how the unit forms them. Both
+factors are measured outside the loop's recursion, and only the last stage
+in front of the loop filter sits inside it.
+
+The SNR measurement runs beside the zero-phase start on the same input
+words. The squares of the samples are taken in the clock that forms the
+DFT word sums, then summed in groups of four, per word and over the
+window. The ZPS passes its word sums and window flags to ``rfl_tim_snr``,
+so the energy, the coherent I and Q totals and the word count cover exactly
+the samples of the DFT. After the window the stages below run freely every
+clock, and the result is taken at the ZPS fire. An assertion checks that
+the pipeline has been quiet for at least 8 clocks by then. The stages are
+listed in the following table, in clocks after the last window word was on
+``data_i``, as in section 3.8.
+
+=====  ====================================================================
+Clock  Step
+=====  ====================================================================
+3      I and Q totals and word count complete
+5      energy E complete
+6      chunk products: I and Q split at bit 9, E in 10-bit chunks times the
+       word count
+7      upper partial sums
+8      I², Q² and the word count times E
+9      tone = 2(I² + Q²), N·E
+10     noise = N·E - tone
+11     L(tone), L(noise) by leading-one detection
+12     snr, limited to 0 .. 255
+13     gain code from the thresholds
+18     code written at the ZPS fire
+=====  ====================================================================
+
+No product is wider than 10 by 10 bits. The code is held in one of two
+slots chosen by a fragment parity. The parity on the input side flips at
+each ``rise`` and clears the new slot, and a fire without ``ta`` in the
+window writes it. ``rfl_tim_norm`` keeps its own parity, which flips with
+the ``rise`` word at the detector's second stage. The last words of a
+fragment still in the loop therefore keep their code while the next
+fragment is measured.
+
+The pattern factor follows the phase detector's input. Its stages are
+listed in the following table, in clocks after the equalizer word.
+
+=====  ====================================================================
+Clock  Step
+=====  ====================================================================
+1      slots of every lane, table weights, sums of lane pairs
+2      block sum S and block word count
+3      L(S), S = 0
+4      pattern code
+=====  ====================================================================
+
+The word that ends a block reaches the normalization stage in clock 3, and
+the first word of the next block one clock later, so the new code is
+registered exactly in time for it. A ``rise`` word travels the same stages
+and clears the code in clock 4. L(R) + 2 is registered from the
+configuration every clock. The counted words are those that the detector
+marks as used (``use_o`` of ``rfl_tim_pd``), so blanked and frozen words are
+left out in the same way as in the loop.
+
+``rfl_tim_norm`` adds the codes, scales the word sum by the mantissa with
+one add and folds the shift into the geared shifts, all in one stage after
+the detector's third stage. With both enables clear the stage is bypassed,
+so the loop, its latency and its results are the same as without it.
+
+At ±1,000 ppm the preamble tone turns by about 0.38 rad over the reset
+window of 240 samples. About 1.2 % of its power then falls outside the
+coherent total, so the measure cannot exceed about 19 dB (snr 102) at that
+offset, whatever the noise. The unit testbench reads 102 on noiseless
+preambles at both offsets and 136 to 138 at ω = 1 with noise at about
+26 dB.
+
 4. Latency and timeline
 =======================
 
@@ -287,7 +368,9 @@ A word on ``data_i`` reaches the NCO 20 cycles later. The NCO to word out
 latency is 6 cycles. The loop latency, from an NCO decision to the first NCO
 cycle that uses the correction, is 16 cycles with a 5-cycle equalizer
 (budget 18). It is made up of 6 in the unit, 5 in the equalizer, 3 in the
-phase detector, 1 in the loop filter and 1 for the registered steps.
+phase detector, 1 in the loop filter and 1 for the registered steps. With
+TIM_NORM.SNR_EN or TIM_NORM.PAT_EN set, the normalization stage adds one
+clock, for 17.
 
 The following table gives the acquisition at P = 8 with the reset values of
 the acquisition registers. Cycle 0 is the cycle in which the word with
@@ -368,7 +451,18 @@ Phase detector, every used word                 word sum bit-exact against a ref
                                                 with the tie rule of section 3.5, 4,572
                                                 sums, 13 with a tie (ties injected in
                                                 one run)
-Loop latency                                    16 cycles, budget 18
+Loop latency                                    16 cycles with both normalization
+                                                factors off, 17 with them on, budget 18
+SNR measure and code, every ZPS run             bit-exact against a reference that sums
+                                                the window samples, 28 fragments, 10 of
+                                                them noisy, snr 69 to 255
+Normalized loop inputs, 6 runs of 2 fragments   scaled sum, KP and KI of every used word
+                                                bit-exact, 8,341 words
+Pattern code, every block                       bit-exact, 134 blocks, codes 0 to 8
+Limits of the codes                             combined code held at -32 on 528 words
+                                                and at 31 on 459, 281 blocks with S = 0
+Normalization off, every earlier run            figures identical to those before the
+                                                normalization was added
 Jump of 0.23 to 0.29 T on the 2T preamble at    one correction: landing within 0.004 T,
 ±1,000 ppm, loop closed at once, 4 runs         largest move over the next 32 words
                                                 0.049 T against a quarter of the jump
@@ -377,8 +471,26 @@ Jump of 0.23 to 0.29 T on the 2T preamble at    one correction: landing within 0
 The input of the closed-loop runs is a 2T preamble of 320 bits followed by
 random data, through a raised-cosine pulse (roll-off 0.5) shaped to the
 target (8, 16, 8), with no noise. The equalizer model is an identity FIR and
-an ideal slicer with a latency of 5 cycles. Noise is not run in the unit
-testbench.
+an ideal slicer with a latency of 5 cycles.
+
+The normalization runs add Gaussian noise of 0.4 to 3 LSB RMS to the samples
+of each fragment, on random or maximum-run data (runs of 16 bits) at ω 1 and
+±1,000 ppm. Each run holds two fragments of one read with different noise,
+so both codes must restart at the second jump, and some have ``ta`` on a
+window word or on 20 data words. The reference in the testbench computes the
+SNR code from the samples of the window, the pattern code from the slicer
+decisions of the words that the loop takes, and the scaled sum and shifts
+from the detector sum and the gear rule. The run that drives the combined
+code to its limits slips 21 bits (22 at P = 4) in its second fragment, at a
+gain of about 2^7.75 above the gear, and is checked for exactness only. The
+table gives the figures at P = 8. At P = 4 the same runs check 4,151 words
+and 66 blocks, with the limits reached on 264 and 198 words and S = 0 in 133
+blocks.
+
+Two copies of the unit were run once against the testbench at P = 8 and
+failed it, one with the rounding term of the pattern code changed from 2 to
+1 (9 errors) and one with I² formed with its upper chunk shifted by 17
+rather than 18 bits (32 errors). No make target repeats these runs.
 
 The single-correction check reads the instants from the probe signals of the
 interface datasheet. At P = 4 the same runs moved the phase by at most
@@ -477,6 +589,12 @@ simulation:
   absolute values, a difference, five compares and a decision multiplexer),
   which removed the slips of long reads at a frequency offset. It added
   3,526 cells, the difference between the runs before and after it.
+
+The loop normalization is not yet in these figures. A Yosys map of its
+three modules alone onto the ASAP7 cells at P = 8, outside ``make synth``,
+gave 7,042 cells for ``rfl_tim_snr``, 4,458 for ``rfl_tim_pattern`` and 479
+for ``rfl_tim_norm``. Most of them are the squares and chunk products of the
+SNR measure and the eight 64-entry table reads of the pattern factor.
 
 The cells of each submodule are given in the following table.
 

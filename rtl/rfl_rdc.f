@@ -37,5 +37,8 @@ rtl/rfl_tim_pd.sv
 rtl/rfl_tim_repack.sv
 rtl/rfl_tim_subfilt.sv
 rtl/rfl_tim_zps.sv
+rtl/rfl_tim_snr.sv
+rtl/rfl_tim_pattern.sv
+rtl/rfl_tim_norm.sv
 rtl/rfl_timing.sv
 rtl/rfl_rdc.sv

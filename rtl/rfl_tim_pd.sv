@@ -27,7 +27,8 @@ module rfl_tim_pd
     // verilator lint_on UNUSEDSIGNAL
     output logic                                                     err_valid_o,
     output logic signed [2*YWidth+$clog2(Cfg.lanes)+1:0]             err_o,
-    output logic                                                     frag_rise_o
+    output logic                                                     frag_rise_o,
+    output logic                                                     use_o
 );
 
   // ===========================================================================
@@ -234,6 +235,9 @@ module rfl_tim_pd
   // Control pipeline
   // ===========================================================================
 
+  // Words that the loop will take, for the pattern factor
+  assign use_o = eq_valid_i && eq_side_i.rg && !eq_side_i.ta && eq_settled;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_use_q    <= 1'b0;
@@ -241,7 +245,7 @@ module rfl_tim_pd
       err_valid_o <= 1'b0;
       frag_rise_o <= 1'b0;
     end else begin
-      s1_use_q    <= eq_valid_i && eq_side_i.rg && !eq_side_i.ta && eq_settled;
+      s1_use_q    <= use_o;
       s2_use_q    <= s1_use_q;
       err_valid_o <= s2_use_q;
       frag_rise_o <= eq_valid_i && eq_side_i.rise;

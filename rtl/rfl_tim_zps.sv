@@ -34,7 +34,11 @@ module rfl_tim_zps
     output logic                                             preset_valid_o,
     output logic signed [             23:0]                  preset_freq_o,
     output logic                                             jump_valid_o,
-    output logic signed [   OmegaWidth-2:0]                  jump_o
+    output logic signed [   OmegaWidth-2:0]                  jump_o,
+    output logic                                             dft_valid_o,
+    output logic                                             dft_start_o,
+    output logic signed [  SampleWidth+3:0]                  dft_i_o,
+    output logic signed [  SampleWidth+3:0]                  dft_q_o
 );
 
   // ===========================================================================
@@ -313,6 +317,12 @@ module rfl_tim_zps
     word_i_q <= acc_i;
     word_q_q <= acc_q;
   end
+
+  // Word sums of the window for the SNR measurement
+  assign dft_valid_o = acc_en_q;
+  assign dft_start_o = acc_first_q && acc_lead_q;
+  assign dft_i_o     = word_i_q;
+  assign dft_q_o     = word_q_q;
 
   always_ff @(posedge clk_i) begin
     if (acc_en_q) begin

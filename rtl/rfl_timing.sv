@@ -108,12 +108,16 @@ module rfl_timing
   // Zero-phase start
   // ===========================================================================
 
-  logic                         zps_preset;
-  logic signed [          23:0] zps_freq;
-  logic                         zps_jump_valid;
-  logic signed [OmegaWidth-2:0] zps_jump;
-  logic        [OmegaWidth-1:0] nco_phase;
-  logic        [OmegaWidth-1:0] omega;
+  logic                          zps_preset;
+  logic signed [           23:0] zps_freq;
+  logic                          zps_jump_valid;
+  logic signed [ OmegaWidth-2:0] zps_jump;
+  logic        [ OmegaWidth-1:0] nco_phase;
+  logic        [ OmegaWidth-1:0] omega;
+  logic                          dft_valid;
+  logic                          dft_start;
+  logic signed [SampleWidth+3:0] dft_i;
+  logic signed [SampleWidth+3:0] dft_q;
 
   rfl_tim_zps #(
       .Cfg(Cfg)
@@ -136,7 +140,37 @@ module rfl_timing
       .preset_valid_o(zps_preset),
       .preset_freq_o (zps_freq),
       .jump_valid_o  (zps_jump_valid),
-      .jump_o        (zps_jump)
+      .jump_o        (zps_jump),
+      .dft_valid_o   (dft_valid),
+      .dft_start_o   (dft_start),
+      .dft_i_o       (dft_i),
+      .dft_q_o       (dft_q)
+  );
+
+  // ===========================================================================
+  // Preamble SNR
+  // ===========================================================================
+
+  logic signed [7:0] snr_code;
+  logic              norm_frag;
+
+  rfl_tim_snr #(
+      .Cfg(Cfg)
+  ) u_snr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (in_valid_q),
+      .data_i     (in_data_q),
+      .rise_i     (in_side_q.rise),
+      .dft_valid_i(dft_valid),
+      .dft_start_i(dft_start),
+      .dft_i_i    (dft_i),
+      .dft_q_i    (dft_q),
+      .fire_i     (zps_preset),
+      .thresh_i   (cfg_i.snr_thresh),
+      .gain_i     (cfg_i.snr_gain),
+      .read_frag_i(norm_frag),
+      .code_o     (snr_code)
   );
 
   // ===========================================================================
@@ -270,6 +304,7 @@ module rfl_timing
   logic                       err_valid;
   logic signed [ErrWidth-1:0] err;
   logic                       eq_rise;
+  logic                       eq_use;
 
   rfl_tim_pd #(
       .Cfg(Cfg)
@@ -288,7 +323,34 @@ module rfl_timing
       .eq_side_i    (eq_side_i),
       .err_valid_o  (err_valid),
       .err_o        (err),
-      .frag_rise_o  (eq_rise)
+      .frag_rise_o  (eq_rise),
+      .use_o        (eq_use)
+  );
+
+  // ===========================================================================
+  // Data pattern
+  // ===========================================================================
+
+  logic signed [7:0] pat_code;
+
+  rfl_tim_pattern #(
+      .Cfg(Cfg)
+  ) u_pattern (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .eq_valid_i(eq_valid_i),
+      .eq_yhat_i (eq_yhat_i),
+      .rise_i    (eq_side_i.rise),
+      .use_i     (eq_use),
+      .g0_i      (cfg_i.g0),
+      .g1_i      (cfg_i.g1),
+      .g2_i      (cfg_i.g2),
+      .window_i  (cfg_i.pat_window),
+      .ref_i     (cfg_i.pat_ref),
+      .min_i     (cfg_i.pat_min),
+      .max_i     (cfg_i.pat_max),
+      .slope_i   (cfg_i.slope),
+      .code_o    (pat_code)
   );
 
   // ===========================================================================
@@ -369,19 +431,49 @@ module rfl_timing
   end
 
   // ===========================================================================
+  // Normalization
+  // ===========================================================================
+
+  logic                         norm_valid;
+  logic signed [    ErrWidth:0] norm_err;
+  logic        [ShiftWidth-1:0] norm_kp;
+  logic        [ShiftWidth-1:0] norm_ki;
+
+  rfl_tim_norm #(
+      .ErrWidth(ErrWidth)
+  ) u_norm (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .snr_en_i   (cfg_i.snr_norm_en),
+      .pat_en_i   (cfg_i.pat_norm_en),
+      .snr_code_i (snr_code),
+      .pat_code_i (pat_code),
+      .rise_i     (gear_word && gear_rise),
+      .err_valid_i(err_valid),
+      .err_i      (err),
+      .kp_i       (gear_kp_q),
+      .ki_i       (gear_ki_q),
+      .frag_o     (norm_frag),
+      .err_valid_o(norm_valid),
+      .err_o      (norm_err),
+      .kp_o       (norm_kp),
+      .ki_o       (norm_ki)
+  );
+
+  // ===========================================================================
   // Loop filter
   // ===========================================================================
 
   rfl_tim_loop #(
       .Lanes   (Lanes),
-      .ErrWidth(ErrWidth)
+      .ErrWidth(ErrWidth + 1)
   ) u_loop (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .err_valid_i  (err_valid),
-      .err_i        (err),
-      .kp_i         (gear_kp_q),
-      .ki_i         (gear_ki_q),
+      .err_valid_i  (norm_valid),
+      .err_i        (norm_err),
+      .kp_i         (norm_kp),
+      .ki_i         (norm_ki),
       .omega_nom_i  (cfg_i.omega_nom),
       .clear_i      (word_valid && word_side.rise && word_side.first),
       .preset_i     (zps_preset),

@@ -16,6 +16,7 @@ module tb_timing;
   localparam int unsigned Outs = Lanes + 1;
   localparam int EqLatency = 5;
   localparam int LatencyBudget = 18;
+  localparam int LoopLatency = 16;
   localparam int PdLatency = 3;
   localparam longint One = 64'sd1 <<< 24;
 
@@ -206,6 +207,14 @@ module tb_timing;
   endfunction
 
   int bits[$];
+  real noise_sigma = 0.0;
+
+  // Box-Muller on two uniform draws
+  function automatic real gaussian();
+    real u1 = (real'($urandom_range(1_000_000)) + 1.0) / 1_000_001.0;
+    real u2 = real'($urandom_range(1_000_000)) / 1_000_001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
+  endfunction
 
   // Sample m is taken at t = (m - offset) / omega bit periods
   function automatic int sample_at(int m, real offset, real omega);
@@ -215,6 +224,7 @@ module tb_timing;
     for (int n = centre - 12; n <= centre + 12; n++) begin
       if (n >= 0 && n < bits.size()) acc += real'(bits[n]) * pulse(t - real'(n));
     end
+    if (noise_sigma > 0.0) acc += noise_sigma * gaussian();
     return int'(sat(longint'($rtoi(acc + (acc >= 0 ? 0.5 : -0.5))), 127));
   endfunction
 
@@ -316,6 +326,163 @@ module tb_timing;
   int     gear_acq_words = 0;
   int     gear_mid_words = 0;
   int     gear_trk_words = 0;
+  int     gear_want_kp = 0;
+  int     gear_want_ki = 0;
+  int     pd_ref_weight                [$];
+  bit     pd_ref_rise                  [$];
+  bit     pd_ref_taken                 [$];
+  int     pat_last_slot = 0;
+
+  // ===========================================================================
+  // Normalization reference
+  // ===========================================================================
+
+  // Expected loop filter inputs of one word
+  typedef struct {
+    int     cycle;
+    longint err;
+    int     kp;
+    int     ki;
+  } loop_ref_t;
+  loop_ref_t loop_ref[$];
+
+  bit norm_check = 0;
+  int frag_snr_code[$];
+  int frag_index = -1;
+  int pat_code_ref = 0;
+  int pat_block_words = 0;
+  int pat_block_sum = 0;
+  int pat_block_ref[$];
+  bit pat_end_seen = 0;
+  int pat_blocks_checked = 0;
+  int pat_codes_seen[int];
+  int loop_checked = 0;
+  int loop_mismatches = 0;
+  int loop_shifted = 0;
+  int snr_checked = 0;
+  int norm_lag = 0;
+  int frag_snr_value[$];
+  int slips_first = -1;
+  int norm_low = 0;
+  int norm_high = 0;
+  int norm_empty = 0;
+
+  // 16 floor(log2 v) plus the next four bits, 0 for v < 1
+  function automatic int log16(longint v);
+    int     e = 0;
+    longint top;
+    if (v < 1) return 0;
+    while ((v >> (e + 1)) != 0) e++;
+    top = longint'(1) << e;
+    return 16 * e + int'(((v - top) * 16) / top);
+  endfunction
+
+  function automatic int clamp_int(int v, int low, int high);
+    return v < low ? low : v > high ? high : v;
+  endfunction
+
+  function automatic int level_index(int magnitude);
+    int levels[4];
+    levels[0] = G0 + G1 + G2;
+    levels[1] = G0 + G1 - G2;
+    levels[2] = G0 - G1 + G2;
+    levels[3] = -G0 + G1 + G2;
+    for (int m = 0; m < 4; m++) begin
+      if (magnitude == (levels[m] < 0 ? -levels[m] : levels[m])) return m;
+    end
+    return 3;
+  endfunction
+
+  function automatic int slot_of(int yhat);
+    return (yhat < 0 ? 4 : 0) + level_index(yhat < 0 ? -yhat : yhat);
+  endfunction
+
+  // SNR code of the fragment from the samples of its DFT window
+  function automatic int snr_reference(int rise_word, output int snr);
+    int     first = rise_word * int'(Lanes) + int'(cfg.acq_dft_start);
+    int     count = int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start);
+    longint energy = 0;
+    longint dft_i = 0;
+    longint dft_q = 0;
+    longint tone;
+    longint noise;
+    bit     frozen = 0;
+    int     code = 0;
+    if (count % 16 != 0 || count < 32 || count > 512) begin
+      fail($sformatf("DFT window of %0d samples is not 2 to 32 sub-windows", count));
+    end
+    for (int n = 0; n < count; n++) begin
+      int x = samples[first+n];
+      energy += longint'(x * x);
+      case (n % 4)
+        0: dft_i += x;
+        1: dft_q -= x;
+        2: dft_i -= x;
+        default: dft_q += x;
+      endcase
+    end
+    for (int w = first / int'(Lanes); w < (first + count) / int'(Lanes); w++) begin
+      if (word_side[w].ta) frozen = 1;
+    end
+    tone  = 2 * (dft_i * dft_i + dft_q * dft_q);
+    noise = longint'(count) * energy - tone;
+    snr   = noise <= 0 ? 255 : clamp_int(log16(tone) - log16(noise), 0, 255);
+    for (int i = 0; i < 4; i++) begin
+      if (snr >= int'(cfg.snr_thresh[i])) code = int'($signed(cfg.snr_gain[i]));
+    end
+    return frozen ? 0 : code;
+  endfunction
+
+  // Pattern code of a finished block
+  function automatic int pattern_reference(int sum, int words);
+    longint expected = longint'(cfg.pat_ref) * Lanes * words / 16;
+    int     low = int'($signed(cfg.pat_min));
+    int     high = int'($signed(cfg.pat_max));
+    int     difference = log16(expected) - log16(sum);
+    if (sum == 0) return high;
+    return clamp_int((difference + 2) >>> 2, low, high);
+  endfunction
+
+  // Code, scaled sum and shifts of a word the loop takes, then its block
+  function automatic void norm_word(longint err, int weight);
+    loop_ref_t r;
+    int snr_term = cfg.snr_norm_en && frag_index >= 0 && frag_index < frag_snr_code.size() ?
+        frag_snr_code[frag_index] : 0;
+    int pat_term = cfg.pat_norm_en ? pat_code_ref : 0;
+    int code = clamp_int(snr_term + pat_term, -32, 31);
+    int shift = code >= 0 ? code / 4 : -((3 - code) / 4);
+    int frac = code - 4 * shift;
+    int words = 32 << cfg.pat_window;
+    case (frac)
+      0: r.err = err;
+      1: r.err = err + floor_div(err, 4);
+      2: r.err = err + floor_div(err, 2);
+      default: r.err = 2 * err - floor_div(err, 4);
+    endcase
+    r.kp    = clamp_int(gear_want_kp - shift, 0, 15);
+    r.ki    = clamp_int(gear_want_ki - shift, 0, 15);
+    r.cycle = cycle;
+    if (code != 0) loop_shifted++;
+    if (snr_term + pat_term < -32) norm_low++;
+    if (snr_term + pat_term > 31) norm_high++;
+    loop_ref.push_back(r);
+    pat_block_sum += weight;
+    pat_block_words++;
+    if (pat_block_words == words) begin
+      if (pat_block_sum == 0) norm_empty++;
+      pat_code_ref = pattern_reference(pat_block_sum, words);
+      pat_block_ref.push_back(pat_code_ref);
+      pat_block_words = 0;
+      pat_block_sum   = 0;
+    end
+  endfunction
+
+  function automatic void norm_rise();
+    frag_index++;
+    pat_code_ref    = 0;
+    pat_block_words = 0;
+    pat_block_sum   = 0;
+  endfunction
 
   // Gear rule of the datasheet: the sum of a word at bit b after the rise
   // takes the acquisition gains below ACQ_GEAR, then step
@@ -341,15 +508,17 @@ module tb_timing;
       if (want_kp > int'(cfg.kp_trk)) want_kp = int'(cfg.kp_trk);
       if (want_ki > int'(cfg.ki_trk)) want_ki = int'(cfg.ki_trk);
     end
-    if (!u_dut.u_loop.err_valid_i) fail("phase detector sum not at the loop filter");
-    if (int'(u_dut.u_loop.kp_i) != want_kp || int'(u_dut.u_loop.ki_i) != want_ki) begin
+    gear_want_kp = want_kp;
+    gear_want_ki = want_ki;
+    if (!u_dut.u_norm.err_valid_i) fail("phase detector sum not at the normalization stage");
+    if (int'(u_dut.u_norm.kp_i) != want_kp || int'(u_dut.u_norm.ki_i) != want_ki) begin
       gear_errors++;
       if (gear_errors < 4) begin
         fail($sformatf(
              "bit %0d: gains KP %0d KI %0d, expected %0d %0d",
              bit_count,
-             u_dut.u_loop.kp_i,
-             u_dut.u_loop.ki_i,
+             u_dut.u_norm.kp_i,
+             u_dut.u_norm.ki_i,
              want_kp,
              want_ki
              ));
@@ -372,10 +541,14 @@ module tb_timing;
 
       // Phase detector word sums against the reference
       while (pd_ref_cycle.size() > 0 && pd_ref_cycle[0] < cycle - PdLatency) begin
+        if (pd_ref_rise[0]) norm_rise();
         void'(pd_ref_cycle.pop_front());
         void'(pd_ref_value.pop_front());
         void'(pd_ref_tie.pop_front());
         void'(pd_ref_bit.pop_front());
+        void'(pd_ref_weight.pop_front());
+        void'(pd_ref_rise.pop_front());
+        void'(pd_ref_taken.pop_front());
       end
       if (u_dut.u_pd.err_valid_o) begin
         if (pd_ref_cycle.size() == 0 || pd_ref_cycle[0] != cycle - PdLatency) begin
@@ -383,12 +556,63 @@ module tb_timing;
         end else begin
           pd_checked++;
           if (pd_ref_tie[0]) pd_ties++;
+          if (pd_ref_rise[0]) fail("phase detector sum of a rise word");
+          if (!pd_ref_taken[0]) fail("phase detector sum of a word outside rg or under ta");
           if (gear_check) check_gear(pd_ref_bit[0]);
           if (longint'(u_dut.u_pd.err_o) != pd_ref_value[0]) begin
             pd_mismatches++;
             if (pd_mismatches < 5) begin
               fail($sformatf(
                    "phase detector sum %0d, expected %0d", u_dut.u_pd.err_o, pd_ref_value[0]));
+            end
+          end
+          if (norm_check) norm_word(pd_ref_value[0], pd_ref_weight[0]);
+          void'(pd_ref_cycle.pop_front());
+          void'(pd_ref_value.pop_front());
+          void'(pd_ref_tie.pop_front());
+          void'(pd_ref_bit.pop_front());
+          void'(pd_ref_weight.pop_front());
+          void'(pd_ref_rise.pop_front());
+          void'(pd_ref_taken.pop_front());
+        end
+      end
+
+      // Loop filter inputs against the normalization reference
+      if (pat_end_seen) begin
+        if (pat_block_ref.size() == 0) begin
+          fail("pattern block ended with no reference block");
+        end else begin
+          automatic int want = pat_block_ref.pop_front();
+          pat_blocks_checked++;
+          pat_codes_seen[want] = 1;
+          if (int'(u_dut.u_pattern.code_o) != want) begin
+            fail($sformatf("pattern code %0d, expected %0d", u_dut.u_pattern.code_o, want));
+          end
+        end
+      end
+      pat_end_seen = norm_check && u_dut.u_pattern.end3_q && !u_dut.u_pattern.rise3_q;
+      if (norm_check && u_dut.u_loop.err_valid_i) begin
+        if (loop_ref.size() == 0) begin
+          fail("loop filter input with no reference word");
+        end else begin
+          automatic loop_ref_t r = loop_ref.pop_front();
+          loop_checked++;
+          if (cycle != r.cycle + norm_lag) begin
+            fail($sformatf("loop filter input %0d clocks after the detector sum", cycle - r.cycle));
+          end
+          if (longint'(u_dut.u_loop.err_i) != r.err || int'(u_dut.u_loop.kp_i) != r.kp ||
+              int'(u_dut.u_loop.ki_i) != r.ki) begin
+            loop_mismatches++;
+            if (loop_mismatches < 5) begin
+              fail($sformatf(
+                   "loop input err %0d KP %0d KI %0d, expected %0d %0d %0d",
+                   u_dut.u_loop.err_i,
+                   u_dut.u_loop.kp_i,
+                   u_dut.u_loop.ki_i,
+                   r.err,
+                   r.kp,
+                   r.ki
+                   ));
             end
           end
         end
@@ -421,6 +645,7 @@ module tb_timing;
           if ((err < 0 ? -err : err) > worst) worst = err < 0 ? -err : err;
         end
         if (u_dut.u_nco.step_jump_q) begin
+          if (jump_cycles.size() == 1) slips_first = slips;
           jump_cycles.push_back(cycle);
           jump_err  = worst;
           hold_from = cycle + settle_cycles;
@@ -433,6 +658,26 @@ module tb_timing;
       if (longint'(u_dut.u_nco.nco_omega_q) != last_omega) begin
         omega_changes.push_back(cycle);
         last_omega = longint'(u_dut.u_nco.nco_omega_q);
+      end
+      // SNR measure and code of the fragment at its jump
+      if (norm_check && u_dut.zps_jump_valid) begin
+        if (snr_checked >= frag_snr_code.size()) begin
+          fail("zero-phase start with no reference fragment");
+        end else begin
+          automatic int code = int'($signed(u_dut.u_snr.slot_q[u_dut.u_snr.frag_q]));
+          if (int'(u_dut.u_snr.snr_q) != frag_snr_value[snr_checked] ||
+              code != frag_snr_code[snr_checked]) begin
+            fail($sformatf(
+                 "fragment %0d: SNR %0d code %0d, expected %0d %0d",
+                 snr_checked,
+                 u_dut.u_snr.snr_q,
+                 code,
+                 frag_snr_value[snr_checked],
+                 frag_snr_code[snr_checked]
+                 ));
+          end
+        end
+        snr_checked++;
       end
       if (u_dut.u_loop.preset_i) begin
         preset_ppm = ((real'(cfg.omega_nom) + real'(u_dut.u_loop.preset_freq_i)) / real'(One)
@@ -521,6 +766,7 @@ module tb_timing;
           begin
             automatic longint sum = 0;
             automatic bit tie = 0;
+            automatic int weight = 0;
             for (int j = 0; j < Lanes; j++) begin
               automatic int y = int'($signed(eq_y[j]));
               automatic int yhat = int'($signed(eq_yhat[j]));
@@ -530,9 +776,17 @@ module tb_timing;
               pd_last_y        = y;
               pd_last_decision = decision;
             end
+            for (int j = 0; j < Lanes; j++) begin
+              automatic int slot = slot_of(int'($signed(eq_yhat[j])));
+              weight += int'(cfg.slope[8*slot+pat_last_slot]);
+              pat_last_slot = slot;
+            end
             pd_ref_cycle.push_back(cycle);
             pd_ref_value.push_back(sum);
             pd_ref_tie.push_back(tie);
+            pd_ref_weight.push_back(weight);
+            pd_ref_rise.push_back(w.side.rise);
+            pd_ref_taken.push_back(w.side.rg && !w.side.ta);
             pd_ref_bit.push_back(eq_rise_index < 0 ? -1 : (eq_index - eq_rise_index) * Lanes);
           end
         end
@@ -617,6 +871,29 @@ module tb_timing;
     pd_ref_value.delete();
     pd_ref_tie.delete();
     pd_ref_bit.delete();
+    pd_ref_weight.delete();
+    pd_ref_rise.delete();
+    pd_ref_taken.delete();
+    loop_ref.delete();
+    frag_snr_code.delete();
+    pat_block_ref.delete();
+    pat_codes_seen.delete();
+    frag_index         = -1;
+    pat_code_ref       = 0;
+    pat_block_words    = 0;
+    pat_block_sum      = 0;
+    pat_end_seen       = 0;
+    pat_last_slot      = 0;
+    pat_blocks_checked = 0;
+    loop_checked       = 0;
+    loop_mismatches    = 0;
+    loop_shifted       = 0;
+    snr_checked        = 0;
+    frag_snr_value.delete();
+    slips_first      = -1;
+    noise_sigma      = 0.0;
+    norm_check       = 0;
+    norm_lag         = cfg.snr_norm_en || cfg.pat_norm_en ? 1 : 0;
     pd_last_y        = 0;
     pd_last_decision = 0;
     cycle            = 0;
@@ -733,6 +1010,12 @@ module tb_timing;
     for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
     for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
     gear_check = 1;
+    norm_check = 1;
+    begin
+      int value;
+      frag_snr_code.push_back(snr_reference(rise_word, value));
+      frag_snr_value.push_back(value);
+    end
 
     // A forced preset error replaces the measured preset by the true
     // frequency offset moved by preset_offset ppm
@@ -770,6 +1053,11 @@ module tb_timing;
     if (rate_errs != 0) fail("rate error at omega = 1");
     if (mismatches != 0) fail($sformatf("%0d Farrow mismatches", mismatches));
     if (checked < (preamble_bits + data_bits) / 2) fail("too few interpolants checked");
+    if (snr_checked != 1) fail($sformatf("%0d SNR codes checked, expected 1", snr_checked));
+    if (pat_block_ref.size() != 0) fail("pattern block reference left over");
+    if (loop_checked < (preamble_bits + data_bits) / Lanes / 2 || loop_ref.size() != 0) begin
+      fail($sformatf("%0d loop inputs checked, %0d left", loop_checked, loop_ref.size()));
+    end
     if (gear_acq_words == 0 || gear_mid_words == 0 || gear_trk_words == 0) begin
       fail($sformatf(
            "%0d words with acquisition gains, %0d between, %0d with tracking gains",
@@ -790,6 +1078,8 @@ module tb_timing;
                LatencyBudget);
       if (latency < 0) fail("no correction seen for the marked word");
       else if (latency > LatencyBudget) fail("loop latency over budget");
+      else if (latency != LoopLatency + norm_lag)
+        fail("bypassed normalization changed the latency");
     end
   endtask
 
@@ -910,6 +1200,120 @@ module tb_timing;
   endtask
 
   // ===========================================================================
+  // Test 4: loop normalization, two fragments of one read
+  // ===========================================================================
+
+  typedef enum {
+    DataRandom,
+    DataMaxRun
+  } data_e;
+
+  // Each fragment has its own noise level, so the SNR code and the pattern
+  // blocks must restart at the second jump. A frozen window word forces the
+  // SNR code of the first fragment to 0, and frozen data words in the second
+  // fragment must stay out of the blocks.
+  task automatic test_norm(real sigma_first, real sigma_second, real omega, data_e data,
+                           int data_bits, bit frozen_window, bit frozen_data);
+    int lead_words = 24;
+    int preamble_bits = 320;
+    int gap_words = 6;
+    int frag_words = (preamble_bits + data_bits) / Lanes;
+    int rise_first = lead_words;
+    int end_first = rise_first + frag_words;
+    int rise_second = end_first + gap_words;
+    int end_second = rise_second + frag_words;
+    int total_words = end_second + 16;
+    int frozen_from = rise_second + frag_words / 2;
+    int value;
+    int nonzero_codes = 0;
+    string codes = "";
+
+    reset_dut();
+    cfg.omega_nom = OmegaWidth'(One);
+    offset_now    = 0.4;
+    omega_now     = omega;
+    for (int n = 0; n < total_words * Lanes + 64; n++) begin
+      int rel = n - rise_first * Lanes;
+      if (n >= rise_second * Lanes) rel = n - rise_second * Lanes;
+      if (rel >= 0 && rel < preamble_bits) bits.push_back((rel % 4) < 2 ? 1 : -1);
+      else if (data == DataMaxRun) bits.push_back(((rel / 16) % 2) == 0 ? 1 : -1);
+      else bits.push_back($urandom_range(1) ? 1 : -1);
+    end
+    for (int m = 0; m < total_words * Lanes; m++) begin
+      noise_sigma = m < end_first * Lanes ? sigma_first : sigma_second;
+      samples.push_back(sample_at(m, offset_now, omega));
+    end
+    noise_sigma = 0.0;
+    for (int w = 0; w < total_words; w++) begin
+      rfl_side_t side = side_for(
+          w, rise_first, end_first, 1
+      ) | side_for(
+          w, rise_second, end_second, 0
+      );
+      if (frozen_window && w == rise_first + int'(cfg.acq_dft_start) / int'(Lanes) + 3)
+        side.ta = 1'b1;
+      if (frozen_data && w >= frozen_from && w < frozen_from + 20) side.ta = 1'b1;
+      word_side.push_back(side);
+    end
+    frag_snr_code.push_back(snr_reference(rise_first, value));
+    frag_snr_value.push_back(value);
+    frag_snr_code.push_back(snr_reference(rise_second, value));
+    frag_snr_value.push_back(value);
+    gear_check = 1;
+    norm_check = 1;
+    run_until_drained(40);
+
+    foreach (pat_codes_seen[code]) begin
+      codes = {codes, $sformatf(" %0d", code)};
+      if (code != 0) nonzero_codes++;
+    end
+    $display(
+        "norm %s omega %f SNR_EN %0d PAT_EN %0d window %0d: SNR %0d %0d, codes %0d %0d, %0d loop inputs checked (%0d with a code), %0d blocks, pattern codes%s, slips %0d %0d",
+        data == DataMaxRun ? "max-run" : "random", omega, cfg.snr_norm_en, cfg.pat_norm_en,
+        cfg.pat_window, frag_snr_value[0], frag_snr_value[1], frag_snr_code[0], frag_snr_code[1],
+        loop_checked, loop_shifted, pat_blocks_checked, codes, slips_first, slips - slips_first);
+    if (snr_checked != 2) fail($sformatf("%0d SNR codes checked, expected 2", snr_checked));
+    if (jump_cycles.size() != 2) fail($sformatf("%0d jumps, expected 2", jump_cycles.size()));
+    if (loop_checked < frag_words || loop_ref.size() != 0) begin
+      fail($sformatf("%0d loop inputs checked, %0d left", loop_checked, loop_ref.size()));
+    end
+    if (pat_blocks_checked == 0 || pat_block_ref.size() != 0) begin
+      fail($sformatf(
+           "%0d pattern blocks checked, %0d left", pat_blocks_checked, pat_block_ref.size()));
+    end
+    if (cfg.pat_norm_en && nonzero_codes == 0) fail("no block gave a pattern code other than 0");
+    if ((cfg.snr_norm_en || cfg.pat_norm_en) && loop_shifted == 0) fail("no word had a code");
+    if (frozen_window && frag_snr_code[0] != 0) fail("frozen window with an SNR code");
+  endtask
+
+  // Register values of the normalization runs. The slope weight of a level
+  // pair is a quarter of the level step, at most 15. With zero_only set,
+  // only pairs with a zero level keep their weight, and maximum-run data
+  // then gives S = 0.
+  task automatic set_norm(bit snr_en, bit pat_en, int window, bit zero_only);
+    int levels[4];
+    levels[0]       = G0 + G1 + G2;
+    levels[1]       = G0 + G1 - G2;
+    levels[2]       = G0 - G1 + G2;
+    levels[3]       = -G0 + G1 + G2;
+    cfg.snr_norm_en = snr_en;
+    cfg.pat_norm_en = pat_en;
+    cfg.pat_window  = 2'(window);
+    cfg.pat_ref     = 8'h30;
+    cfg.pat_min     = -8'sd6;
+    cfg.pat_max     = 8'sd8;
+    cfg.snr_thresh  = {8'd176, 8'd128, 8'd96, 8'd80};
+    cfg.snr_gain    = {-8'sd5, -8'sd2, 8'sd0, 8'sd1};
+    for (int i = 0; i < 64; i++) begin
+      int now = (i & 32) != 0 ? -levels[(i>>3)&3] : levels[(i>>3)&3];
+      int previous = (i & 4) != 0 ? -levels[i&3] : levels[i&3];
+      int step = now > previous ? now - previous : previous - now;
+      cfg.slope[i] = 4'(step / 4 > 15 ? 15 : step / 4);
+      if (zero_only && ((i >> 3) & 3) != 2 && (i & 3) != 2) cfg.slope[i] = '0;
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -958,6 +1362,38 @@ module tb_timing;
     test_zps(0.25, 1.0, 320, 1600, 0);
     tie_period = 0;
 
+    // Normalization: noise levels from about 15 to 35 dB, random and
+    // maximum-run data, every block size, and each factor on its own
+    set_norm(1, 1, 0, 0);
+    cfg.pat_min = 8'sd0;
+    test_norm(1.5, 0.4, 1.001, DataRandom, 2048, 0, 1);
+    set_norm(1, 1, 1, 0);
+    cfg.pat_max = 8'sd5;
+    test_norm(3.0, 0.0, 0.999, DataMaxRun, 2048, 1, 0);
+    set_norm(1, 0, 2, 0);
+    test_norm(0.8, 1.5, 1.0, DataRandom, 4096, 0, 0);
+    set_norm(0, 1, 3, 0);
+    test_norm(0.0, 0.8, 1.001, DataMaxRun, 4096, 0, 1);
+
+    // Combined code beyond both limits, then blocks with S = 0
+    set_norm(1, 1, 0, 0);
+    cfg.snr_gain = {-8'sd5, -8'sd2, 8'sd28, -8'sd40};
+    test_norm(1.5, 0.4, 1.001, DataMaxRun, 2048, 0, 0);
+    set_norm(1, 1, 0, 1);
+    test_norm(0.4, 0.4, 0.999, DataMaxRun, 2048, 0, 0);
+
+    // Latency with the stage in use and a combined code of 0
+    set_norm(1, 1, 0, 0);
+    cfg.snr_gain = '0;
+    cfg.pat_min  = '0;
+    cfg.pat_max  = '0;
+    test_zps(0.0, 1.0, 320, 4000, 1);
+    set_norm(0, 0, 0, 0);
+
+    $display("normalization: %0d words clamped low, %0d clamped high, %0d blocks with S = 0",
+             norm_low, norm_high, norm_empty);
+    if (norm_low == 0 || norm_high == 0 || norm_empty == 0)
+      fail("a limit of the codes not reached");
     $display("phase detector: %0d word sums checked, %0d mismatches, %0d with a slicer tie",
              pd_checked, pd_mismatches, pd_ties);
     if (pd_checked < 1000) fail("too few phase detector sums checked");

@@ -19,6 +19,9 @@ UNIT_TIMING_SOURCES := \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_loop.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_lock.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_zps.sv \
+	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_snr.sv \
+	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_pattern.sv \
+	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_norm.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_timing.sv \
 	$(UNIT_TIMING_ROOT)/dv/unit/timing/tb_timing.sv
 
