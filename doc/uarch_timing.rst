@@ -335,7 +335,7 @@ listed in the following table, in clocks after the equalizer word.
 =====  ====================================================================
 Clock  Step
 =====  ====================================================================
-1      slots of every lane, table weights, sums of lane pairs
+1      slots of every lane, table weights, sums of four lanes
 2      block sum S and block word count
 3      L(S), S = 0
 4      pattern code
@@ -486,6 +486,14 @@ gain of about 2^7.75 above the gear, and is checked for exactness only. The
 table gives the figures at P = 8. At P = 4 the same runs check 4,151 words
 and 66 blocks, with the limits reached on 264 and 198 words and S = 0 in 133
 blocks.
+
+The top-level cases main_4k, offset_plus and offset_minus pass with both
+factors off (``make test-top``). They were also run once by hand with extra
+register writes that enabled both factors, first with codes held at 0 and
+then with the register values of the unit testbench, and passed with no bit
+error. With the second set, offset_plus gave a jitter of 0.023 T against
+0.021 T with the factors off, and offset_minus 0.039 T against 0.026 T. No
+make target repeats these runs, and the values are not the design values.
 
 Two copies of the unit were run once against the testbench at P = 8 and
 failed it, one with the rounding term of the pattern code changed from 2 to

@@ -32,12 +32,12 @@ module rfl_tim_pattern
   // ===========================================================================
 
   localparam int unsigned Lanes = Cfg.lanes;
-  localparam int unsigned Pairs = Lanes / 2;
+  localparam int unsigned Quads = Lanes / 4;
   localparam int unsigned LogLanes = $clog2(Lanes);
   localparam int unsigned Levels = 4;
   localparam int unsigned LevelWidth = TargetWidth + 2;
   localparam int unsigned WeightWidth = 4;
-  localparam int unsigned PairWidth = WeightWidth + 1;
+  localparam int unsigned QuadWidth = WeightWidth + 2;
   localparam int unsigned WordWidth = WeightWidth + LogLanes;
   localparam int unsigned SumWidth = 16;
   localparam int unsigned BlockWidth = 8;
@@ -108,7 +108,7 @@ module rfl_tim_pattern
 
   slot_t [Lanes-1:0]                slot;
   slot_t                            last_slot_q;
-  logic  [Pairs-1:0][PairWidth-1:0] pair_q;
+  logic  [Quads-1:0][QuadWidth-1:0] quad_q;
   logic                             use1_q;
   logic                             rise1_q;
 
@@ -128,8 +128,9 @@ module rfl_tim_pattern
     for (int k = 1; k < Lanes; k++) begin
       weight[k] = slope_i[{slot[k], slot[k-1]}];
     end
-    for (int p = 0; p < Pairs; p++) begin
-      pair_q[p] <= PairWidth'(weight[2*p]) + PairWidth'(weight[2*p+1]);
+    for (int q = 0; q < Quads; q++) begin
+      quad_q[q] <= QuadWidth'(weight[4*q]) + QuadWidth'(weight[4*q+1])
+                 + QuadWidth'(weight[4*q+2]) + QuadWidth'(weight[4*q+3]);
     end
   end
 
@@ -156,8 +157,8 @@ module rfl_tim_pattern
 
   always_comb begin
     word_weight = '0;
-    for (int p = 0; p < Pairs; p++) begin
-      word_weight = word_weight + WordWidth'(pair_q[p]);
+    for (int q = 0; q < Quads; q++) begin
+      word_weight = word_weight + WordWidth'(quad_q[q]);
     end
   end
 
@@ -251,6 +252,11 @@ module rfl_tim_pattern
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (Lanes % 4 == 0)
+    else $error("rfl_tim_pattern: lanes must be a multiple of four");
+  end
+
   property p_rise_use;
     @(posedge clk_i) disable iff (!rst_ni) eq_valid_i && rise_i |-> !use_i;
   endproperty
