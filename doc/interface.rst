@@ -847,8 +847,9 @@ does not run. It applies from the jump to the next ``rise``.
 
 The pattern code is formed from the slicer decisions ŷ at the phase
 detector. A decision has the 3-bit slot {s, m}, where s is 1 when ŷ is
-negative and m is the first of the four level magnitudes |G0 + G1 + G2|,
-|G0 + G1 - G2|, |G0 - G1 + G2| and |-G0 + G1 + G2| that equals |ŷ|. Lane k
+negative and m is the first of the four level magnitudes
+``|G0 + G1 + G2|``, ``|G0 + G1 - G2|``, ``|G0 - G1 + G2|`` and
+``|-G0 + G1 + G2|`` that equals ``|ŷ|``. Lane k
 of a word adds the weight TIM_SLOPE[8·slot(ŷ_k) + slot(ŷ_(k-1))] to the
 block sum S, where lane 0 pairs with lane P-1 of the word before. Only the
 words whose detector sums the loop takes are counted. A block holds
@@ -856,7 +857,7 @@ words whose detector sums the loop takes are counted. A block holds
 its first counted word after the jump. At the end of a block, with
 R = PAT_REF·P·(words in the block)/16, the code is
 
-  pat = min(max(floor((L(R) - L(S) + 2) / 4), PAT_MIN), PAT_MAX)
+  ``pat = min(max(floor((L(R) - L(S) + 2) / 4), PAT_MIN), PAT_MAX)``
 
 and PAT_MAX when S is 0. The code applies to every word of the next block.
 It is 0 from the ``rise`` until the first block of the fragment ends, and a

@@ -290,34 +290,36 @@ taps are read two cycles after the last sub-window has been summed.
 
 The codes and their use are defined in section 10.7 of the Riffle-RDC
 Interface Datasheet. This section describes how the unit forms them. Both
-factors are measured outside the loop's recursion, and only the last stage
-in front of the loop filter sits inside it.
+factors are measured outside the loop's recursion, and only the stage in
+front of the loop filter lies on the loop's path.
 
 The SNR measurement runs beside the zero-phase start on the same input
-words. The squares of the samples are taken in the clock that forms the
-DFT word sums, then summed in groups of four, per word and over the
-window. The ZPS passes its word sums and window flags to ``rfl_tim_snr``,
-so the energy, the coherent I and Q totals and the word count cover exactly
-the samples of the DFT. After the window the stages below run freely every
-clock, and the result is taken at the ZPS fire. An assertion checks that
-the pipeline has been quiet for at least 8 clocks by then. The stages are
-listed in the following table, in clocks after the last window word was on
-``data_i``, as in section 3.8.
+words. The squares of the samples are taken in the clock that forms the DFT
+word sums, then summed in groups of four, per word and over the window. The
+ZPS passes its word sums and window flags to ``rfl_tim_snr``, so the energy,
+the coherent I and Q totals and the word count cover exactly the samples of
+the DFT. After the window the stages below run freely every clock, and the
+result is taken at the ZPS fire. One set of three multipliers forms the
+squares of the magnitudes of I and Q (split at bit 9) and the word count
+times E (E in 10-bit chunks) in turn, one of them per clock. An assertion
+checks that the pipeline has been quiet for at least 10 clocks at the fire.
+The stages are listed in the following table, in clocks after the last
+window word was on ``data_i`` (as in section 3.8), at the latest.
 
 =====  ====================================================================
 Clock  Step
 =====  ====================================================================
 3      I and Q totals and word count complete
+4      magnitudes of I and Q
 5      energy E complete
-6      chunk products: I and Q split at bit 9, E in 10-bit chunks times the
-       word count
-7      upper partial sums
-8      I², Q² and the word count times E
-9      tone = 2(I² + Q²), N·E
-10     noise = N·E - tone
-11     L(tone), L(noise) by leading-one detection
-12     snr, limited to 0 .. 255
-13     gain code from the thresholds
+8      chunk products of the magnitudes and of E, each in its turn
+9      upper partial sums
+10     I², Q² and the word count times E
+11     tone = 2(I² + Q²), N·E
+12     noise = N·E - tone
+13     L(tone), L(noise) by leading-one detection
+14     snr, limited to 0 .. 255
+15     gain code from the thresholds
 18     code written at the ZPS fire
 =====  ====================================================================
 
@@ -600,7 +602,7 @@ simulation:
 
 The loop normalization is not yet in these figures. A Yosys map of its
 three modules alone onto the ASAP7 cells at P = 8, outside ``make synth``,
-gave 7,042 cells for ``rfl_tim_snr``, 4,458 for ``rfl_tim_pattern`` and 479
+gave 5,704 cells for ``rfl_tim_snr``, 4,458 for ``rfl_tim_pattern`` and 479
 for ``rfl_tim_norm``. Most of them are the squares and chunk products of the
 SNR measure and the eight 64-entry table reads of the pattern factor.
 

@@ -41,13 +41,14 @@ module rfl_tim_snr
   localparam int unsigned WordsWidth = 8;
   localparam int unsigned LowWidth = 9;
   localparam int unsigned ChunkWidth = 10;
-  localparam int unsigned WideWidth = 40;
+  localparam int unsigned MagWidth = TotalWidth - 1;
+  localparam int unsigned WideWidth = 36;
   localparam int unsigned LogWidth = 11;
   localparam int unsigned SnrMax = 255;
 
   // The code stage settles this many cycles after the last window word has
   // entered the energy sum, well ahead of the jump
-  localparam int unsigned SettleCycles = 8;
+  localparam int unsigned SettleCycles = 10;
 
   typedef logic [SquareWidth-1:0] square_t;
   typedef logic signed [TotalWidth-1:0] total_t;
@@ -136,67 +137,88 @@ module rfl_tim_snr
   // Tone and noise powers
   // ===========================================================================
 
-  // Squares of I and Q split at bit 9 and N E split in 10-bit chunks, so
-  // no product is wider than 10 by 10. Every stage runs freely, and the
-  // result is taken at the fire once the sums have been stable long enough.
-  typedef struct packed {
-    logic signed [2*TotalWidth-2*LowWidth-1:0] high;
-    logic signed [TotalWidth+1:0]              middle;
-    logic [2*LowWidth-1:0]                     low;
-  } square_parts_t;
+  // One set of three 10 by 10 multipliers serves |I|, |Q| and N E in turn,
+  // chosen by a free-running turn counter. |I| and |Q| are split at bit 9
+  // and E in 10-bit chunks, so a product is (p0 << s + p1) << 10 + p2 with
+  // s = 8 for a square and 10 for N E. The sums are stable a few clocks after
+  // the window, and the result is taken at the fire.
+  typedef enum logic [1:0] {
+    TurnI,
+    TurnQ,
+    TurnEnergy
+  } turn_e;
 
-  function automatic square_parts_t square_parts(total_t value);
-    square_parts_t                           parts;
-    logic signed   [TotalWidth-LowWidth-1:0] high;
-    logic signed   [             LowWidth:0] low;
-    high         = value[TotalWidth-1:LowWidth];
-    low          = $signed({1'b0, value[LowWidth-1:0]});
-    parts.high   = high * high;
-    parts.middle = high * low;
-    parts.low    = (2 * LowWidth)'(low * low);
-    return parts;
-  endfunction
+  typedef logic [ChunkWidth-1:0] operand_t;
+  typedef logic [2*ChunkWidth-1:0] product_t;
 
-  logic          [         3*ChunkWidth-1:0]                            energy_wide;
-  square_parts_t                                                        parts_i_q;
-  square_parts_t                                                        parts_q_q;
-  logic          [                      2:0][ChunkWidth+WordsWidth-1:0] parts_ne_q;
-  wide_t                                                                upper_i_q;
-  wide_t                                                                upper_q_q;
-  wide_t                                                                upper_ne_q;
-  logic          [           2*LowWidth-1:0]                            low_i_q;
-  logic          [           2*LowWidth-1:0]                            low_q_q;
-  logic          [ChunkWidth+WordsWidth-1:0]                            low_ne_q;
-  wide_t                                                                square_i_q;
-  wide_t                                                                square_q_q;
-  wide_t                                                                total_ne_q;
-  wide_t                                                                ne_q;
-  wide_t                                                                tone_q;
-  wide_t                                                                tone_hold_q;
-  wide_t                                                                noise_q;
+  turn_e                       turn_q;
+  turn_e                       product_turn_q;
+  turn_e                       upper_turn_q;
+  logic     [    MagWidth-1:0] magnitude_i_q;
+  logic     [    MagWidth-1:0] magnitude_q_q;
+  logic     [3*ChunkWidth-1:0] energy_wide;
+  logic     [    MagWidth-1:0] magnitude;
+  operand_t [             2:0] operand_a;
+  operand_t [             2:0] operand_b;
+  product_t [             2:0] product_q;
+  wide_t                       upper_q;
+  product_t                    low_q;
+  wide_t                       square_i_q;
+  wide_t                       square_q_q;
+  wide_t                       total_ne_q;
+  wide_t                       ne_q;
+  wide_t                       tone_q;
+  wide_t                       tone_hold_q;
+  wide_t                       noise_q;
 
   assign energy_wide = (3 * ChunkWidth)'(energy_q);
+  assign magnitude   = turn_q == TurnQ ? magnitude_q_q : magnitude_i_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q         <= TurnI;
+      product_turn_q <= TurnI;
+      upper_turn_q   <= TurnI;
+    end else begin
+      turn_q         <= turn_q == TurnEnergy ? TurnI : turn_e'(turn_q + 1'b1);
+      product_turn_q <= turn_q;
+      upper_turn_q   <= product_turn_q;
+    end
+  end
+
+  always_comb begin
+    if (turn_q == TurnEnergy) begin
+      for (int c = 0; c < 3; c++) begin
+        operand_a[c] = energy_wide[(2-c)*ChunkWidth+:ChunkWidth];
+        operand_b[c] = operand_t'(words_q);
+      end
+    end else begin
+      operand_a[0] = operand_t'(magnitude[MagWidth-1:LowWidth]);
+      operand_b[0] = operand_t'(magnitude[MagWidth-1:LowWidth]);
+      operand_a[1] = operand_t'(magnitude[MagWidth-1:LowWidth]);
+      operand_b[1] = operand_t'(magnitude[LowWidth-1:0]);
+      operand_a[2] = operand_t'(magnitude[LowWidth-1:0]);
+      operand_b[2] = operand_t'(magnitude[LowWidth-1:0]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    // chunk products
-    parts_i_q <= square_parts(total_i_q);
-    parts_q_q <= square_parts(total_q_q);
+    magnitude_i_q <= MagWidth'(total_i_q < 0 ? -total_i_q : total_i_q);
+    magnitude_q_q <= MagWidth'(total_q_q < 0 ? -total_q_q : total_q_q);
+
     for (int c = 0; c < 3; c++) begin
-      parts_ne_q[c] <= (ChunkWidth + WordsWidth)'(energy_wide[c*ChunkWidth+:ChunkWidth] * words_q);
+      product_q[c] <= operand_a[c] * operand_b[c];
     end
 
-    // upper partial sums
-    upper_i_q   <= (wide_t'(parts_i_q.high) <<< 8) + wide_t'(parts_i_q.middle);
-    upper_q_q   <= (wide_t'(parts_q_q.high) <<< 8) + wide_t'(parts_q_q.middle);
-    upper_ne_q  <= (wide_t'(parts_ne_q[2]) <<< ChunkWidth) + wide_t'(parts_ne_q[1]);
-    low_i_q     <= parts_i_q.low;
-    low_q_q     <= parts_q_q.low;
-    low_ne_q    <= parts_ne_q[0];
+    upper_q <= (wide_t'(product_q[0]) <<< (product_turn_q == TurnEnergy ? ChunkWidth : 8))
+             + wide_t'(product_q[1]);
+    low_q <= product_q[2];
 
-    // whole products
-    square_i_q  <= (upper_i_q <<< (LowWidth + 1)) + wide_t'(low_i_q);
-    square_q_q  <= (upper_q_q <<< (LowWidth + 1)) + wide_t'(low_q_q);
-    total_ne_q  <= (upper_ne_q <<< ChunkWidth) + wide_t'(low_ne_q);
+    unique case (upper_turn_q)
+      TurnI:   square_i_q <= (upper_q <<< ChunkWidth) + wide_t'(low_q);
+      TurnQ:   square_q_q <= (upper_q <<< ChunkWidth) + wide_t'(low_q);
+      default: total_ne_q <= (upper_q <<< ChunkWidth) + wide_t'(low_q);
+    endcase
 
     // tone = 2 (I^2 + Q^2), noise = N E - tone
     tone_q      <= (square_i_q + square_q_q) <<< 1;
