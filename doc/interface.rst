@@ -847,19 +847,19 @@ does not run. It applies from the jump to the next ``rise``.
 
 The pattern code is formed from the slicer decisions ŷ at the phase
 detector. A decision has the 3-bit slot {s, m}, where s is 1 when ŷ is
-negative and m is the first of the four level magnitudes
-``|G0 + G1 + G2|``, ``|G0 + G1 - G2|``, ``|G0 - G1 + G2|`` and
-``|-G0 + G1 + G2|`` that equals ``|ŷ|``. Lane k
-of a word adds the weight TIM_SLOPE[8·slot(ŷ_k) + slot(ŷ_(k-1))] to the
-block sum S, where lane 0 pairs with lane P-1 of the word before. Only the
-words whose detector sums the loop takes are counted. A block holds
-32·2^PAT_WINDOW counted words and the first block of a fragment starts at
-its first counted word after the jump. At the end of a block, with
-R = PAT_REF·P·(words in the block)/16, the code is
+negative and m is the first of the four level magnitudes ``|G0 + G1 + G2|``,
+``|G0 + G1 - G2|``, ``|G0 - G1 + G2|`` and ``|-G0 + G1 + G2|`` that equals
+``|ŷ|``. Lane k of a word adds the weight TIM_SLOPE[8·slot(ŷ_k) +
+slot(ŷ_(k-1))] to the block sum S, where lane 0 pairs with lane P-1 of the
+word before. Only the words whose detector sums the loop takes are counted.
+A block holds 32·2^PAT_WINDOW counted words and the first block of a
+fragment starts at its first counted word after the jump. At the end of a
+block, with R = PAT_REF·P·(words in the block)/16, the code is
 
   ``pat = min(max(floor((L(R) - L(S) + 2) / 4), PAT_MIN), PAT_MAX)``
 
-and PAT_MAX when S is 0. The code applies to every word of the next block.
+and PAT_MAX when S is 0. PAT_MIN must not exceed PAT_MAX. The code applies
+to every word of the next block.
 It is 0 from the ``rise`` until the first block of the fragment ends, and a
 block left open at the end of a fragment is dropped.
 
@@ -873,9 +873,10 @@ err·m·2^shift with m = 1, 1.25, 1.5 or 1.75.
 
 The following cases need care.
 
-* Words without transitions usually have weight 0, but they count as block
-  words and raise R. Only the ratio R/S matters, so a block of long runs
-  gives a high code and a block with S = 0 gives PAT_MAX.
+* Words without transitions usually add 0 to S but still count toward the
+  block, whose R is set by its length. Only the ratio R/S matters, so a
+  block of long runs gives a high code and a block with S = 0 gives
+  PAT_MAX.
 * Words under ``ta`` are not counted and do not advance the block.
 * Both codes restart at every fragment. The SNR code of the previous
   fragment stays with that fragment's words still in the loop.

@@ -354,7 +354,8 @@ left out in the same way as in the loop.
 ``rfl_tim_norm`` adds the codes, scales the word sum by the mantissa with
 one add and folds the shift into the geared shifts, all in one stage after
 the detector's third stage. With both enables clear the stage is bypassed,
-so the loop, its latency and its results are the same as without it.
+so the loop, its latency and its results are the same as without it. The
+lock detector keeps taking the word sums before scaling.
 
 At ±1,000 ppm the preamble tone turns by about 0.38 rad over the reset
 window of 240 samples. About 1.2 % of its power then falls outside the
