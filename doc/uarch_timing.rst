@@ -603,7 +603,7 @@ simulation:
 
 The loop normalization is not yet in these figures. A Yosys map of its
 three modules alone onto the ASAP7 cells at P = 8, outside ``make synth``,
-gave 5,704 cells for ``rfl_tim_snr``, 4,458 for ``rfl_tim_pattern`` and 479
+gave 5,704 cells for ``rfl_tim_snr``, 4,509 for ``rfl_tim_pattern`` and 479
 for ``rfl_tim_norm``. Most of them are the squares and chunk products of the
 SNR measure and the eight 64-entry table reads of the pattern factor.
 
