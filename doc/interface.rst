@@ -809,3 +809,59 @@ jump is applied to the last word of the window, so that its first instant
 lies on the line fitted through the φ_i, moved by the target and FIR phases
 at 1/(4T) and by ZPS_TRIM. When ``ta`` is seen in the window the jump is
 zero and ω is not preset.
+
+10.7 LLR calibration
+--------------------
+
+An LLR of magnitude m stands for a wrong hard decision with probability
+1 / (1 + exp(m·u)), where u is the unit of the LLR in nats per LSB at the
+reset LLR_SCALE. At 23.6 dB, where the floating-point model reaches BER
+1e-3, the LLRs of the data bits must meet two limits.
+
+* At most 20 % of them have magnitude 31.
+* Each magnitude forms a bin, whose expected error count is the sum of
+  1 / (1 + exp(m·u)) over its bits. In every bin with at least 20 expected
+  errors, the measured count lies within a factor of 2 of the expected one.
+
+An erased data bit (LLR 0) counts as an error. The unit u is not stated yet.
+The figures below use u = 0.047 nat per LSB, which takes one LSB at
+LLR_SCALE 4 as one unit of the path metric of the floating-point training at
+23.6 dB (1/(2K) with the metric scale K = 10.65).
+
+The figures were measured on the present RTL by ``make test-targets`` (cases
+llr_236 and llr) over one read of 16 sectors of 40,960 bits at ω = 1, which
+holds 655,360 data bits and 1,177 errors (BER 1.8e-3). The histogram of the
+magnitudes is given in the following table.
+
+==========  ==========  ========  ========
+\|LLR|      Bits        Share     Errors
+                        (%)
+==========  ==========  ========  ========
+0           0           0         0
+1 to 4      171         0.026     90
+5 to 8      183         0.028     88
+9 to 12     159         0.024     80
+13 to 16    178         0.027     68
+17 to 20    207         0.032     88
+21 to 24    168         0.026     61
+25 to 28    179         0.027     54
+29 to 30    77          0.012     27
+31          654,038     99.798    621
+==========  ==========  ========  ========
+
+The bins with at least 20 expected errors are given in the following table.
+The other 27 bins hold 27 to 63 bits each, and their measured counts lie
+between 0.66 and 2.63 times the expected ones.
+
+======  ==========  ========  ==========  =======
+\|LLR|  Bits        Errors    Expected    Ratio
+======  ==========  ========  ==========  =======
+1       62          42        30.3        1.39
+5       65          36        28.7        1.25
+9       54          32        21.4        1.50
+31      654,038     621       123,565     0.005
+======  ==========  ========  ==========  =======
+
+Both limits are missed. The bits at 31 are far more reliable than 31 LSB
+implies, because the five-bit reliability saturates long before the
+path-metric difference does.

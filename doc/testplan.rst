@@ -857,6 +857,10 @@ ber_255            to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted
                    and STATUS.SYNC_ERRS equal to the distance that the specified
                    search finds on the decisions probed at the framer's input
 ber                the RTL curve against the floating-point model (below)
+llr_236            one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
+                   SYNC_TOL 2, bit errors counted, sector dump written
+llr                the LLR magnitudes of llr_236 against the written bits, with
+                   the limits of the interface datasheet, section 10.7 (below)
 lock_plus_p4,      the lock cases on the 4-lane build, in the long set because
 lock_minus_p4      each runs for about five minutes
 throughput_p4      64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
@@ -893,7 +897,24 @@ pools the cases of one SNR, interpolates both curves on log BER at 1e-3 and
 allows the RTL at most 0.25 dB more SNR. The same chain with fixed trained
 taps and the ideal-timing chain of ``floatmodel.py`` are printed and not
 checked. A read that slips still counts its errors, and a missing dump or a
-dump that disagrees with the run log fails the check.
+dump that disagrees with the run log fails the check. An LLR of 0 on a data
+bit is an erasure and counts as an error.
+
+Thirteen reads give a wide spread, so the gap at the point estimate alone
+could pass on a lucky draw. The check therefore also draws the sectors of
+every SNR point with replacement 2,000 times, the same draw for the RTL and
+the model, and finds the gap again on each draw. It passes only when the
+95th percentile of these gaps is within 0.25 dB as well, and it prints the
+point estimate with the 90 % interval. A draw in which either curve does not
+cross 1e-3 counts as beyond the limit. The target is judged met or missed
+from ``make ber-loss`` (section 9), and the ber line is marked xfail for as
+long as that target misses it.
+
+The LLR check (``dv/py/llr_check.py``) reads the sector dump and the run log
+of llr_236. It prints the histogram of the LLR magnitudes and, for every
+magnitude, the measured error count against the count that the magnitude
+implies. A run that did not pass, a dump that disagrees with the run log, or
+a run without a single bin of 20 expected errors fails the check.
 
 The adapted taps are read over APB from FIR_ADAPT 64 clocks apart, from
 the end of the preamble to the end of the data field (``+tap_watch``).
@@ -960,7 +981,12 @@ slip_plus             one read of 40 slipped (7 breaks), 1,302 bit errors    mis
 slip_minus            one read of 40 slipped (1 break), 1,022 bit errors     missed
 maxrun_plus           one of 2 reads slipped, 18,248 bit errors              missed
 maxrun_minus          one of 2 reads slipped, 10,899 bit errors              missed
-ber                   reads lost lock at 23.0, 23.5, 24.0 and 25.5 dB        missed
+ber                   BER 1e-3 at 24.190 dB (RTL) and 23.942 dB (model),     missed
+                      gap 0.248 dB with a 90 % interval of 0.201 to 0.285
+                      dB over sectors, no read slipped
+llr_236, llr          99.80 % of the LLRs at 31, where the bin shows 621     missed
+                      errors against 123,565 expected (interface
+                      datasheet, section 10.7)
 throughput_p4         64 sectors, no idle clock, latency at most 225 clocks  met
 agc_ramp_up           phase drift 0.002 T, taps within 3 LSB, no bit error   met
 agc_ramp_down         phase drift 0.004 T, taps within 3 LSB, no bit error   met
@@ -1174,8 +1200,8 @@ gap        24.203      +0.333     +0.301 to +0.363
 The gap grew by 0.043 dB, mostly in the rows of the FIR rounding and the
 detector, which see y at the full level scale now. The LMS rows still hold
 the largest share (0.170 dB). The BER check of ``make test-targets`` gives
-0.248 dB on its 13 reads of the same design, inside the spread that the
-whole-read interval above shows.
+0.248 dB on its 13 reads of the same design (0.201 to 0.285 dB over
+sectors), inside the spread that the whole-read interval above shows.
 
 9.4 LLR magnitudes
 ------------------

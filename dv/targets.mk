@@ -63,12 +63,13 @@ $(TGT_DIR)/%/result:
 	printf '%-6s %-16s seed %-6s %s\n' $$result $$name $$seed "$$summary" > $@
 
 # Checks that read the simulations named in their line: the BER against the
-# model replaying their waveforms JOBS at a time, and the preamble gain over
-# the initial sampling phase
+# model replaying their waveforms JOBS at a time, the LLR magnitudes against
+# the written bits, and the preamble gain over the initial sampling phase
 TGT_CHECK_ber       = ber_check.py --jobs $(JOBS)
+TGT_CHECK_llr       = llr_check.py
 TGT_CHECK_agc_phase = agc_phase_check.py
 
-$(TGT_DIR)/ber/result $(TGT_DIR)/agc_phase/result: $(TGT_DIR)/%/result:
+$(TGT_DIR)/ber/result $(TGT_DIR)/llr/result $(TGT_DIR)/agc_phase/result: $(TGT_DIR)/%/result:
 	@set -- $$($(call tgt_lines,$(TGT_SET)) | awk '$$1 == "$*"'); \
 	expect=$$3; shift 5; mkdir -p $(@D); \
 	cases=; for c in "$$@"; do cases="$$cases $(abspath $(TGT_DIR))/$$c"; done; \

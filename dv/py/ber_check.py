@@ -15,7 +15,14 @@ Both curves are interpolated on log BER at 1e-3, and the RTL may need at
 most 0.25 dB more SNR than the model. The RTL crossing is the last one in
 SNR and the model crossing the first, so a slipped read above the crossing
 moves the RTL figure and is never dropped. A run that did not pass fails the
-check, because bits that never left the design are not counted.
+check, because bits that never left the design are not counted. An LLR of 0
+on a data bit is an erasure and counts as an error.
+
+The gap is also found again on 2,000 bootstrap draws, in which the sectors
+of every SNR point are drawn with replacement, the same draw for the RTL and
+the model. The check passes only when the upper end of the 90 % interval
+(the 95th percentile) is within the limit as well. A draw in which either
+curve misses 1e-3 counts as beyond the limit.
 
 The ideal-timing chain (floatmodel.chain, its own records sampled at the bit
 instants) is printed as a second reference and does not take part.
@@ -36,6 +43,9 @@ from replay import replay
 from scenario import read_scenario
 
 MARGIN_DB     = 0.25
+REPLICAS      = 2000
+BOOT_SEED     = 11
+PERCENTILE    = (5, 95)
 MODEL_BITS    = 200000
 FLOAT_SEED    = 3
 EVENT_GAP     = 16        # bits, errors closer than this form one event
@@ -63,21 +73,40 @@ class Point:
     model_gain: float
 
 
-def read_dump(path):
-    """Error flags of every sector in the dump, observed against expected bits."""
+def read_sectors(path):
+    """Written bits and LLRs of every sector in the dump, in sector order."""
     sectors = []
-    observed = None
+    expected = None
     with open(path) as handle:
-        for line in handle:
-            if line.startswith("obs "):
-                observed = line[4:].strip()
-            elif line.startswith("exp "):
-                expected = np.frombuffer(line[4:].strip().encode(), dtype=np.uint8)
-                seen = np.frombuffer(observed.encode(), dtype=np.uint8)[:len(expected)]
-                flags = np.ones(len(expected), dtype=bool)
-                flags[:len(seen)] = seen != expected
-                sectors.append(flags)
+        for number, line in enumerate(handle, 1):
+            if line.startswith("exp "):
+                expected = np.frombuffer(line[4:].strip().encode(), dtype=np.uint8) - ord("0")
+            elif line.startswith("llr"):
+                if expected is None:
+                    raise ValueError(f"{path}:{number}: llr line without its exp line")
+                sectors.append((expected, np.array(line.split()[1:], dtype=np.int64)))
+                expected = None
+    if expected is not None:
+        raise ValueError(f"{path}: last sector has no llr line")
     return sectors
+
+
+def error_flags(bits, llrs):
+    """Bits decided wrongly, erased (LLR 0) or not delivered."""
+    flags = np.ones(len(bits), dtype=bool)
+    seen = llrs[:len(bits)]
+    flags[:len(seen)] = (seen == 0) | ((seen < 0) != (bits[:len(seen)] == 1))
+    return flags
+
+
+def read_dump(path):
+    """Error flags of every sector in the dump."""
+    return [error_flags(bits, llrs) for bits, llrs in read_sectors(path)]
+
+
+def zero_llrs(path):
+    """Erased data bits of every sector in the dump."""
+    return [int(np.sum(llrs[:len(bits)] == 0)) for bits, llrs in read_sectors(path)]
 
 
 def measure(case_dir):
@@ -97,9 +126,16 @@ def measure(case_dir):
     if not os.path.exists(dump):
         raise ValueError(f"{case_dir}: no case.dump, the BER cases run with +dump")
     rtl = read_dump(dump)
-    if sum(len(s) for s in rtl) != bits or sum(int(s.sum()) for s in rtl) != errors:
+    erased = sum(zero_llrs(dump))
+
+    # run.log leaves erased bits out of both counts
+    if (sum(len(s) for s in rtl) != bits + erased
+            or sum(int(s.sum()) for s in rtl) != errors + erased):
         raise ValueError(f"{case_dir}: case.dump holds {sum(len(s) for s in rtl)} bits and "
-                         f"{sum(int(s.sum()) for s in rtl)} errors, run.log {bits} and {errors}")
+                         f"{sum(int(s.sum()) for s in rtl)} errors with {erased} erased, "
+                         f"run.log {bits} and {errors}")
+    bits += erased
+    errors += erased
 
     # the model over the same data bits, cut into the same sectors
     result = replay(case_dir)
@@ -199,6 +235,41 @@ def print_pooled(points, snrs):
               f"{ber_text(model, bits)} {ratio} {sum(count(p.fixed) for p in group):9d}")
 
 
+# =============================================================================
+# Bootstrap over sectors
+# =============================================================================
+
+def bootstrap(points, replicas, seed):
+    """Gap of each draw, infinite where a curve misses BER_POINT."""
+    snrs = sorted({p.snr_db for p in points})
+    bits, rtl, model = [], [], []
+    for snr in snrs:
+        group = [p for p in points if p.snr_db == snr]
+        bits.append(np.array([len(s) for p in group for s in p.rtl]))
+        rtl.append(np.array([int(s.sum()) for p in group for s in p.rtl]))
+        model.append(np.array([int(s.sum()) for p in group for s in p.model]))
+
+    rng = np.random.default_rng(seed)
+    gaps = np.empty(replicas)
+    for replica in range(replicas):
+        rtl_curve, model_curve = [], []
+        for point, snr in enumerate(snrs):
+            draw = rng.integers(0, len(bits[point]), len(bits[point]))
+            total = bits[point][draw].sum()
+            rtl_curve.append((snr, rtl[point][draw].sum() / total))
+            model_curve.append((snr, model[point][draw].sum() / total))
+        rtl_snr = crossing(rtl_curve, last=True)
+        model_snr = crossing(model_curve, last=False)
+        gaps[replica] = math.inf if rtl_snr is None or model_snr is None else rtl_snr - model_snr
+    return gaps
+
+
+def interval(gaps):
+    """90 % interval, widened to the next draw outward on either side."""
+    return (float(np.percentile(gaps, PERCENTILE[0], method="lower")),
+            float(np.percentile(gaps, PERCENTILE[1], method="higher")))
+
+
 def print_sectors(points):
     print()
     print("Errors per sector, RTL/model")
@@ -289,14 +360,22 @@ def main(argv):
         print(f"FAIL  ber: the {which} curve does not cross {BER_POINT:g} in the range")
         return 1
     gap = rtl_snr - model_snr
+    gaps = bootstrap(points, REPLICAS, BOOT_SEED)
+    low, high = interval(gaps)
+    missed = int(np.sum(np.isinf(gaps)))
+    print(f"Bootstrap over sectors, {REPLICAS} draws: gap {gap:+.3f} dB, 90 % interval "
+          f"{low:+.3f} to {high:+.3f} dB, {missed} draws without a crossing")
+    print()
+
     unclean = [f"{p.snr_db:.2f}" for p in points if not p.clean]
     slipped = [f"{p.snr_db:.2f}" for p in points if p.slips > 0]
-    passed = gap <= MARGIN_DB and not unclean
+    passed = gap <= MARGIN_DB and high <= MARGIN_DB and not unclean
     note = f", runs not clean at {' '.join(unclean)} dB" if unclean else ""
     note += f", RTL read slipped at {' '.join(slipped)} dB" if slipped else ""
     print(f"{'pass' if passed else 'FAIL'}  ber: BER {BER_POINT:g} at {rtl_snr:.3f} dB (RTL) and "
-          f"{model_snr:.3f} dB (model on the same waveforms), RTL {gap:+.3f} dB, "
-          f"limit {MARGIN_DB} dB{note}")
+          f"{model_snr:.3f} dB (model on the same waveforms), RTL {gap:+.3f} dB, 90 % interval "
+          f"{low:+.3f} to {high:+.3f} dB over {len(points)} reads, limit {MARGIN_DB} dB on the "
+          f"upper end{note}")
     return 0 if passed else 1
 
 
