@@ -288,7 +288,7 @@ taps are read two cycles after the last sub-window has been summed.
 3.9 Loop normalization
 ----------------------
 
-The codes and their use are defined in section 10.7 of the Riffle-RDC
+The codes and their use are defined in section 10.8 of the Riffle-RDC
 Interface Datasheet. This section describes how the unit forms them. Both
 factors are measured outside the loop's recursion, and only the stage in
 front of the loop filter lies on the loop's path.
