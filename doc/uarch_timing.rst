@@ -357,6 +357,14 @@ the detector's third stage. With both enables clear the stage is bypassed,
 so the loop, its latency and its results are the same as without it. The
 lock detector keeps taking the word sums before scaling.
 
+Each of the three modules was also mapped alone onto the ASAP7 cells at the
+slow corner (RVT SS, 2,500 ps, ideal clock, no wires, inputs taken as
+register outputs) and timed with OpenSTA, outside ``make synth``. The worst
+setup slack was 430 ps in ``rfl_tim_pattern``, on the path from a decision
+through the slot match and the table read to the four-lane sum, 660 ps in
+``rfl_tim_snr`` and 1,042 ps in ``rfl_tim_norm``. The bypass multiplexer in
+front of the loop filter was not timed.
+
 At ±1,000 ppm the preamble tone turns by about 0.38 rad over the reset
 window of 240 samples. About 1.2 % of its power then falls outside the
 coherent total, so the measure cannot exceed about 19 dB (snr 102) at that
