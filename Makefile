@@ -109,6 +109,7 @@ TESTS :=
 -include dv/tests.mk
 -include dv/targets.mk
 -include dv/lock_sweep.mk
+-include dv/maxrun.mk
 -include dv/ber_loss.mk
 -include dv/formal/outbuf/formal.mk
 -include dv/coverage/coverage.mk

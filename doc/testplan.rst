@@ -655,6 +655,10 @@ Target                  What it runs
 ``test-lock-snr``       lock_plus and lock_minus at 24.5, 25 and 26 dB, and the lowest
                         SNR at which both lock at least 99 of 100 reads. It fails if
                         none does
+``test-maxrun``         the maximum-run cases at 23.6 dB (section 8.2), with a list of
+                        every slipped read, its last bit before the break and its
+                        preset error. It fails on any slip
+``test-maxrun-300``     the same at 30 dB
 ``sync-mark``           the least distance of the sync mark to every window before it,
                         and the reads lost or misframed at SYNC_TOL 0 to 2 from the
                         floating-point chain and from the BER cases' decisions
@@ -809,11 +813,28 @@ Figure         Definition
 peak           largest error from preamble bit 256 to the last data bit,
                static offset removed
 slips          breaks in the bit sequence of the interpolants over that span
+slip bit       the last bit before the first break, counted from the first
+               preamble bit, or 256 when preamble bit 256 is already missed
 locked         no slip and a peak of at most 0.10 T
 jitter         RMS error over the data field, static offset removed
 drift          mean error over the last 2,048 data bits less that over data
                bits 4,096 to 6,143 (data fields of 8,192 bits and more)
+preset error   spacing of the interpolants from 2 to 14 words after the end
+               of the DFT span, relative to the true ω, in ppm
 =============  =================================================================
+
+The interpolants between the phase jump on the last word of the DFT span
+and the first loop correction, 20 words later in the timeline of the timing
+acquisition note, are spaced by the NCO's frequency preset. The preset error is the least-squares slope of their
+positions over 12 words that start two words after the jump. When a
+position strays more than 2/256 sample from that line, the preset of the
+read is given as unknown. A read without ``ta`` in its DFT span that shows
+-1,000 ppm at +1,000 ppm has therefore not been preset.
+
+Each probe start is given to the last fragment whose gate rose at most 64
+clocks before it. A fragment that the sequencer ignored, after a flush of
+its descriptor, is then left out of the figures and logged as not measured,
+while the differing count of starts still fails the run.
 
 Jitter is pooled over the reads that did not slip. A jitter figure only
 stands when at most one read in a hundred slipped, so the jitter check also
@@ -857,6 +878,16 @@ ber_255            to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted
                    and STATUS.SYNC_ERRS equal to the distance that the specified
                    search finds on the decisions probed at the framer's input
 ber                the RTL curve against the floating-point model (below)
+ta_preamble_236,   20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
+ta_preamble_300    at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
+                   160, inside the DFT span: no slip, and every mark either
+                   found with its sector right or missed with SYNC_TIMEOUT
+maxrun_*_236_1     200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
+to 4               errors counted, every mark found or missed, the data field
+                   made of alternating 16-bit runs: no slip (``make
+                   test-maxrun``)
+maxrun_*_300_1     the same reads at 30 dB (``make test-maxrun-300``)
+to 4
 lock_plus_p4,      the lock cases on the 4-lane build, in the long set because
 lock_minus_p4      each runs for about five minutes
 throughput_p4      64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
@@ -878,6 +909,22 @@ agc_level_300      against the target levels of the written bits, from data bit
 The interface datasheet states no run-length limit for the data. The
 maximum-run cases use 18 bits, the longest run found in one 4,096-bit field
 of the random data of lock_plus.
+
+The maximum-run sets use the 16-bit runs of the timing acquisition note
+(section 8.1), starting at data bit 0 with a polarity drawn for each read.
+They cannot take the trial seeds of the floating-point model, because every
+read of a case comes from the case seed and the waveform of a case is one
+file with one noise seed. The reads are therefore other draws of the same
+format, and only the slip rate and the preset error can be compared with the
+model. A case at 30 dB has the seed of one at 23.6 dB, so its reads differ
+from their twins only in the noise level. The targets list every slipped
+read in ``build/targets/maxrun_236_slips.txt`` or ``maxrun_300_slips.txt``
+and fail on any slip, whether its case is marked xfail or not.
+
+The scoreboard gives bit signs no check from the first word of an asperity
+to at least 320 words after its last ``ta`` word. For an asperity in the preamble
+that leaves about the first 2,500 bits of each 4,096-bit data field of the
+ta_preamble cases unchecked, while slips are taken over the whole field.
 
 At P = 4 the four words of TA_ASSERT span only 16 bits. A run of that length
 in random data brings the word mean close to the reset TA_THRESH of 16 LSB,
@@ -938,6 +985,8 @@ Plusarg                     Meaning
 ``+tap_watch``              FIR_ADAPT readouts
 ``+tap_drift_max=<n>``      largest tap change from the end of the preamble, in LSB
 ``+check_gain_step``        gain bounds after the amplitude step
+``+ta_preamble=<bit>``      asperity of 64 bits and 60 LSB in every read of the kind
+                            ``reads``, from that preamble bit on
 ==========================  ==========================================================
 
 8.3 Results on the current design

@@ -5,18 +5,22 @@
 class rfl_tb_afe_driver;
   virtual rfl_tb_afe_if            vif;
   int unsigned                     lanes;
-  bit                              gate    [$];
-  bit                   [7:0][5:0] words   [$];
-  int                              rises   [$];
-  int                              falls   [$];
+  bit                              gate       [$];
+  bit                   [7:0][5:0] words      [$];
+  int                              rises      [$];
+  int                              falls      [$];
   int                              clock;
   bit                              started;
+  // Time of the edge that drives word 0, and the clock period
+  realtime                         first_edge;
+  realtime                         period;
 
   function new(virtual rfl_tb_afe_if vif, int unsigned lanes);
     this.vif     = vif;
     this.lanes   = lanes;
     this.clock   = -1;
     this.started = 0;
+    this.period  = 0;
   endfunction
 
   // ===========================================================================
@@ -66,6 +70,8 @@ class rfl_tb_afe_driver;
       vif.rd_gate <= gate[i];
       vif.adc     <= words[i];
       clock = i;
+      if (i == 0) first_edge = $realtime;
+      if (i == 1) period = $realtime - first_edge;
     end
     forever begin
       @(posedge vif.clk);

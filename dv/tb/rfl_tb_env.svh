@@ -137,6 +137,7 @@ class rfl_tb_env;
     if ($value$plusargs("drop_sector=%d", value)) sc.drop_sector = value;
     if ($value$plusargs("restart=%d", value)) sc.restart_read = value != 0;
     if ($value$plusargs("abort_early=%d", value)) sc.abort_early = value != 0;
+    if ($value$plusargs("ta_preamble=%d", value)) sc.ta_preamble = value;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -250,7 +251,7 @@ class rfl_tb_env;
     if (rfl_tb_timing_check::wanted()) begin
       rfl_tb_timing_check timing;
       timing = new(sc);
-      timing.check();
+      timing.check(afe);
     end
     if (kind != KindRegs) begin
       rfl_tb_gain_check gain;

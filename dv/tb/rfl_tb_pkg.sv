@@ -104,6 +104,8 @@ package rfl_tb_pkg;
   localparam int TaAssertWords = 4;
   localparam int TaReleaseWords = 4;
   localparam int TaMaxWords = 1024;
+  // Asperity in the preamble of every read
+  localparam int TaPreambleBits = 64;
   // Margin in ADC LSB around the threshold where a word mean is ambiguous
   localparam real TaMargin = 2.0;
   // Words after the asperity in which bit signs are not checked, because the

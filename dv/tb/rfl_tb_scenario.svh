@@ -145,6 +145,7 @@ class rfl_tb_scenario;
   int unsigned      drop_sector;
   bit               restart_read;
   bit               abort_early;
+  int unsigned      ta_preamble;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -262,6 +263,7 @@ class rfl_tb_scenario;
     this.drop_sector       = 0;
     this.restart_read      = 1;
     this.abort_early       = 0;
+    this.ta_preamble       = 0;
     this.rng               = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -760,6 +762,11 @@ class rfl_tb_scenario;
       frag.gap_clocks = sync_either ? rng.range(LatencyMax + 32, LatencyMax + 192) :
           rng.range(96, 256);
       if (max_run > 0) write_runs(frag);
+      if (ta_preamble > 0) begin
+        frag.ta_start.push_back(ta_preamble);
+        frag.ta_len.push_back(TaPreambleBits);
+        frag.ta_amp.push_back(TaAmplitude);
+      end
       if (sync_either) begin
         frag.sync_state = SyncEither;
         for (int attempt = 0; attempt < 1024 && !sync_alone(frag); attempt++)

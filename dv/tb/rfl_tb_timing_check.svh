@@ -7,9 +7,11 @@
 class rfl_tb_timing_log;
   static real position[$];
   static int start[$];
+  static realtime start_time[$];
 
   static function void start_fragment();
     start.push_back(position.size());
+    start_time.push_back($realtime);
   endfunction
 
   static function void add(real value);
@@ -37,6 +39,10 @@ class rfl_tb_timing_read;
   // data bit DriftStart on
   real drift;
   real data_peak;
+  // last bit before the first break, from the first preamble bit
+  int  slip_bit;
+  bit  preset_known;
+  real preset_ppm;
 endclass
 
 class rfl_tb_timing_check;
@@ -46,20 +52,33 @@ class rfl_tb_timing_check;
   localparam int LockBit = 256;
   localparam int DriftBits = 2048;
   localparam int DriftStart = 4096;
+  // Instants read for the frequency preset, in words after the end of the
+  // DFT span. The two words after the jump are skipped, and the window ends
+  // before the first loop correction can land.
+  localparam int PresetFirstWord = 2;
+  localparam int PresetWords = 12;
+  // Clocks from a gate rise within which its word reaches the NCO
+  localparam int StartClocks = 64;
 
   rfl_tb_scenario    sc;
   real               omega;
   real               phase;
-  rfl_tb_timing_read reads [$];
+  int                dft_end;
+  rfl_tb_timing_read reads   [ $];
+  // Probe start of every fragment, -1 where the probe saw none
+  int                start_of[];
 
   function new(rfl_tb_scenario sc);
-    string text;
+    string        text;
+    bit    [31:0] value;
     this.sc = sc;
     // the generator reads omega and phase back from the scenario file
     text = $sformatf("%0.9f", sc.omega);
     void'($sscanf(text, "%f", omega));
     text = $sformatf("%0.3f", real'(sc.phase_milli) / 1000.0);
     void'($sscanf(text, "%f", phase));
+    dft_end = int'(sc.acq_dft_end);
+    if ($value$plusargs("acq_dft=%h", value)) dft_end = int'(value[31:16]);
   endfunction
 
   static function bit wanted();
@@ -85,6 +104,33 @@ class rfl_tb_timing_check;
   // Figures
   // ===========================================================================
 
+  // Each probe start goes to the last fragment whose gate rose at most
+  // StartClocks before it, so that a fragment the sequencer ignored leaves
+  // the others measurable
+  function void place_starts(rfl_tb_afe_driver afe);
+    start_of = new[sc.frags.size()];
+    foreach (start_of[f]) start_of[f] = -1;
+    if (rfl_tb_timing_log::start.size() == sc.frags.size()) begin
+      foreach (start_of[f]) start_of[f] = f;
+      return;
+    end
+    if (afe == null || afe.period <= 0) return;
+    foreach (rfl_tb_timing_log::start_time[s]) begin
+      int clock;
+      int owner;
+      clock = int'((rfl_tb_timing_log::start_time[s] - afe.first_edge) / afe.period);
+      owner = -1;
+      foreach (sc.frags[f]) if (sc.frags[f].rise_clock <= clock) owner = f;
+      if (owner < 0 || clock - sc.frags[owner].rise_clock > StartClocks ||
+          start_of[owner] >= 0) begin
+        rfl_tb_log::error($sformatf("timing: probe start %0d at clock %0d has no fragment", s, clock
+                          ));
+        continue;
+      end
+      start_of[owner] = s;
+    end
+  endfunction
+
   function rfl_tb_timing_read measure(int f);
     rfl_tb_frag        frag;
     rfl_tb_timing_read read;
@@ -107,9 +153,9 @@ class rfl_tb_timing_check;
       rfl_tb_log::error(
           $sformatf(
           "timing: fragment %0d, no first bit found for the rise at %0d", f, frag.rise_clock));
-    lo = rfl_tb_timing_log::start[f];
-    hi = f + 1 < rfl_tb_timing_log::start.size() ? rfl_tb_timing_log::start[f+1] :
-         rfl_tb_timing_log::position.size();
+    lo = rfl_tb_timing_log::start[start_of[f]];
+    hi = start_of[f] + 1 < rfl_tb_timing_log::start.size() ?
+        rfl_tb_timing_log::start[start_of[f]+1] : rfl_tb_timing_log::position.size();
     data_lo = int'(frag.preamble_bits + frag.sync_len);
     data_hi = data_lo + int'(frag.data_bits);
 
@@ -157,6 +203,7 @@ class rfl_tb_timing_check;
     read.slips      = 0;
     read.drift      = 0.0;
     read.data_peak  = 0.0;
+    read.slip_bit   = -1;
     first           = 1;
     foreach (time_of[n]) begin
       longint bit_index;
@@ -165,10 +212,14 @@ class rfl_tb_timing_check;
       if (time_of[n] - guess <= real'(LockBit) - 0.5 || bit_index >= data_hi) continue;
       error = time_of[n] - real'(bit_index) - read.offset;
       if (first) begin
-        if (bit_index != LockBit) read.slips++;
+        if (bit_index != LockBit) begin
+          read.slips++;
+          read.slip_bit = LockBit;
+        end
         read.jump_error = error;
       end else if (bit_index != last + 1) begin
         read.slips++;
+        if (read.slip_bit < 0) read.slip_bit = int'(last);
       end
       first = 0;
       last  = bit_index;
@@ -191,14 +242,77 @@ class rfl_tb_timing_check;
     read.complete = !first && last == data_hi - 1;
     read.slipped  = read.slips > 0 || !read.complete;
     read.jitter   = read.data_count > 0 ? $sqrt(read.sum_square / real'(read.data_count)) : 1.0;
+    if (read.slipped && read.slip_bit < 0) read.slip_bit = first ? LockBit : int'(last);
+    preset(read, lo, hi);
     return read;
+  endfunction
+
+  // Interpolant spacing between the phase jump and the first loop
+  // correction, which is the preset step of the NCO. A window that is not
+  // straight within the 1/256-sample truncation leaves the preset unknown.
+  function void preset(rfl_tb_timing_read read, int lo, int hi);
+    real first;
+    real last;
+    real sum_n;
+    real sum_p;
+    real sum_nn;
+    real sum_np;
+    real slope;
+    real intercept;
+    real worst;
+    int  count;
+
+    first             = real'(dft_end + PresetFirstWord * int'(sc.lanes));
+    last              = first + real'(PresetWords * int'(sc.lanes));
+    read.preset_known = 0;
+    count             = 0;
+    sum_n             = 0.0;
+    sum_p             = 0.0;
+    sum_nn            = 0.0;
+    sum_np            = 0.0;
+    for (int n = lo; n < hi; n++) begin
+      real position;
+      position = rfl_tb_timing_log::position[n];
+      if (position < first || position >= last) continue;
+      sum_n += real'(n - lo);
+      sum_p += position;
+      sum_nn += real'(n - lo) * real'(n - lo);
+      sum_np += real'(n - lo) * position;
+      count++;
+    end
+    if (count < 2 * int'(sc.lanes)) return;
+    slope     = (real'(count) * sum_np - sum_n * sum_p) / (real'(count) * sum_nn - sum_n * sum_n);
+    intercept = (sum_p - slope * sum_n) / real'(count);
+
+    worst     = 0.0;
+    for (int n = lo; n < hi; n++) begin
+      real position;
+      real residual;
+      position = rfl_tb_timing_log::position[n];
+      if (position < first || position >= last) continue;
+      residual = position - intercept - slope * real'(n - lo);
+      if ((residual < 0.0 ? -residual : residual) > worst)
+        worst = residual < 0.0 ? -residual : residual;
+    end
+    if (worst > 2.0 / 256.0) return;
+    read.preset_known = 1;
+    read.preset_ppm   = (slope / omega - 1.0) * 1.0e6;
+  endfunction
+
+  function string preset_text(rfl_tb_timing_read read);
+    if (!read.preset_known) return "preset error unknown";
+    return $sformatf(
+        "preset error %s%0.0f ppm",
+        read.preset_ppm < 0.0 ? "-" : "+",
+        read.preset_ppm < 0.0 ? -read.preset_ppm : read.preset_ppm
+    );
   endfunction
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  function void check();
+  function void check(rfl_tb_afe_driver afe = null);
     int  locked;
     int  slips;
     int  required;
@@ -214,6 +328,8 @@ class rfl_tb_timing_check;
     real all_jitter;
     int  all_count;
     int  drift_bound;
+    real preset_square;
+    int  preset_count;
 
     if (rfl_tb_timing_log::start.size() != sc.frags.size()) begin
       rfl_tb_log::error($sformatf(
@@ -221,8 +337,8 @@ class rfl_tb_timing_check;
                         rfl_tb_timing_log::start.size(),
                         sc.frags.size()
                         ));
-      return;
     end
+    place_starts(afe);
 
     locked          = 0;
     slips           = 0;
@@ -234,8 +350,14 @@ class rfl_tb_timing_check;
     worst_jitter    = 0.0;
     worst_drift     = 0.0;
     worst_data_peak = 0.0;
+    preset_square   = 0.0;
+    preset_count    = 0;
     foreach (sc.frags[f]) begin
       rfl_tb_timing_read read;
+      if (start_of[f] < 0) begin
+        rfl_tb_log::info($sformatf("timing read %0d: no fragment start seen, not measured", f));
+        continue;
+      end
       read = measure(f);
       reads.push_back(read);
       if (!read.slipped && read.peak <= LockWindow) locked++;
@@ -252,10 +374,14 @@ class rfl_tb_timing_check;
         if ((read.drift < 0.0 ? -read.drift : read.drift) > worst_drift)
           worst_drift = read.drift < 0.0 ? -read.drift : read.drift;
       end
+      if (read.preset_known) begin
+        preset_square += read.preset_ppm * read.preset_ppm;
+        preset_count++;
+      end
       rfl_tb_log::info($sformatf(
                        {
                          "timing read %0d: offset %0.4f T, peak %0.4f T at bit %0d, ",
-                         "jitter %0.4f T, drift %0.4f T, %0d slips"
+                         "jitter %0.4f T, drift %0.4f T, %0d slips, %s"
                        },
                        f,
                        read.offset,
@@ -263,9 +389,33 @@ class rfl_tb_timing_check;
                        read.peak_bit,
                        read.jitter,
                        read.drift,
-                       read.slips
+                       read.slips,
+                       preset_text(
+                           read
+                       )
                        ));
     end
+
+    // slipped reads, for the slip lists of the maximum-run targets
+    foreach (reads[r]) begin
+      if (!reads[r].slipped) continue;
+      rfl_tb_log::info($sformatf(
+                       "TIMING slip in read %0d after bit %0d, %s",
+                       reads[r].frag,
+                       reads[r].slip_bit,
+                       preset_text(
+                           reads[r]
+                       )
+                       ));
+    end
+    rfl_tb_log::info($sformatf(
+                     "TIMING preset error %0.0f ppm RMS over %0d reads, unknown in %0d",
+                     preset_count > 0 ? $sqrt(
+                         preset_square / real'(preset_count)
+                     ) : 0.0,
+                     preset_count,
+                     sc.frags.size() - preset_count
+                     ));
     jitter     = pooled_count > 0 ? $sqrt(pooled_square / real'(pooled_count)) : 1.0;
     all_jitter = all_count > 0 ? $sqrt(all_square / real'(all_count)) : 1.0;
     required   = sc.frags.size() - sc.frags.size() / 100;
@@ -275,7 +425,7 @@ class rfl_tb_timing_check;
     rfl_tb_log::info($sformatf(
                      "TIMING jitter %0.4f T over %0d reads without slip, worst read %0.4f T, %0.4f T over all",
                      jitter,
-                     sc.frags.size() - slipped,
+                     reads.size() - slipped,
                      worst_jitter,
                      all_jitter
                      ));
