@@ -994,21 +994,27 @@ Plusarg                     Meaning
 
 The figures below were measured on the default build, and on the 4-lane
 build where the case says so. The two 4-lane lock rows come from
-``make test-targets-long`` and every other row from ``make test-targets``. A
-read counts as locked as defined in section 8.1.
+``make test-targets-long`` and every other row from the case runs of ``make
+test-targets``. The rows from lock_plus to ta_preamble_300 were run again on
+their own with the same case rule after the preset error was added to the
+timing check. A read counts as locked as defined in section 8.1.
 
 ====================  =====================================================  ========
 Case                  Figure                                                 Target
 ====================  =====================================================  ========
-lock_plus             40 of 100 locked, 48 reads slipped                     missed
-lock_minus            29 of 100 locked, 51 reads slipped                     missed
-jitter_zero           0.026 T over the 11 reads that kept lock, 19 slipped   missed
-jitter_plus           0.055 T over 13 reads, 17 slipped                      missed
-jitter_minus          0.039 T over 9 reads, 21 slipped                       missed
-slip_plus             one read of 40 slipped (7 breaks), 1,302 bit errors    missed
-slip_minus            one read of 40 slipped (1 break), 1,022 bit errors     missed
-maxrun_plus           one of 2 reads slipped, 18,248 bit errors              missed
-maxrun_minus          one of 2 reads slipped, 10,899 bit errors              missed
+lock_plus             68 of 100 locked, no read slipped                      missed
+lock_minus            62 of 100 locked, no read slipped                      missed
+jitter_zero           0.0291 T over 30 reads, none slipped                   met
+jitter_plus           0.0251 T over 30 reads, none slipped                   met
+jitter_minus          0.0307 T over 30 reads, none slipped                   missed
+slip_plus             no slip in 40 reads, no bit error                      met
+slip_minus            no slip in 40 reads, no bit error                      met
+slip_plus_236         no slip in 40 reads, 39 marks found, 496 bit errors    met
+slip_minus_236        no slip in 40 reads, 37 marks found, 399 bit errors    met
+maxrun_plus           both reads locked, no slip, no bit error               met
+maxrun_minus          both reads locked, no slip, no bit error               met
+ta_preamble_236       16 of 18 measured reads slipped, 16 marks missed       missed
+ta_preamble_300       9 of 20 reads slipped, every mark missed               missed
 ber                   reads lost lock at 23.0, 23.5, 24.0 and 25.5 dB        missed
 throughput_p4         64 sectors, no idle clock, latency at most 225 clocks  met
 agc_ramp_up           phase drift 0.002 T, taps within 3 LSB, no bit error   met
@@ -1046,6 +1052,75 @@ data-mode AGC was set running through the data field. They lock 23 of 30 at
 lock 12 of 30, so the slips do not come from the frequency offset. Writing
 ACQ_DFT = 0x01000010 and LOOP_GAINS = 0xC786, the settings of the timing
 acquisition note, or LMS_MU = 15 changed the count by at most two reads.
+
+8.4 Maximum-run reads and preamble asperities
+---------------------------------------------
+
+The maximum-run sets were run on the default build with ``make test-maxrun
+JOBS=3`` and ``make test-maxrun-300 JOBS=3``. The figures are given in the
+following table, next to those of the floating-point model for 200 reads at
+each offset (timing acquisition note, section 8.2).
+
+======  ==========  ========  ========  =============  ===========  ===========
+SNR     Offset      Slipped   Locked    Preset error   Marks found  Model
+(dB)    (ppm)                           RMS (ppm)                   slipped,
+                                                                    locked
+======  ==========  ========  ========  =============  ===========  ===========
+23.6    +1,000      8         141       215            196          9, 160
+23.6    -1,000      12        134       241            195          5, 172
+30.0    +1,000      0         197       128            200          0, 191
+30.0    -1,000      0         193       126            200          0, 196
+======  ==========  ========  ========  =============  ===========  ===========
+
+At 23.6 dB, 20 of the 400 reads slip, against 14 in the model, so the target
+of no slip is missed. At 30 dB no read slips, every mark is found and the
+819,200 data bits of each offset have no error, so it is met there. The
+slipped reads are listed below. The read is counted from 0 within its case.
+
+==================  ======  ==========  ==========  ==============
+Case                Read    Offset      Slip bit    Preset error
+                            (ppm)                   (ppm)
+==================  ======  ==========  ==========  ==============
+maxrun_plus_236_1   27      +1,000      3,452       -410
+maxrun_plus_236_1   32      +1,000      3,782       -452
+maxrun_plus_236_3   4       +1,000      3,258       +447
+maxrun_plus_236_3   20      +1,000      3,448       -430
+maxrun_plus_236_3   43      +1,000      2,839       -331
+maxrun_plus_236_3   47      +1,000      2,115       +331
+maxrun_plus_236_4   19      +1,000      2,101       -301
+maxrun_plus_236_4   23      +1,000      4,043       -344
+maxrun_minus_236_1  9       -1,000      1,919       -584
+maxrun_minus_236_1  23      -1,000      3,049       +452
+maxrun_minus_236_1  36      -1,000      3,479       +458
+maxrun_minus_236_1  39      -1,000      1,470       -601
+maxrun_minus_236_1  47      -1,000      1,753       +508
+maxrun_minus_236_2  8       -1,000      1,108       -728
+maxrun_minus_236_2  42      -1,000      3,584       -427
+maxrun_minus_236_3  14      -1,000      2,885       -491
+maxrun_minus_236_4  6       -1,000      1,707       +502
+maxrun_minus_236_4  8       -1,000      1,773       -384
+maxrun_minus_236_4  38      -1,000      1,229       -589
+maxrun_minus_236_4  40      -1,000      3,967       -199
+==================  ======  ==========  ==========  ==============
+
+The slips lie between bits 1,108 and 4,043 after preset errors of -728 to
++508 ppm, 14 of the 20 below the true ω. The sets took 129 s and 219 s of wall time,
+the second including the testbench build, on the shared machine at a load
+average near 30.
+
+In ta_preamble_236 and ta_preamble_300 every read showed a preset error of
+-996 to -1,002 ppm, so the NCO stayed at ω_nom after ``ta`` in the DFT span, as
+section 10.6 of the interface datasheet states. The loop did not pull the
+offset in afterwards. At 30 dB, 9 of 20 reads slipped with 31 breaks, none
+locked, the other 11 kept 0.16 T RMS over the data field, and every read
+missed its mark and ended with SYNC_TIMEOUT. At 23.6 dB, 16 of the 18
+measured reads slipped with 4 to 10 breaks each and 0.26 T RMS over all,
+which is the error of a loop that does not follow the offset at all. Two
+reads were misframed by a match in the decisions after the slip and ended
+with RG_DROP. Each flushed the descriptor of the next read, whose fragment
+was then ignored with NO_DESC. The scoreboard does not predict such a match,
+so the run also fails on the flags and counters of those reads. Each case
+takes about 25 s.
 
 9. BER gap and loss table
 =========================
