@@ -996,8 +996,8 @@ The figures below were measured on the default build, and on the 4-lane
 build where the case says so. The two 4-lane lock rows come from
 ``make test-targets-long`` and every other row from the case runs of ``make
 test-targets``. The rows from lock_plus to ta_preamble_300 were run again on
-their own with the same case rule after the preset error was added to the
-timing check. A read counts as locked as defined in section 8.1.
+their own with the same case rule, and the 4-lane rows with ``make
+test-targets-long``, after the preset error was added to the timing check. A read counts as locked as defined in section 8.1.
 
 ====================  =====================================================  ========
 Case                  Figure                                                 Target
@@ -1028,8 +1028,8 @@ agc_step (gain)       0.71 of the step made up at 2,048 bits, then within    met
                       0.161 dB of the expected gain
 agc_phase             preamble gain 7.407 on average, every phase within     met
                       1.02 % of it
-lock_plus_p4          26 of 100 locked, 56 reads slipped                     missed
-lock_minus_p4         27 of 100 locked, 55 reads slipped                     missed
+lock_plus_p4          85 of 100 locked, no read slipped                      missed
+lock_minus_p4         85 of 100 locked, no read slipped                      missed
 ====================  =====================================================  ========
 
 The BER points that kept lock give the detector's own loss against the
