@@ -1122,6 +1122,19 @@ was then ignored with NO_DESC. The scoreboard does not predict such a match,
 so the run also fails on the flags and counters of those reads. Each case
 takes about 25 s.
 
+The following diagnostic runs of 20 reads were made outside the case list
+with the plusargs of ta_preamble_300 (30 dB) and one change each. With the
+medium at ω_nom, so that the missing preset costs nothing, 8 reads slipped
+and no mark was found, and at 23.6 dB 11 slipped. With a 512-bit preamble,
+19 reads slipped at +1,000 ppm and 14 at ω_nom. With the asperity placed
+after the DFT span of a 512-bit preamble (from bit 288 or 320), the jump and
+the preset were taken, no read slipped and every mark was found with its
+sector right. With TA_THRESH at 200, so that ``ta`` never rose, the pulse
+entered the estimate, the preset error reached 585 ppm RMS and 13 reads
+slipped. The loop therefore fails to acquire from the phase it has without
+the jump, whatever the offset, while the frontend recovers from the
+asperity in time for the mark.
+
 9. BER gap and loss table
 =========================
 
