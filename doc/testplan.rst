@@ -825,7 +825,7 @@ preset error   spacing of the interpolants from 2 to 14 words after the end
 
 The interpolants between the phase jump on the last word of the DFT span
 and the first loop correction, 20 words later in the timeline of the timing
-acquisition note, are spaced by the NCO's frequency preset. The preset error is the least-squares slope of their
+acquisition note (section 3), are spaced by the NCO's frequency preset. The preset error is the least-squares slope of their
 positions over 12 words that start two words after the jump. When a
 position strays more than 2/256 sample from that line, the preset of the
 read is given as unknown. A read without ``ta`` in its DFT span that shows
