@@ -655,6 +655,10 @@ Target                  What it runs
 ``test-lock-snr``       lock_plus and lock_minus at 24.5, 25 and 26 dB, and the lowest
                         SNR at which both lock at least 99 of 100 reads. It fails if
                         none does
+``test-maxrun``         the maximum-run cases at 23.6 dB (section 8.2), with a list of
+                        every slipped read, its last bit before the break and its
+                        preset error. It fails on any slip
+``test-maxrun-300``     the same at 30 dB
 ``sync-mark``           the least distance of the sync mark to every window before it,
                         and the reads lost or misframed at SYNC_TOL 0 to 2 from the
                         floating-point chain and from the BER cases' decisions
@@ -809,11 +813,28 @@ Figure         Definition
 peak           largest error from preamble bit 256 to the last data bit,
                static offset removed
 slips          breaks in the bit sequence of the interpolants over that span
+slip bit       the last bit before the first break, counted from the first
+               preamble bit, or 256 when preamble bit 256 is already missed
 locked         no slip and a peak of at most 0.10 T
 jitter         RMS error over the data field, static offset removed
 drift          mean error over the last 2,048 data bits less that over data
                bits 4,096 to 6,143 (data fields of 8,192 bits and more)
+preset error   spacing of the interpolants from 2 to 14 words after the end
+               of the DFT span, relative to the true ω, in ppm
 =============  =================================================================
+
+The interpolants between the phase jump on the last word of the DFT span
+and the first loop correction, 20 words later in the timeline of the timing
+acquisition note (section 3), are spaced by the NCO's frequency preset. The preset error is the least-squares slope of their
+positions over 12 words that start two words after the jump. When a
+position strays more than 2/256 sample from that line, the preset of the
+read is given as unknown. A read without ``ta`` in its DFT span that shows
+-1,000 ppm at +1,000 ppm has therefore not been preset.
+
+Each probe start is given to the last fragment whose gate rose at most 64
+clocks before it. A fragment that the sequencer ignored, after a flush of
+its descriptor, is then left out of the figures and logged as not measured,
+while the differing count of starts still fails the run.
 
 Jitter is pooled over the reads that did not slip. A jitter figure only
 stands when at most one read in a hundred slipped, so the jitter check also
@@ -861,6 +882,16 @@ llr_236            one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
                    SYNC_TOL 2, bit errors counted, sector dump written
 llr                the LLR magnitudes of llr_236 against the written bits, with
                    the limits of the interface datasheet, section 10.7 (below)
+ta_preamble_236,   20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
+ta_preamble_300    at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
+                   160, inside the DFT span: no slip, and every mark either
+                   found with its sector right or missed with SYNC_TIMEOUT
+maxrun_*_236_1     200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
+to 4               errors counted, every mark found or missed, the data field
+                   made of alternating 16-bit runs: no slip (``make
+                   test-maxrun``)
+maxrun_*_300_1     the same reads at 30 dB (``make test-maxrun-300``)
+to 4
 lock_plus_p4,      the lock cases on the 4-lane build, in the long set because
 lock_minus_p4      each runs for about five minutes
 throughput_p4      64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
@@ -882,6 +913,22 @@ agc_level_300      against the target levels of the written bits, from data bit
 The interface datasheet states no run-length limit for the data. The
 maximum-run cases use 18 bits, the longest run found in one 4,096-bit field
 of the random data of lock_plus.
+
+The maximum-run sets use the 16-bit runs of the timing acquisition note
+(section 8.1), starting at data bit 0 with a polarity drawn for each read.
+They cannot take the trial seeds of the floating-point model, because every
+read of a case comes from the case seed and the waveform of a case is one
+file with one noise seed. The reads are therefore other draws of the same
+format, and only the slip rate and the preset error can be compared with the
+model. A case at 30 dB has the seed of one at 23.6 dB, so its reads differ
+from their twins only in the noise level. The targets list every slipped
+read in ``build/targets/maxrun_236_slips.txt`` or ``maxrun_300_slips.txt``
+and fail on any slip, whether its case is marked xfail or not.
+
+The scoreboard gives bit signs no check from the first word of an asperity
+to at least 320 words after its last ``ta`` word. For an asperity in the preamble
+that leaves about the first 2,500 bits of each 4,096-bit data field of the
+ta_preamble cases unchecked, while slips are taken over the whole field.
 
 At P = 4 the four words of TA_ASSERT span only 16 bits. A run of that length
 in random data brings the word mean close to the reset TA_THRESH of 16 LSB,
@@ -959,6 +1006,8 @@ Plusarg                     Meaning
 ``+tap_watch``              FIR_ADAPT readouts
 ``+tap_drift_max=<n>``      largest tap change from the end of the preamble, in LSB
 ``+check_gain_step``        gain bounds after the amplitude step
+``+ta_preamble=<bit>``      asperity of 64 bits and 60 LSB in every read of the kind
+                            ``reads``, from that preamble bit on
 ==========================  ==========================================================
 
 8.3 Results on the current design
@@ -966,21 +1015,27 @@ Plusarg                     Meaning
 
 The figures below were measured on the default build, and on the 4-lane
 build where the case says so. The two 4-lane lock rows come from
-``make test-targets-long`` and every other row from ``make test-targets``. A
-read counts as locked as defined in section 8.1.
+``make test-targets-long`` and every other row from the case runs of ``make
+test-targets``. The rows from lock_plus to ta_preamble_300 were run again on
+their own with the same case rule, and the 4-lane rows with ``make
+test-targets-long``, after the preset error was added to the timing check. A read counts as locked as defined in section 8.1.
 
 ====================  =====================================================  ========
 Case                  Figure                                                 Target
 ====================  =====================================================  ========
-lock_plus             40 of 100 locked, 48 reads slipped                     missed
-lock_minus            29 of 100 locked, 51 reads slipped                     missed
-jitter_zero           0.026 T over the 11 reads that kept lock, 19 slipped   missed
-jitter_plus           0.055 T over 13 reads, 17 slipped                      missed
-jitter_minus          0.039 T over 9 reads, 21 slipped                       missed
-slip_plus             one read of 40 slipped (7 breaks), 1,302 bit errors    missed
-slip_minus            one read of 40 slipped (1 break), 1,022 bit errors     missed
-maxrun_plus           one of 2 reads slipped, 18,248 bit errors              missed
-maxrun_minus          one of 2 reads slipped, 10,899 bit errors              missed
+lock_plus             68 of 100 locked, no read slipped                      missed
+lock_minus            62 of 100 locked, no read slipped                      missed
+jitter_zero           0.0291 T over 30 reads, none slipped                   met
+jitter_plus           0.0251 T over 30 reads, none slipped                   met
+jitter_minus          0.0307 T over 30 reads, none slipped                   missed
+slip_plus             no slip in 40 reads, no bit error                      met
+slip_minus            no slip in 40 reads, no bit error                      met
+slip_plus_236         no slip in 40 reads, 39 marks found, 496 bit errors    met
+slip_minus_236        no slip in 40 reads, 37 marks found, 399 bit errors    met
+maxrun_plus           both reads locked, no slip, no bit error               met
+maxrun_minus          both reads locked, no slip, no bit error               met
+ta_preamble_236       16 of 18 measured reads slipped, 16 marks missed       missed
+ta_preamble_300       9 of 20 reads slipped, every mark missed               missed
 ber                   BER 1e-3 at 24.190 dB (RTL) and 23.942 dB (model),     missed
                       gap 0.248 dB with a 90 % interval of 0.201 to 0.285
                       dB over sectors, no read slipped
@@ -999,8 +1054,8 @@ agc_step (gain)       0.71 of the step made up at 2,048 bits, then within    met
                       0.161 dB of the expected gain
 agc_phase             preamble gain 7.407 on average, every phase within     met
                       1.02 % of it
-lock_plus_p4          26 of 100 locked, 56 reads slipped                     missed
-lock_minus_p4         27 of 100 locked, 55 reads slipped                     missed
+lock_plus_p4          85 of 100 locked, no read slipped                      missed
+lock_minus_p4         85 of 100 locked, no read slipped                      missed
 ====================  =====================================================  ========
 
 The BER points that kept lock give the detector's own loss against the
@@ -1023,6 +1078,88 @@ data-mode AGC was set running through the data field. They lock 23 of 30 at
 lock 12 of 30, so the slips do not come from the frequency offset. Writing
 ACQ_DFT = 0x01000010 and LOOP_GAINS = 0xC786, the settings of the timing
 acquisition note, or LMS_MU = 15 changed the count by at most two reads.
+
+8.4 Maximum-run reads and preamble asperities
+---------------------------------------------
+
+The maximum-run sets were run on the default build with ``make test-maxrun
+JOBS=3`` and ``make test-maxrun-300 JOBS=3``. The figures are given in the
+following table, next to those of the floating-point model for 200 reads at
+each offset (timing acquisition note, section 8.2).
+
+======  ==========  ========  ========  =============  ===========  ===========
+SNR     Offset      Slipped   Locked    Preset error   Marks found  Model
+(dB)    (ppm)                           RMS (ppm)                   slipped,
+                                                                    locked
+======  ==========  ========  ========  =============  ===========  ===========
+23.6    +1,000      8         141       215            196          9, 160
+23.6    -1,000      12        134       241            195          5, 172
+30.0    +1,000      0         197       128            200          0, 191
+30.0    -1,000      0         193       126            200          0, 196
+======  ==========  ========  ========  =============  ===========  ===========
+
+At 23.6 dB, 20 of the 400 reads slip, against 14 in the model, so the target
+of no slip is missed. At 30 dB no read slips, every mark is found and the
+819,200 data bits of each offset have no error, so it is met there. The
+slipped reads are listed below. The read is counted from 0 within its case.
+
+==================  ======  ==========  ==========  ==============
+Case                Read    Offset      Slip bit    Preset error
+                            (ppm)                   (ppm)
+==================  ======  ==========  ==========  ==============
+maxrun_plus_236_1   27      +1,000      3,452       -410
+maxrun_plus_236_1   32      +1,000      3,782       -452
+maxrun_plus_236_3   4       +1,000      3,258       +447
+maxrun_plus_236_3   20      +1,000      3,448       -430
+maxrun_plus_236_3   43      +1,000      2,839       -331
+maxrun_plus_236_3   47      +1,000      2,115       +331
+maxrun_plus_236_4   19      +1,000      2,101       -301
+maxrun_plus_236_4   23      +1,000      4,043       -344
+maxrun_minus_236_1  9       -1,000      1,919       -584
+maxrun_minus_236_1  23      -1,000      3,049       +452
+maxrun_minus_236_1  36      -1,000      3,479       +458
+maxrun_minus_236_1  39      -1,000      1,470       -601
+maxrun_minus_236_1  47      -1,000      1,753       +508
+maxrun_minus_236_2  8       -1,000      1,108       -728
+maxrun_minus_236_2  42      -1,000      3,584       -427
+maxrun_minus_236_3  14      -1,000      2,885       -491
+maxrun_minus_236_4  6       -1,000      1,707       +502
+maxrun_minus_236_4  8       -1,000      1,773       -384
+maxrun_minus_236_4  38      -1,000      1,229       -589
+maxrun_minus_236_4  40      -1,000      3,967       -199
+==================  ======  ==========  ==========  ==============
+
+The slips lie between bits 1,108 and 4,043 after preset errors of -728 to
++508 ppm, 14 of the 20 below the true ω. The sets took 129 s and 219 s of wall time,
+the second including the testbench build, on the shared machine at a load
+average near 30.
+
+In ta_preamble_236 and ta_preamble_300 every read showed a preset error of
+-996 to -1,002 ppm, so the NCO stayed at ω_nom after ``ta`` in the DFT span, as
+section 10.6 of the interface datasheet states. The loop did not pull the
+offset in afterwards. At 30 dB, 9 of 20 reads slipped with 31 breaks, none
+locked, the other 11 kept 0.16 T RMS over the data field, and every read
+missed its mark and ended with SYNC_TIMEOUT. At 23.6 dB, 16 of the 18
+measured reads slipped with 4 to 10 breaks each and 0.26 T RMS over all,
+which is the error of a loop that does not follow the offset at all. Two
+reads were misframed by a match in the decisions after the slip and ended
+with RG_DROP. Each flushed the descriptor of the next read, whose fragment
+was then ignored with NO_DESC. The scoreboard does not predict such a match,
+so the run also fails on the flags and counters of those reads. Each case
+takes about 25 s.
+
+The following diagnostic runs of 20 reads were made outside the case list
+with the plusargs of ta_preamble_300 (30 dB) and one change each. With the
+medium at ω_nom, so that the missing preset costs nothing, 8 reads slipped
+and no mark was found, and at 23.6 dB 11 slipped. With a 512-bit preamble,
+19 reads slipped at +1,000 ppm and 14 at ω_nom. With the asperity placed
+after the DFT span of a 512-bit preamble (from bit 288 or 320), the jump and
+the preset were taken, no read slipped and every mark was found with its
+sector right. With TA_THRESH at 200, so that ``ta`` never rose, the pulse
+entered the estimate, the preset error reached 585 ppm RMS and 13 reads
+slipped. The loop therefore fails to acquire from the phase it has without
+the jump, whatever the offset, while the frontend recovers from the
+asperity in time for the mark.
 
 9. BER gap and loss table
 =========================
