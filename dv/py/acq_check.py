@@ -8,8 +8,11 @@ import sys
 
 import numpy as np
 
+from dataclasses import replace
+
 from acquisition import (JITTER_LIMIT, OMEGA_NOM, SNR_DB, Readback, Setup, cordic_angle,
-                         estimate, run, trials)
+                         estimate, log_code, pattern_code, registers, run, scaled_shifts,
+                         snr_measure, trials)
 
 TRIALS      = 100
 FIRST_SEED  = 5001
@@ -55,6 +58,55 @@ def check_estimator():
 
 
 # =============================================================================
+# Normalization arithmetic against float formulas
+# =============================================================================
+
+def float_log_code(value):
+    mantissa, exponent = math.frexp(value)
+    return 16 * (exponent - 1) + math.floor(16 * (2 * mantissa - 1))
+
+
+def check_arithmetic():
+    values = [1, 2, 3, 15, 16, 17, 31, 1000, 65535, 123456789, 2 ** 40 + 2 ** 36]
+    wrong = [v for v in values if log_code(v) != float_log_code(float(v))]
+    check("log code", not wrong, f"{len(values)} values, mismatches {wrong}")
+
+    # a quarter-rate tone of amplitude A over a DC of c has the ratio A^2 / (2 c^2)
+    n = np.arange(240)
+    tone = np.round(40 * np.cos(np.pi / 2 * n)).astype(np.int64)
+    clean = snr_measure(tone)
+    noisy = snr_measure(tone + 5)
+    wanted = float_log_code(2.0 * (240 * 20) ** 2) - float_log_code(240.0 ** 2 * 25)
+    check("SNR measure", clean == 255 and noisy == wanted,
+          f"tone alone {clean} (needs 255), over a DC {noisy} (needs {wanted})")
+
+    setup = Setup()
+    wrong = []
+    for code in range(-40, 40):
+        mantissa, kp, ki = scaled_shifts(code, 7, 7)
+        bounded = min(max(code, -32), 31)
+        gain = 2.0 ** (bounded // 4) * (1 + (bounded % 4) / 4)
+        if not (math.isclose(mantissa * 2.0 ** (7 - kp), gain) and kp == ki):
+            wrong.append(code)
+    limits = (scaled_shifts(31, 3, 4)[1:], scaled_shifts(-32, 12, 9)[1:])
+    check("code to mantissa and shifts", not wrong and limits == ((0, 0), (15, 15)),
+          f"codes -40 .. 39, mismatches {wrong}, shifts at the limits {limits}")
+
+    words = 32 << setup.pat_window
+    expected = setup.pat_ref * 8 * words // 16
+    cases = [(expected, 0), (expected // 2, 4), (0, setup.pat_max),
+             (expected * 4, max(-8, setup.pat_min))]
+    got = [pattern_code(setup, total, words) for total, _ in cases]
+    check("pattern code", got == [code for _, code in cases],
+          f"codes {got} for S = R, R/2, 0 and 4R")
+
+    fields = registers(setup)["TIM_NORM"]
+    check("TIM_NORM fields", (fields & 1, fields >> 1 & 1, fields >> 4 & 3, fields >> 8 & 0xFF)
+          == (setup.snr_norm, setup.pat_norm, setup.pat_window, setup.pat_ref),
+          f"0x{fields:08X}")
+
+
+# =============================================================================
 # Loop latency in clocks
 # =============================================================================
 
@@ -90,10 +142,28 @@ def check_lock():
         check(f"jitter at {ppm:+.0f} ppm", jitter < JITTER_LIMIT,
               f"{100 * jitter:.2f} % of T RMS over the data field of locked trials")
 
+        # random data at the operating point must keep the loop gain as set
+        codes = [r.factor for r in results] + [code for r in results for _, _, code in r.blocks]
+        blocks = sum(len(r.blocks) for r in results)
+        check(f"code 0 at {ppm:+.0f} ppm", not any(codes),
+              f"{sum(1 for c in codes if c)} nonzero of {TRIALS} SNR factors and {blocks} "
+              f"pattern codes")
+
+
+def check_maxrun():
+    channel = Readback(SNR_DB)
+    setup = replace(Setup(), data="maxrun")
+    results = trials(channel, setup, 1000.0, 10, FIRST_SEED)
+    codes = [code for r in results for _, _, code in r.blocks[1:]]
+    check("pattern code on maximum runs", min(codes) >= 1,
+          f"codes {min(codes)} to {max(codes)} over {len(codes)} blocks (needs 1 or more)")
+
 
 def main():
     check_estimator()
+    check_arithmetic()
     check_latency()
+    check_maxrun()
     check_lock()
     if failures:
         print(f"{len(failures)} checks failed")

@@ -22,7 +22,7 @@ from training import Training
 LANES          = 8
 FRONTEND_DELAY = 4        # clocks, ADC word to frontend output
 FARROW_DELAY   = 8        # clocks, NCO decision to interpolant word out
-LOOP_DELAY     = 18       # clocks, NCO decision to its correction
+LOOP_DELAY     = 16       # clocks, NCO decision to its correction
 DFT_DELAY      = 2        # clocks, word sum and sub-window accumulator
 CORDIC_DELAY   = 6        # clocks, 12 vectoring iterations
 FIT_DELAY      = 12       # clocks, unwrap, sums, least-squares scaling, extrapolation
@@ -44,6 +44,43 @@ MAX_RUN        = 16       # bits, longest run of equal bits the format allows
 # the frequency integrator at 2^-KI_POINT sample per bit, ahead of the shifts.
 KP_POINT       = 10
 KI_POINT       = 18
+
+# =============================================================================
+# Loop normalization registers (reset values)
+# =============================================================================
+
+CODE_MIN       = -32      # combined code, quarter octaves
+CODE_MAX       = 31
+MANTISSA       = (1.0, 1.25, 1.5, 1.75)
+BLOCK_WORDS    = 32       # pattern block at PAT_WINDOW = 0
+
+SNR_NORM       = True
+SNR_THRESH     = (56, 62, 68, 74)
+SNR_GAIN       = (-1, -2, -3, -4)
+
+PAT_NORM       = True
+PAT_WINDOW     = 0
+PAT_REF        = 0x3E     # unsigned 4.4
+PAT_MIN        = 0
+PAT_MAX        = 6
+
+# Indexed by 8 * slot(yhat_k) + slot(yhat_k-1), slot = {sign, level index}. The pairs
+# (+32, +32) and (-32, -32) are set to 0 instead of their random-data weight of 5,
+# because that slope comes from bits outside the pair, and inside a long run it is gone.
+SLOPE_TABLE    = (0, 15, 0, 0, 0, 0, 0, 0,
+                  14, 7, 0, 0, 0, 15, 0, 0,
+                  0, 0, 0, 0, 0, 0, 0, 0,
+                  0, 0, 0, 0, 0, 0, 0, 0,
+                  0, 8, 0, 0, 0, 15, 0, 0,
+                  15, 14, 0, 0, 14, 7, 0, 0,
+                  0, 0, 0, 0, 0, 0, 0, 0,
+                  0, 0, 0, 0, 0, 0, 0, 0)
+
+# frontend TA detector, reset values of ACQ_TA and TA_CTRL
+TA_START_BITS  = 128
+TA_THRESH      = 16       # ADC LSB
+TA_ASSERT      = 4        # words
+TA_RELEASE     = 4        # words
 
 
 @dataclass
@@ -68,6 +105,16 @@ class Setup:
     preset_error: float = None
     data: str = "random"
     max_run: int = MAX_RUN
+    snr_norm: bool = SNR_NORM
+    snr_thresh: tuple = SNR_THRESH
+    snr_gain: tuple = SNR_GAIN
+    pat_norm: bool = PAT_NORM
+    pat_window: int = PAT_WINDOW
+    pat_ref: int = PAT_REF
+    pat_min: int = PAT_MIN
+    pat_max: int = PAT_MAX
+    slope: tuple = SLOPE_TABLE
+    ta: tuple = None
 
     def gains(self, bit_count):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
@@ -106,6 +153,10 @@ class Trial:
     ppm_error: float = 0.0
     slipped: bool = False
     slip_bit: int = -1
+    snr: int = 0
+    factor: int = 0
+    blocks: list = None
+    ta_words: int = 0
 
     @property
     def locked(self):
@@ -139,8 +190,13 @@ class Readback:
         a = [2 * ((t >> j) & 1) - 1 for j in range(3)]
         return g0 * a[0] + g1 * a[1] + g2 * a[2]
 
-    def readback(self, ppm, seed, omega_nom, preamble=PREAMBLE, data="random", run=MAX_RUN):
-        """Frontend output, scenario, rise word and first preamble bit of one fragment."""
+    def readback(self, ppm, seed, omega_nom, preamble=PREAMBLE, data="random", run=MAX_RUN,
+                 ta=None):
+        """Frontend output, scenario, rise word and first preamble bit of one fragment.
+
+        ta is a thermal asperity (first bit from the preamble start, length in
+        bits, amplitude in ADC LSB) or None.
+        """
         rng = np.random.default_rng([seed, 7])
         scn = replace(self.scn, omega=omega_nom * (1 + ppm * 1e-6), phase=rng.uniform(0, 1),
                       lead=LEAD_WORDS + int(rng.integers(0, LANES)), noise_seed=seed)
@@ -155,7 +211,11 @@ class Readback:
         rise = int(np.argmax(layout.gate))
         count = (rise + (preamble + SYNC_LEN + DATA_BITS + PAD_BITS) // LANES + 8) * LANES
         times = layout.times[:count]
-        analog = synthesize(scn.channel(), layout.a, layout.first_bit, times, seed=wave_seed)
+        events = ()
+        if ta is not None:
+            events = ((layout.starts[0] + ta[0], ta[1], ta[2]),)
+        analog = synthesize(scn.channel(), layout.a, layout.first_bit, times, ta_events=events,
+                            seed=wave_seed)
         x = adc(analog) * self.gain
         return x, scn, rise, layout.starts[0]
 
@@ -213,6 +273,87 @@ def wrap(phase, period):
 
 
 # =============================================================================
+# Loop normalization
+# =============================================================================
+
+def log_code(value):
+    """Piecewise-linear log2 in 1/16 octave: exponent and the 4 bits below the leading one."""
+    value = int(value)
+    if value < 1:
+        return 0
+    exponent = value.bit_length() - 1
+    return 16 * exponent + (((value << 4) >> exponent) & 15)
+
+
+def clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+def snr_measure(samples):
+    """Tone to noise ratio of the DFT window in 1/16 octave, 0 .. 255."""
+    words = [int(v) for v in samples]
+    count = len(words)
+    energy = sum(v * v for v in words)
+    i = sum(words[0::4]) - sum(words[2::4])
+    q = sum(words[3::4]) - sum(words[1::4])
+    tone = 2 * (i * i + q * q)
+    noise = count * energy - tone
+    if noise <= 0:
+        return 255
+    return clamp(log_code(tone) - log_code(noise), 0, 255)
+
+
+def snr_factor(setup, snr):
+    factor = 0
+    for thresh, gain in zip(setup.snr_thresh, setup.snr_gain):
+        if snr >= thresh:
+            factor = gain
+    return factor
+
+
+def pattern_code(setup, total, words):
+    if total == 0:
+        return setup.pat_max
+    expected = setup.pat_ref * LANES * words // 16
+    return clamp((log_code(expected) - log_code(total) + 2) >> 2, setup.pat_min, setup.pat_max)
+
+
+def level_slots(channel):
+    """Slot {sign, index} of every slicer level."""
+    g0, g1, g2 = channel.scn.target
+    magnitudes = [abs(g0 + g1 + g2), abs(g0 + g1 - g2), abs(g0 - g1 + g2), abs(-g0 + g1 + g2)]
+    return {level: 4 * (level < 0) + magnitudes.index(abs(level)) for level in channel.levels}
+
+
+def scaled_shifts(code, kp, ki):
+    """Mantissa and geared shifts of a word for the combined code."""
+    code = clamp(code, CODE_MIN, CODE_MAX)
+    shift = code >> 2
+    return MANTISSA[code & 3], clamp(kp - shift, 0, 15), clamp(ki - shift, 0, 15)
+
+
+def ta_words(samples, rise, count, ta):
+    """Frontend ta flag of the words from the rise on, from the ADC word means."""
+    flags = np.zeros(count, dtype=bool)
+    if ta is None:
+        return flags
+    state = False
+    over_run = under_run = 0
+    for w in range(count):
+        flags[w] = state
+        if w * LANES < TA_START_BITS:
+            continue
+        over = abs(np.mean(samples[(rise + w) * LANES:(rise + w + 1) * LANES])) > TA_THRESH
+        over_run = over_run + 1 if over else 0
+        under_run = 0 if over else under_run + 1
+        if not state and over_run >= TA_ASSERT:
+            state = True
+        elif state and under_run >= TA_RELEASE:
+            state = False
+    return flags
+
+
+# =============================================================================
 # Timing loop
 # =============================================================================
 
@@ -224,23 +365,36 @@ def farrow(x, position):
             - (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2)
 
 
-def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None):
+def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None, ta=None,
+        codes=None, lanes=None):
     """Clocked timing loop: interpolant positions (samples) and decision clocks."""
     taps = channel.taps[::-1]
     span = len(taps)
     levels = channel.levels
+    slots = level_slots(channel)
     jump_clock = setup.jump_clock()
     first_clock = FRONTEND_DELAY + setup.delay
+    if ta is None:
+        ta = np.zeros(words, dtype=bool)
 
     positions = []
     clocks = []
     z = []
     y_prev = 0.0
     decided_prev = 0.0
+    slot_prev = slots[0.0]
     word_sum = 0.0
+    word_slope = 0
     word_blank = False
     word_gains = setup.gains(0)
     pending = {}
+
+    # normalization state
+    factor = 0
+    pat = 0
+    block_total = 0
+    block_words = 0
+    block_size = BLOCK_WORDS << setup.pat_window
 
     tau = rise * LANES + 0.5
     step = omega_nom
@@ -265,26 +419,40 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             else:
                 values = dft_values
                 where = dft_positions
-            intercept, slope, mean = estimate(values, where, setup)
-            wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
-                                               + setup.trim)
-            error = wrap(intercept + slope * (tau - mean) - wanted, np.pi / 2)
-            jump = -error / slope
-            tau += jump
-            step = (np.pi / 2) / slope
-            if setup.preset_error is not None:
-                step = omega * (1 + setup.preset_error * 1e-6)
-            preset = step
+            seen_ta = bool(np.any(ta[setup.dft_start // LANES:setup.dft_end // LANES]))
+            count = len(values) // setup.window * setup.window
+            samples = np.clip(np.floor(np.asarray(values[:count]) + 0.5), -128, 127)
+            snr = snr_measure(samples)
+            factor = snr_factor(setup, snr) if setup.snr_norm and not seen_ta else 0
+            if codes is not None:
+                codes["snr"] = snr
+                codes["factor"] = factor
+                codes["blocks"] = []
+                codes["skipped"] = seen_ta
+            if seen_ta:
+                jump = 0.0
+                preset = step
+            else:
+                intercept, slope, mean = estimate(values, where, setup)
+                wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
+                                                   + setup.trim)
+                error = wrap(intercept + slope * (tau - mean) - wanted, np.pi / 2)
+                jump = -error / slope
+                tau += jump
+                step = (np.pi / 2) / slope
+                if setup.preset_error is not None:
+                    step = omega * (1 + setup.preset_error * 1e-6)
+                preset = step
             closed = True
             first_after_jump = len(positions)
 
         # loop corrections due in this clock
         if clock in pending:
-            total, (kp, ki), decided = pending.pop(clock)
+            phase_step, freq_step, decided = pending.pop(clock)
             if log is not None:
                 log.append((decided, clock))
-            tau += total * 2.0 ** -(KP_POINT + kp)
-            step += total * 2.0 ** -(KI_POINT + ki)
+            tau += phase_step
+            step += freq_step
 
         # interpolants of this word
         end = (rise + w + 1) * LANES
@@ -305,21 +473,41 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 y = 0.0
             decided = levels[np.argmin(np.abs(levels - y))]
             pd = y * decided_prev - y_prev * decided
-            y_prev, decided_prev = y, decided
+            slot = slots[decided]
+            pair = 8 * slot + slot_prev
+            y_prev, decided_prev, slot_prev = y, decided, slot
 
             word_sum += pd
+            word_slope += setup.slope[pair]
+            if lanes is not None and closed:
+                lanes.append((bit_count, pair, pd))
             if first_after_jump is None or k < first_after_jump + setup.blank * LANES:
                 word_blank = True
             if k % LANES == 0:
                 word_gains = setup.gains(bit_count)
             if k % LANES == LANES - 1:
-                if closed and not word_blank:
+                if closed and not word_blank and not ta[w]:
                     if sums is not None:
                         sums.append((bit_count, word_sum))
+                    mantissa, kp, ki = scaled_shifts(factor + pat, *word_gains)
+                    error = word_sum * mantissa
                     due = clock + setup.latency
-                    old = pending.get(due, (0.0, word_gains, clock))
-                    pending[due] = (old[0] + word_sum, word_gains, clock)
+                    old = pending.get(due, (0.0, 0.0, clock))
+                    pending[due] = (old[0] + error * 2.0 ** -(KP_POINT + kp),
+                                    old[1] + error * 2.0 ** -(KI_POINT + ki), old[2])
+
+                    # pattern block, its code serves the next block
+                    block_total += word_slope
+                    block_words += 1
+                    if block_words == block_size:
+                        if setup.pat_norm:
+                            pat = pattern_code(setup, block_total, block_words)
+                        if codes is not None:
+                            codes["blocks"].append((bit_count, block_total, pat))
+                        block_total = 0
+                        block_words = 0
                 word_sum = 0.0
+                word_slope = 0
                 word_blank = False
             tau += step
 
@@ -332,12 +520,18 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
 
 def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
-                                        setup.max_run)
+                                        setup.max_run, setup.ta)
     preamble = setup.preamble
     words = (preamble + SYNC_LEN + DATA_BITS) // LANES + 4
+    ta = ta_words(x / channel.gain, rise, words, setup.ta)
+    codes = {}
     positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words,
-                                          omega=scn.omega)
+                                          omega=scn.omega, ta=ta, codes=codes)
     result = Trial(ppm, seed, channel.scn.snr_db)
+    result.snr = codes["snr"]
+    result.factor = codes["factor"]
+    result.blocks = codes["blocks"]
+    result.ta_words = int(np.sum(ta))
 
     # interpolant times against the nearest bit instants, from bit 256 on
     times = positions / scn.omega + scn.phase - k0
@@ -348,10 +542,12 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     error = times - bits
     data = bits >= preamble + SYNC_LEN
 
-    result.slipped = bool(bits[0] != preamble or np.any(np.diff(bits) != 1))
+    # Without the jump (ta in the DFT window) the first bit is left to the framer, so only
+    # steps of the bit index count as slips.
+    misplaced = bool(bits[0] != preamble) and not codes["skipped"]
+    result.slipped = misplaced or bool(np.any(np.diff(bits) != 1))
     if result.slipped:
-        result.slip_bit = int(preamble if bits[0] != preamble
-                              else bits[np.argmax(np.diff(bits) != 1)])
+        result.slip_bit = int(preamble if misplaced else bits[np.argmax(np.diff(bits) != 1)])
     result.offset = float(np.mean(error[data]))
     centred = error - result.offset
     worst = int(np.argmax(np.abs(centred)))
@@ -408,7 +604,8 @@ def timeline(setup):
 
 def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=False):
     print(f"{'ppm':>6s} {'locked':>8s} {'peak_med':>9s} {'peak_max':>9s} {'jit_mean':>9s} "
-          f"{'jit_max':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s} {'slipped':>8s}")
+          f"{'jit_max':>8s} {'jit_rms':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s} "
+          f"{'slipped':>8s}")
     for ppm in ppms:
         results = trials(channel, setup, ppm, count, first_seed, omega_nom)
         jump = np.array([r.jump_error for r in results])
@@ -418,8 +615,10 @@ def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=Fa
         offset = np.array([r.offset for r in results])
         locked = sum(r.locked for r in results)
         slipped = sum(r.slipped for r in results)
+        kept = [r.jitter ** 2 for r in results if not r.slipped]
+        rms = math.sqrt(np.mean(kept)) if kept else math.nan
         print(f"{ppm:+6.0f} {locked:4d}/{count:<3d} {np.median(peak):9.4f} {np.max(peak):9.4f} "
-              f"{np.mean(jitter):9.4f} {np.max(jitter):8.4f} {np.mean(offset):+8.4f} "
+              f"{np.mean(jitter):9.4f} {np.max(jitter):8.4f} {rms:8.4f} {np.mean(offset):+8.4f} "
               f"{np.sqrt(np.mean(jump ** 2)):9.4f} {np.sqrt(np.mean(preset ** 2)):10.0f} "
               f"{slipped:4d}/{count:<3d}")
         if list_slips:
@@ -464,6 +663,75 @@ def print_slope(channel, setup, count, first_seed):
           f"per word at KP {setup.kp_acq}")
 
 
+def print_slope_table(channel, setup, count, first_seed, error=0.05):
+    """Mean detector slope of every decided-level pair, loop open, over the data field."""
+    totals = np.zeros((2, 64))
+    lanes = np.zeros((2, 64))
+    for side, early in enumerate((error, -error)):
+        held = replace(setup, trim=-early, latency=1 << 30, preset_error=0.0)
+        for seed in range(first_seed, first_seed + count):
+            x, scn, rise, _ = channel.readback(0.0, seed, 1.0, held.preamble, held.data)
+            words = (held.preamble + SYNC_LEN + DATA_BITS) // LANES
+            log = []
+            run(channel, held, x, rise, 1.0, words, omega=scn.omega, lanes=log)
+            for bit, pair, pd in log:
+                if bit >= held.preamble + SYNC_LEN:
+                    totals[side, pair] += pd
+                    lanes[side, pair] += 1
+    used = np.min(lanes, axis=0) > 0
+    slope = np.zeros(64)
+    slope[used] = (totals[0, used] / lanes[0, used] - totals[1, used] / lanes[1, used]) / (2 * error)
+    share = np.sum(lanes, axis=0) / np.sum(lanes)
+
+    # scale on the largest slope of a pair seen in at least 1 % of the lanes
+    common = share >= 0.01
+    scale = 15.0 / np.max(slope[common])
+    table = np.clip(np.round(slope * scale), 0, 15).astype(int)
+    print(f"{'pair':>4s} {'yhat_k':>7s} {'yhat_k-1':>8s} {'share':>7s} {'slope':>8s} {'entry':>5s}")
+    names = {slot: level for level, slot in level_slots(channel).items()}
+    for pair in np.flatnonzero(share > 0):
+        print(f"{pair:4d} {names.get(pair >> 3, math.nan):+7.0f} {names.get(pair & 7, math.nan):+8.0f} "
+              f"{share[pair]:7.4f} {slope[pair]:8.1f} {table[pair]:5d}")
+    mean = float(np.sum(share * table))
+    print(f"mean entry per lane {mean:.3f}, PAT_REF 0x{round(mean * 16):02X}")
+    print("slope table " + ",".join(str(v) for v in table))
+
+
+def print_codes(channel, setup, ppms, count, first_seed, omega_nom):
+    """SNR measure, SNR factor and pattern codes of the reads."""
+    print(f"{'ppm':>6s} {'snr_min':>7s} {'snr_med':>7s} {'snr_max':>7s}  factor counts      "
+          f"pattern codes of the blocks after the first")
+    for ppm in ppms:
+        results = trials(channel, setup, ppm, count, first_seed, omega_nom)
+        snr = np.array([r.snr for r in results])
+        factors = np.unique([r.factor for r in results], return_counts=True)
+        pats = [pat for r in results for _, _, pat in r.blocks]
+        per_lane = [total / (LANES * (BLOCK_WORDS << setup.pat_window))
+                    for r in results for _, total, _ in r.blocks]
+        codes = np.unique(pats, return_counts=True)
+        print(f"{ppm:+6.0f} {snr.min():7d} {int(np.median(snr)):7d} {snr.max():7d}  "
+              + " ".join(f"{f:+d}:{n}" for f, n in zip(*factors)).ljust(18)
+              + " ".join(f"{c:+d}:{n}" for c, n in zip(*codes))
+              + f"  (entry per lane {np.mean(per_lane):.3f} mean, {np.std(per_lane):.3f} std, "
+              f"{np.min(per_lane):.3f} lowest)")
+
+
+def registers(setup):
+    """Register words of the loop and normalization settings."""
+    words = {
+        "LOOP_GAINS": setup.kp_acq | setup.ki_acq << 4 | setup.kp_trk << 8 | setup.ki_trk << 12,
+        "ACQ_GEAR": setup.track,
+        "TIM_NORM": (int(setup.snr_norm) | int(setup.pat_norm) << 1 | setup.pat_window << 4
+                     | setup.pat_ref << 8 | (setup.pat_min & 0xFF) << 16
+                     | (setup.pat_max & 0xFF) << 24),
+        "TIM_SNR_THRESH": sum(t << 8 * i for i, t in enumerate(setup.snr_thresh)),
+        "TIM_SNR_GAIN": sum((g & 0xFF) << 8 * i for i, g in enumerate(setup.snr_gain)),
+    }
+    for r in range(8):
+        words[f"TIM_SLOPE{r}"] = sum(setup.slope[8 * r + j] << 4 * j for j in range(8))
+    return words
+
+
 def numbers(text, kind=float):
     return [kind(v) for v in text.split(",") if v]
 
@@ -504,6 +772,29 @@ def main(argv):
     parser.add_argument("--jitter-snr", help="list of SNRs for the jitter table at omega = 1")
     parser.add_argument("--slope", action="store_true",
                         help="detector slope with the loop open, at omega = 1")
+    parser.add_argument("--snr-norm", type=int, choices=(0, 1), default=int(SNR_NORM),
+                        help="TIM_NORM[0], SNR factor enable")
+    parser.add_argument("--snr-thresh", default=",".join(map(str, SNR_THRESH)),
+                        help="TIM_SNR_THRESH, four ascending thresholds in 1/16 octave")
+    parser.add_argument("--snr-gain", default=",".join(map(str, SNR_GAIN)),
+                        help="TIM_SNR_GAIN, four gain codes in quarter octaves")
+    parser.add_argument("--pat-norm", type=int, choices=(0, 1), default=int(PAT_NORM),
+                        help="TIM_NORM[1], pattern factor enable")
+    parser.add_argument("--pat-window", type=int, choices=range(4), default=PAT_WINDOW,
+                        help="pattern block of 32 << PAT_WINDOW words")
+    parser.add_argument("--pat-ref", type=lambda v: int(v, 0), default=PAT_REF,
+                        help="expected table value per lane, unsigned 4.4")
+    parser.add_argument("--pat-clamp", default=f"{PAT_MIN},{PAT_MAX}",
+                        help="PAT_MIN,PAT_MAX in quarter octaves")
+    parser.add_argument("--table", default=",".join(map(str, SLOPE_TABLE)),
+                        help="TIM_SLOPE, 64 entries of 0 .. 15")
+    parser.add_argument("--ta", help="thermal asperity BIT,LENGTH,LSB from the preamble start")
+    parser.add_argument("--measure-table", action="store_true",
+                        help="slope of every decided-level pair with the loop open, at omega = 1")
+    parser.add_argument("--codes", action="store_true",
+                        help="SNR measure and normalization codes of the reads")
+    parser.add_argument("--registers", action="store_true",
+                        help="print the register words of the settings")
     args = parser.parse_args(argv[1:])
 
     start, end = numbers(args.dft, int)
@@ -514,6 +805,20 @@ def main(argv):
                   blank=args.blank, preamble=args.preamble, latency=args.latency,
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
                   max_run=args.max_run)
+    pat_min, pat_max = numbers(args.pat_clamp, int)
+    table = tuple(numbers(args.table, int))
+    if len(table) != 64 or min(table) < 0 or max(table) > 15:
+        parser.error("--table needs 64 entries of 0 .. 15")
+    setup = replace(setup, snr_norm=bool(args.snr_norm), snr_thresh=tuple(numbers(args.snr_thresh, int)),
+                    snr_gain=tuple(numbers(args.snr_gain, int)), pat_norm=bool(args.pat_norm),
+                    pat_window=args.pat_window, pat_ref=args.pat_ref, pat_min=pat_min,
+                    pat_max=pat_max, slope=table,
+                    ta=tuple(numbers(args.ta)) if args.ta else None)
+
+    if args.registers:
+        for name, word in registers(setup).items():
+            print(f"{name:16s} 0x{word:08X}")
+        return 0
 
     if args.timeline:
         for clock, event in timeline(setup):
@@ -526,6 +831,12 @@ def main(argv):
     channel = Readback(args.snr)
     if args.slope:
         print_slope(channel, setup, args.trials, args.seed)
+        return 0
+    if args.measure_table:
+        print_slope_table(channel, setup, args.trials, args.seed)
+        return 0
+    if args.codes:
+        print_codes(channel, setup, numbers(args.ppm), args.trials, args.seed, args.omega_nom)
         return 0
     print(f"snr {args.snr} dB, omega_nom {args.omega_nom}, site {setup.site}, delay {setup.delay}, "
           f"DFT {setup.dft_start}..{setup.dft_end} in {setup.window}-sample windows, "
