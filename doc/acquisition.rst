@@ -218,6 +218,8 @@ gear-down start        640 bits         ACQ_GEAR = 0x280
 gear step              256 bits         fixed in the timing unit
 ZPS trim               0                ZPS_TRIM = 0x00
 blanking               jump plus 2      words after the jump, fixed in the timing unit
+loop latency           16 clocks        model constant LOOP_DELAY
+loop normalization     section 9        TIM_NORM, TIM_SNR_THRESH, TIM_SNR_GAIN, TIM_SLOPE
 =====================  ===============  ================================================
 
 2. Model Conditions
@@ -238,16 +240,20 @@ medium at ω_nom(1 + ppm · 10^-6). The tables of sections 5 and 6 use
 seeds 1 to 100, and ``acq_check.py`` uses seeds 5001 to 5100.
 
 The following are modelled exactly: the clock of every NCO decision, the
-18-clock loop latency as a delay of 18 words, the repacking into words of P
-interpolants, blanking, the gear steps by the word's bit count and the
-cubic Lagrange Farrow. The frontend is ideal (trained gain, no DC), the FIR
+16-clock loop latency as a delay of 16 words, the repacking into words of P
+interpolants, blanking, the gear steps by the word's bit count, the loop
+normalization of section 9 and the cubic Lagrange Farrow. The frontend is ideal (trained gain, no DC), the FIR
 is fixed with LMS off, and the NCO, Farrow, FIR and loop filter are in
 floating point. The CORDIC and the 8-bit frontend output are modelled only
 with ``--cordic 12``, which leaves the lock counts within one trial.
 
 Sections 4 and 6 and the first table of section 7 were measured with the
 earlier 13-clock estimator, one gain switch at 1,024 bits and a tracking KI
-of 12. They were not run again with the settings above.
+of 12. They were not run again with the settings above. Sections 1 to 8
+were measured with a loop latency of 18 clocks and without the loop
+normalization, unless they name other conditions. The timing unit measures
+16 clocks (``make unit-timing``), and its other delays agree with the
+model's, so section 9 and the check ``make test-acq`` use 16.
 
 The phase error of a bit is the time of its interpolant less the bit's true
 instant. The static offset is the mean error over the data field of the
@@ -351,14 +357,16 @@ SNR     Locked    RMS (T)     90th        Largest
 =============
 
 The lock target is not met at 23.6 dB. Against the 99 of 100 trials
-required, the model with the settings of section 1.6 locks 57 at
-+1,000 ppm and 53 at -1,000 ppm on the check seeds (``make test-acq``).
+required, the model with the settings of section 9 locks 72 at
++1,000 ppm and 61 at -1,000 ppm on the check seeds (``make test-acq``).
+Before the loop normalization and with a loop latency of 18 clocks the
+counts were 57 and 53.
 The acquisition gains of KP 6 and KI 7 locked 76 and 82 but slipped far
 more often (section 8).
 With the earlier settings (tracking KI 12, one gain switch) the counts were
 92 and 97 on seeds 1 to 100 and 93 and 91 on the check seeds, at the cost of
 far more slips (section 8). The jitter target is met by the locked trials
-with 2.5 % and 2.4 % of T against 3 %.
+with 2.41 % and 2.37 % of T against 3 %.
 
 The limit is the frequency measured on 240 preamble samples. Its error is
 about 225 ppm RMS at this SNR whatever the true offset (section 1.3), which
@@ -685,4 +693,282 @@ at 30 dB. With the reset setting, slip_plus and slip_minus lock 38 and 36
 reads of 40 at 30 dB, and no read slips. Scaling the shifts by a detector
 slope measured in each read, or giving the detector better decisions than the
 symbol slicer of the equalizer, would let the acquisition gains rise at the
-operating point without the overshoot at 30 dB. Neither was built.
+operating point without the overshoot at 30 dB. The scaling that was built
+is described in section 9.
+
+9. Loop Normalization
+=====================
+
+The detector slope changes with the SNR and with the data pattern, while
+the loop shifts are fixed. Two codes scale the word error of the detector
+so that the loop keeps its gain. Both codes are in quarter octaves, so a
+code c is a gain of 2^(c/4). The SNR code is measured once per fragment on
+the preamble, and the pattern code once per block of data words. Their sum,
+limited to -32 .. 31, is applied as a mantissa of 1, 1.25, 1.5 or 1.75 on
+the word error (code & 3) and a shift of code >>> 2 that is subtracted from
+the geared KP and KI, each limited to 0 .. 15. The model applies the
+mantissa exactly, because its word error is not an integer. Random data at
+23.6 dB gets code 0 from both, so the shifts of section 1.6 apply there
+unchanged.
+
+9.1 Detector slope of long runs
+-------------------------------
+
+The maximum-run pattern of section 8.1 keeps about half of the detector
+slope of random data, not one eighth. The slopes measured with the loop
+open (``acquisition.py --slope --trials 10 --snr S``, with ``--data
+maxrun`` for the pattern) are given in the following table, in word sum per
+T per word.
+
+======  ===========  ===========  ==========
+SNR     Random       Maximum      Fraction
+(dB)    data         run
+======  ===========  ===========  ==========
+23.6    1,366        671          0.49
+26.5    2,314        not run      not run
+30.0    2,969        1,332        0.45
+======  ===========  ===========  ==========
+
+9.2 SNR code
+------------
+
+The SNR code uses the samples of the ACQ_DFT window at the timing unit's
+input, N = 240 at the reset window. With E the sum of x², and I and Q the
+DFT sums at 1/(4T) over the whole window, the tone is 2(I² + Q²) and the
+noise N·E - tone, both N² times the power per sample. With L(v) = 16
+floor(log2 v) plus the 4 bits below the leading one, the measure is
+L(tone) - L(noise), limited to 0 .. 255 and 255 when the noise is not
+positive. Its unit is 1/16 octave (0.188 dB). The model takes the samples
+rounded to integers, as on ``data_i``. The factor is TIM_SNR_GAIN[i] of the
+highest i whose threshold the measure reaches, and 0 below the first
+threshold or when ``ta`` is set on a word of the window.
+
+The measure depends on the frequency offset as well as on the SNR, because
+the coherent total over 240 samples loses tone power when the tone turns
+against the reference. At ω_nom(1 + ppm) = 1.0022 (+1,000 ppm) the tone
+turns by 0.83 rad over the window. The measures of 25 reads per offset
+(``acquisition.py --codes --trials 25 --ppm 1000,0,-1000 --snr S``) are
+listed below.
+
+======  ============  ============  ============
+SNR     +1,000 ppm    0 ppm         -1,000 ppm
+(dB)
+======  ============  ============  ============
+23.6    33 to 40      39 to 47      42 to 51
+30.0    48 to 57      64 to 72      70 to 81
+======  ============  ============  ============
+
+The thresholds are 56, 62, 68 and 74 with the gain codes -1, -2, -3 and -4.
+The first threshold lies 5 above the highest measure at 23.6 dB, so random
+data at the operating point keeps the factor 0 at every offset. From 23.6
+to 30 dB the measure rises by 27 to 30 at 0 and -1,000 ppm and the slope by
+4.5 quarter octaves, which gives one gain step for every 6 of the measure.
+At 30 dB the factor is -3 or -4 at -1,000 ppm, -2 to -4 at 0 ppm and 0 or
+-1 at +1,000 ppm. The SNR code cannot correct the gain at +1,000 ppm and
+30 dB, so the loop shifts must stay stable at 30 dB without it, and the
+acquisition shifts were not raised.
+
+A sum of the sub-window powers in place of the coherent total would remove
+the offset from the measure. In a script run once on the same reads, with
+the tone taken as 2K times the sum of the K sub-window powers, it gave 46
+to 56 at 23.6 dB and 72 to 87 at 30 dB over all three offsets. No make
+target repeats these figures, and the model keeps the coherent total.
+
+9.3 Pattern code
+----------------
+
+Each lane adds a weight TIM_SLOPE[8·slot(ŷ_k) + slot(ŷ_k-1)] to the block
+sum S, where the slot of a decision is 4·sign + m, with m the first of the
+level magnitudes 32, 16, 0 and 16 that equals abs(ŷ). The slots are taken
+from the slicer level, so a lane that the tie rule of the timing unit
+decides as y still uses its slicer level. Words that the loop takes are
+counted, and a block holds 32 << PAT_WINDOW of them from the first word
+after the jump. At the end of a block the code is (L(R) - L(S) + 2) >>> 2,
+limited to PAT_MIN .. PAT_MAX, with R = PAT_REF·8·words/16 and PAT_MAX when
+S = 0. It serves the words of the next block, and it is 0 in the first.
+
+The weights come from the mean detector output of every decision pair at
+±0.05 T with the loop open on random data at 23.6 dB, 20 reads
+(``acquisition.py --measure-table --trials 20``). The slope of a pair is
+scaled by 15/536, the largest slope of a pair held by at least 1 % of the
+lanes, rounded and limited to 0 .. 15. The common pairs are listed in the
+following table.
+
+==============  =========  ===========  ============  ==========
+ŷ_k, ŷ_k-1      Index      Share of     Slope         Weight
+                           the lanes    (per T)
+==============  =========  ===========  ============  ==========
++32, +32        0          0.061        167           0
++32, +16        1          0.059        526           15
++16, +32        8          0.058        493           14
++16, +16        9          0.071        239           7
++16, -16        13         0.054        524           15
++16, 0          10         0.066        -125          0
+0, +16          17         0.066        -99           0
+0, 0            18         0.120        0             0
+-32, -32        36         0.062        183           0
+-32, -16        37         0.059        536           15
+-16, +16        41         0.053        506           14
+-16, -32        44         0.058        502           14
+-16, -16        45         0.071        251           7
+==============  =========  ===========  ============  ==========
+
+The pairs 0, -16 and -16, 0 have the slopes -79 and -129 and the weight 0,
+and the pairs held by fewer than 0.3 % of the lanes keep their scaled
+slopes (weight 8 for index 33, 15 for index 40, 0 for the rest). The two
+pairs of +32 and -32 would get a weight of 5. Their slope on random data
+comes from the bits outside the pair, which a long run makes equal, so it
+is zero inside a run. With the weight 5 the maximum-run pattern reads 6.69
+per lane against 6.66 for random data and the code stays at 0, so both
+weights are 0.
+
+With these weights random data reads 6.01 per lane on the mean and
+maximum runs 2.80, a ratio of 0.47 against the slope fraction of 0.49. The
+block statistics at PAT_WINDOW 0 (``acquisition.py --codes --trials 60
+--ppm 1000,-1000``, and ``--trials 20 --data maxrun``) are listed in the
+following table.
+
+=============  ==========  ==========  ==========  ===================================
+Data           Mean per    Std per     Lowest      Codes of the blocks after
+               lane        lane        block       the first
+=============  ==========  ==========  ==========  ===================================
+random         6.01        0.52        4.05        0 in all 1,920 blocks
+maximum run    2.80        0.22        1.68        +1 to +5 in 640 blocks, 97 % +2 or +3
+=============  ==========  ==========  ==========  ===================================
+
+PAT_REF is 0x3E (3.875) and PAT_MIN is 0, so random data never gets a code
+other than 0. At PAT_WINDOW 0, R is 992 and the code rises to +1 only when
+S falls below 960, and the lowest random block (1,036) lies 8 % above that.
+A PAT_REF of 0x58 (5.5) would give maximum runs their full code of +4, but
+it gave random data a code of +1 or +2 in 6.4 % of the blocks
+(``--pat-ref 0x58`` with the command above, 40 reads per offset). Maximum
+runs therefore get +2 or +3, a gain of 1.4 to 1.7. PAT_WINDOW is 0, so the first code arrives about 520
+bits into the read, before the gear start at 640 bits. Longer blocks bring
+the code after the gains have stepped down, which is too late for the
+preset errors that maximum runs fail to pull in. PAT_MAX is 6 (a gain of
+2.8). It limits the gain on data without transitions, for which S is 0.
+
+9.4 Chosen setting
+------------------
+
+The loop shifts stay at KP 5, KI 6 in acquisition and KP 7, KI 10 in
+tracking, with the gear start at 640 bits and steps of 256 bits. A faster
+acquisition integrator and a later gear start both added slips on maximum
+runs (section 9.6). The register words are printed by ``acquisition.py
+--registers`` and given in the following table.
+
+================  ============  ===========================================================
+Register          Word          Fields
+================  ============  ===========================================================
+LOOP_GAINS        0x0000A765    KP_ACQ 5, KI_ACQ 6, KP_TRK 7, KI_TRK 10
+ACQ_GEAR          0x00000280    640 bits
+TIM_NORM          0x06003E03    SNR_EN 1, PAT_EN 1, PAT_WINDOW 0, PAT_REF 0x3E, PAT_MIN 0,
+                                PAT_MAX 6
+TIM_SNR_THRESH    0x4A443E38    56, 62, 68, 74
+TIM_SNR_GAIN      0xFCFDFEFF    -1, -2, -3, -4
+TIM_SLOPE0        0x000000F0    weights of indices 0 to 7
+TIM_SLOPE1        0x00F0007E    weights of indices 8 to 15
+TIM_SLOPE2        0x00000000    weights of indices 16 to 23
+TIM_SLOPE3        0x00000000    weights of indices 24 to 31
+TIM_SLOPE4        0x00F00080    weights of indices 32 to 39
+TIM_SLOPE5        0x007E00EF    weights of indices 40 to 47
+TIM_SLOPE6        0x00000000    weights of indices 48 to 55
+TIM_SLOPE7        0x00000000    weights of indices 56 to 63
+================  ============  ===========================================================
+
+9.5 Results
+-----------
+
+The slip and jitter figures of the chosen setting come from 200 reads per
+offset (``acquisition.py --trials 200 --ppm 1000,0,-1000 --snr S``, with
+``--data maxrun`` and the offsets ±1,000 ppm for maximum runs). Jitter is
+the RMS over the data field of every read that did not slip (column
+``jit_rms``). The results are listed in the following table.
+
+=============  ======  ===========  ===========  ===========  ===========
+Data           SNR     Offset       Slipped      Locked       Jitter
+               (dB)    (ppm)        (of 200)     (of 200)     (T RMS)
+=============  ======  ===========  ===========  ===========  ===========
+maximum run    23.6    +1,000       1            126          0.0317
+maximum run    23.6    -1,000       0            133          0.0316
+maximum run    30.0    +1,000       0            195          0.0171
+maximum run    30.0    -1,000       0            198          0.0147
+random         23.6    +1,000       0            125          0.0281
+random         23.6    0            0            129          0.0276
+random         23.6    -1,000       0            128          0.0279
+random         30.0    +1,000       0            166          0.0215
+random         30.0    -1,000       0            200          0.0114
+=============  ======  ===========  ===========  ===========  ===========
+
+The slip requirement is met except for one maximum-run read at 23.6 dB.
+It is read 114 at +1,000 ppm (seed 114), which slips at bit 3,088 after a
+preset error of -662 ppm, the largest of the 400 reads. The jitter
+requirement is met at all three offsets. Lock on the check seeds, 100
+reads per offset with random data, is 72 and 61 at ±1,000 ppm and 23.6 dB
+(``make test-acq``), and 83 and 100 at 30 dB (``acquisition.py --seed 5001
+--trials 100 --ppm 1000,-1000 --snr 30``), against 99 of 100. Without the
+SNR code (``--snr-norm 0``), random data at 30 dB locks 163 and 166 of 200
+at ±1,000 ppm and does not slip, so the SNR code raises the lock count at
+-1,000 ppm, where it measures the SNR well.
+
+9.6 Settings tried
+------------------
+
+The settings below were compared on the maximum-run slips at 23.6 dB, 200
+reads at each of ±1,000 ppm, with the SNR code, the weights and the loop
+shifts of section 9.4 unless the row names others.
+
+=========================================================  ===========
+Setting                                                    Slipped
+                                                           (of 400)
+=========================================================  ===========
+no normalization (``--snr-norm 0 --pat-norm 0``)           12
+PAT_WINDOW 2, PAT_REF 0x5C, PAT_MAX 6                      6
+PAT_WINDOW 1, PAT_REF 0x50, PAT_MAX 4                      5
+PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 6                      1
+PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 4                      1
+PAT_WINDOW 0, PAT_REF 0x5C, PAT_MAX 8                      1
+PAT_WINDOW 0, PAT_REF 0x42, PAT_MAX 4                      1
+PAT_WINDOW 0, PAT_REF 0x3E, PAT_MAX 6 (chosen)             1
+PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 6, ACQ_GEAR 768        4
+chosen, KI_ACQ 5                                           15
+=========================================================  ===========
+
+A code from the first 32 words removes most of the slips that follow a
+large preset error. The remaining slip of each PAT_WINDOW 0 row comes from
+a different read. In reads 64 and 115 of those rows, traced with a scratch
+script, the phase error rested between 0.2 and 0.48 T for more than 1,000 bits
+before it slipped. The noise of a lane's detector output grows with the
+decisions it multiplies, and maximum runs hold mostly decisions of ±32, so
+a higher gain on them also raises their phase noise. The maximum-run jitter
+at 23.6 dB was 0.032 T at the chosen setting and 0.037 and 0.038 T at
+PAT_REF 0x58.
+
+9.7 Thermal asperity in the preamble
+------------------------------------
+
+The model adds an asperity to the readback (``--ta BIT,LENGTH,LSB``, from
+the start of the preamble) and sets ``ta`` on the words after four words
+whose mean exceeds 16 ADC LSB from bit 128 on, as the frontend does with
+its reset values. The asperity of 48 LSB at bit 130, 96 bits long, sets
+``ta`` in the DFT window. The SNR code then falls back to 0 at 30 dB (10
+reads per offset, ``acquisition.py --codes --ta 130,96,48 --trials 10
+--ppm 1000,-1000 --snr 30``), and the measure itself is 0 because the
+asperity dominates E. As in the timing unit the jump and the frequency
+preset are then skipped, and the loop must acquire the phase and the full
+offset alone. Because the first bit is then left to the framer, only steps
+of the bit index count as slips. The slipped reads of 50 per offset
+(``acquisition.py --ta 130,96,48 --trials 50 --ppm 1000,0,-1000 --snr S``)
+are listed below.
+
+======  ============  ============  ============
+SNR     +1,000 ppm    0 ppm         -1,000 ppm
+(dB)
+======  ============  ============  ============
+23.6    43            19            47
+30.0    31            17            35
+======  ============  ============  ============
+
+An asperity in the preamble therefore costs most reads at ±1,000 ppm. The
+cause is the skipped preset and not the normalization, whose SNR factor is
+0 in these reads as it is at 23.6 dB.
