@@ -357,8 +357,8 @@ SNR     Locked    RMS (T)     90th        Largest
 =============
 
 The lock target is not met at 23.6 dB. Against the 99 of 100 trials
-required, the model with the settings of section 9 locks 72 at
-+1,000 ppm and 61 at -1,000 ppm on the check seeds (``make test-acq``).
+required, the model with the settings of section 9 locks 71 at
++1,000 ppm and 62 at -1,000 ppm on the check seeds (``make test-acq``).
 Before the loop normalization and with a loop latency of 18 clocks the
 counts were 57 and 53.
 The acquisition gains of KP 6 and KI 7 locked 76 and 82 but slipped far
@@ -366,7 +366,7 @@ more often (section 8).
 With the earlier settings (tracking KI 12, one gain switch) the counts were
 92 and 97 on seeds 1 to 100 and 93 and 91 on the check seeds, at the cost of
 far more slips (section 8). The jitter target is met by the locked trials
-with 2.41 % and 2.37 % of T against 3 %.
+with 2.42 % and 2.40 % of T against 3 %.
 
 The limit is the frequency measured on 240 preamble samples. Its error is
 about 225 ppm RMS at this SNR whatever the true offset (section 1.3), which
@@ -708,8 +708,8 @@ limited to -32 .. 31, is applied as a mantissa of 1, 1.25, 1.5 or 1.75 on
 the word error (code & 3) and a shift of code >>> 2 that is subtracted from
 the geared KP and KI, each limited to 0 .. 15. The model applies the
 mantissa exactly, because its word error is not an integer. Random data at
-23.6 dB gets code 0 from both, so the shifts of section 1.6 apply there
-unchanged.
+23.6 dB gets the SNR code 0 in every read and the pattern code 0 in most
+blocks, so the shifts of section 1.6 apply there.
 
 9.1 Detector slope of long runs
 -------------------------------
@@ -738,7 +738,8 @@ DFT sums at 1/(4T) over the whole window, the tone is 2(I² + Q²) and the
 noise N·E - tone, both N² times the power per sample. With L(v) = 16
 floor(log2 v) plus the 4 bits below the leading one, the measure is
 L(tone) - L(noise), limited to 0 .. 255 and 255 when the noise is not
-positive. Its unit is 1/16 octave (0.188 dB). The model takes the samples
+positive. Its unit is 1/16 octave (0.188 dB). Below 16 the bits under the
+leading one are filled with zeros, and the model takes L(0) as 0. The model takes the samples
 rounded to integers, as on ``data_i``. The factor is TIM_SNR_GAIN[i] of the
 highest i whose threshold the measure reaches, and 0 below the first
 threshold or when ``ta`` is set on a word of the window.
@@ -832,20 +833,22 @@ following table.
 Data           Mean per    Std per     Lowest      Codes of the blocks after
                lane        lane        block       the first
 =============  ==========  ==========  ==========  ===================================
-random         6.01        0.52        4.05        0 in all 1,920 blocks
-maximum run    2.80        0.22        1.68        +1 to +5 in 640 blocks, 97 % +2 or +3
+random         6.01        0.52        4.05        0 in 1,798 of 1,920 blocks, +1 in
+                                                   120, +2 in 2
+maximum run    2.80        0.22        1.56        +2 to +6 in 640 blocks, 76 % +4
 =============  ==========  ==========  ==========  ===================================
 
-PAT_REF is 0x3E (3.875) and PAT_MIN is 0, so random data never gets a code
-other than 0. At PAT_WINDOW 0, R is 992 and the code rises to +1 only when
-S falls below 960, and the lowest random block (1,036) lies 8 % above that.
-A PAT_REF of 0x58 (5.5) would give maximum runs their full code of +4, but
-it gave random data a code of +1 or +2 in 6.4 % of the blocks
-(``--pat-ref 0x58`` with the command above, 40 reads per offset). Maximum
-runs therefore get +2 or +3, a gain of 1.4 to 1.7. PAT_WINDOW is 0, so the first code arrives about 520
-bits into the read, before the gear start at 640 bits. Longer blocks bring
-the code after the gains have stepped down, which is too late for the
-preset errors that maximum runs fail to pull in. PAT_MAX is 6 (a gain of
+PAT_REF is 0x58 (5.5), 8 % below the random mean, so that the mean random
+block reads 1.09 R. PAT_MIN is 0, so a random block with more transitions
+than usual never lowers the gain. At PAT_WINDOW 0, R is 1,408 and the code
+rises to +1 when S falls below 1,344 (0.95 R), which 6.4 % of the random
+blocks do. Maximum runs get +4, a gain of 2, close to the inverse of their
+slope fraction. A PAT_REF of 0x3E (3.875) keeps every random block at code
+0, but maximum runs then get only +2 or +3, and they slipped more often
+(section 9.6). PAT_WINDOW is 0, so the first code arrives about 520 bits
+into the read, before the gear start at 640 bits. Longer blocks bring the
+code after the gains have stepped down, which is too late for the preset
+errors that maximum runs fail to pull in. PAT_MAX is 6 (a gain of
 2.8). It limits the gain on data without transitions, for which S is 0.
 
 9.4 Chosen setting
@@ -862,7 +865,7 @@ Register          Word          Fields
 ================  ============  ===========================================================
 LOOP_GAINS        0x0000A765    KP_ACQ 5, KI_ACQ 6, KP_TRK 7, KI_TRK 10
 ACQ_GEAR          0x00000280    640 bits
-TIM_NORM          0x06003E03    SNR_EN 1, PAT_EN 1, PAT_WINDOW 0, PAT_REF 0x3E, PAT_MIN 0,
+TIM_NORM          0x06005803    SNR_EN 1, PAT_EN 1, PAT_WINDOW 0, PAT_REF 0x58, PAT_MIN 0,
                                 PAT_MAX 6
 TIM_SNR_THRESH    0x4A443E38    56, 62, 68, 74
 TIM_SNR_GAIN      0xFCFDFEFF    -1, -2, -3, -4
@@ -889,25 +892,28 @@ the RMS over the data field of every read that did not slip (column
 Data           SNR     Offset       Slipped      Locked       Jitter
                (dB)    (ppm)        (of 200)     (of 200)     (T RMS)
 =============  ======  ===========  ===========  ===========  ===========
-maximum run    23.6    +1,000       1            126          0.0317
-maximum run    23.6    -1,000       0            133          0.0316
-maximum run    30.0    +1,000       0            195          0.0171
-maximum run    30.0    -1,000       0            198          0.0147
-random         23.6    +1,000       0            125          0.0281
-random         23.6    0            0            129          0.0276
-random         23.6    -1,000       0            128          0.0279
-random         30.0    +1,000       0            166          0.0215
+maximum run    23.6    +1,000       1            85           0.0368
+maximum run    23.6    -1,000       0            93           0.0382
+maximum run    30.0    +1,000       0            183          0.0198
+maximum run    30.0    -1,000       0            197          0.0155
+random         23.6    +1,000       0            126          0.0285
+random         23.6    0            0            127          0.0281
+random         23.6    -1,000       0            127          0.0281
+random         30.0    +1,000       0            166          0.0216
 random         30.0    -1,000       0            200          0.0114
 =============  ======  ===========  ===========  ===========  ===========
 
-The slip requirement is met except for one maximum-run read at 23.6 dB.
-It is read 114 at +1,000 ppm (seed 114), which slips at bit 3,088 after a
-preset error of -662 ppm, the largest of the 400 reads. The jitter
-requirement is met at all three offsets. Lock on the check seeds, 100
-reads per offset with random data, is 72 and 61 at ±1,000 ppm and 23.6 dB
+The slip requirement is missed by maximum runs at 23.6 dB. Read 64 at
++1,000 ppm slips at bit 3,080 after a preset error of -204 ppm. The setting
+was chosen on seeds 1 to 200, so the same runs on seeds 201 to 400
+(``--seed 201``) measure it without that bias. There it slips in 2 of 400
+maximum-run reads (read 308 at bit 1,585 after +305 ppm and read 312 at bit
+893 after +814 ppm), against 19 without the normalization. The jitter
+requirement is met at all three offsets. Lock on the check seeds, 100 reads
+per offset with random data, is 71 and 62 at ±1,000 ppm and 23.6 dB
 (``make test-acq``), and 83 and 100 at 30 dB (``acquisition.py --seed 5001
 --trials 100 --ppm 1000,-1000 --snr 30``), against 99 of 100. Without the
-SNR code (``--snr-norm 0``), random data at 30 dB locks 163 and 166 of 200
+SNR code (``--snr-norm 0``), random data at 30 dB locks 162 and 165 of 200
 at ±1,000 ppm and does not slip, so the SNR code raises the lock count at
 -1,000 ppm, where it measures the SNR well.
 
@@ -916,23 +922,25 @@ at ±1,000 ppm and does not slip, so the SNR code raises the lock count at
 
 The settings below were compared on the maximum-run slips at 23.6 dB, 200
 reads at each of ±1,000 ppm, with the SNR code, the weights and the loop
-shifts of section 9.4 unless the row names others.
+shifts of section 9.4 unless the row names others. Seeds 1 to 200 were used
+for the choice, and seeds 201 to 400 were run afterwards on three rows.
 
-=========================================================  ===========
-Setting                                                    Slipped
-                                                           (of 400)
-=========================================================  ===========
-no normalization (``--snr-norm 0 --pat-norm 0``)           12
-PAT_WINDOW 2, PAT_REF 0x5C, PAT_MAX 6                      6
-PAT_WINDOW 1, PAT_REF 0x50, PAT_MAX 4                      5
-PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 6                      1
-PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 4                      1
-PAT_WINDOW 0, PAT_REF 0x5C, PAT_MAX 8                      1
-PAT_WINDOW 0, PAT_REF 0x42, PAT_MAX 4                      1
-PAT_WINDOW 0, PAT_REF 0x3E, PAT_MAX 6 (chosen)             1
-PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 6, ACQ_GEAR 768        4
-chosen, KI_ACQ 5                                           15
-=========================================================  ===========
+=========================================================  ===========  ===========
+Setting                                                    Slipped,     Slipped,
+                                                           seeds 1 to   seeds 201
+                                                           200          to 400
+=========================================================  ===========  ===========
+no normalization (``--snr-norm 0 --pat-norm 0``)           12           19
+PAT_WINDOW 2, PAT_REF 0x5C, PAT_MAX 6                      6            not run
+PAT_WINDOW 1, PAT_REF 0x50, PAT_MAX 4                      5            not run
+PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 6 (chosen)             1            2
+PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 4                      1            not run
+PAT_WINDOW 0, PAT_REF 0x5C, PAT_MAX 8                      1            not run
+PAT_WINDOW 0, PAT_REF 0x42, PAT_MAX 4                      1            not run
+PAT_WINDOW 0, PAT_REF 0x3E, PAT_MAX 6                      1            7
+PAT_WINDOW 0, PAT_REF 0x58, PAT_MAX 6, ACQ_GEAR 768        4            not run
+PAT_WINDOW 0, PAT_REF 0x3E, PAT_MAX 6, KI_ACQ 5            15           not run
+=========================================================  ===========  ===========
 
 A code from the first 32 words removes most of the slips that follow a
 large preset error. The remaining slip of each PAT_WINDOW 0 row comes from
@@ -941,8 +949,8 @@ script, the phase error rested between 0.2 and 0.48 T for more than 1,000 bits
 before it slipped. The noise of a lane's detector output grows with the
 decisions it multiplies, and maximum runs hold mostly decisions of ±32, so
 a higher gain on them also raises their phase noise. The maximum-run jitter
-at 23.6 dB was 0.032 T at the chosen setting and 0.037 and 0.038 T at
-PAT_REF 0x58.
+at 23.6 dB is 0.037 and 0.038 T at the chosen setting against 0.032 T at
+PAT_REF 0x3E.
 
 9.7 Thermal asperity in the preamble
 ------------------------------------
@@ -965,10 +973,11 @@ are listed below.
 SNR     +1,000 ppm    0 ppm         -1,000 ppm
 (dB)
 ======  ============  ============  ============
-23.6    43            19            47
-30.0    31            17            35
+23.6    41            19            46
+30.0    30            17            34
 ======  ============  ============  ============
 
 An asperity in the preamble therefore costs most reads at ±1,000 ppm. The
-cause is the skipped preset and not the normalization, whose SNR factor is
-0 in these reads as it is at 23.6 dB.
+cause is the skipped preset, which leaves an error of 1,000 ppm that the
+loop does not pull in even with random data (section 8.3). The SNR factor
+is 0 in these reads, as it is at 23.6 dB.

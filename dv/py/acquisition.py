@@ -60,7 +60,7 @@ SNR_GAIN       = (-1, -2, -3, -4)
 
 PAT_NORM       = True
 PAT_WINDOW     = 0
-PAT_REF        = 0x3E     # unsigned 4.4
+PAT_REF        = 0x58     # unsigned 4.4
 PAT_MIN        = 0
 PAT_MAX        = 6
 
