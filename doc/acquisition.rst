@@ -977,7 +977,9 @@ SNR     +1,000 ppm    0 ppm         -1,000 ppm
 30.0    30            17            34
 ======  ============  ============  ============
 
-An asperity in the preamble therefore costs most reads at ±1,000 ppm. The
-cause is the skipped preset, which leaves an error of 1,000 ppm that the
-loop does not pull in even with random data (section 8.3). The SNR factor
-is 0 in these reads, as it is at 23.6 dB.
+An asperity in the preamble therefore costs most reads at ±1,000 ppm and
+about a third at 0 ppm. The loop starts from an arbitrary phase with the
+full offset, and the model's frontend has no DC loop, so the tail of the
+asperity (about 1 LSB at bit 256) reaches the first data words. The share
+of each cause was not measured. The SNR factor is 0 in these reads, as it
+is at 23.6 dB, so the normalization does not add to the slips.
