@@ -966,20 +966,26 @@ asperity dominates E. As in the timing unit the jump and the frequency
 preset are then skipped, and the loop must acquire the phase and the full
 offset alone. Because the first bit is then left to the framer, only steps
 of the bit index count as slips. The slipped reads of 50 per offset
-(``acquisition.py --ta 130,96,48 --trials 50 --ppm 1000,0,-1000 --snr S``)
-are listed below.
+(``acquisition.py --ta 130,96,48 --trials 50 --ppm 1000,0,-1000 --snr S``,
+and the same with ``--snr-norm 0 --pat-norm 0``) are listed below.
 
-======  ============  ============  ============
-SNR     +1,000 ppm    0 ppm         -1,000 ppm
+======  ===============  ============  ============  ============
+SNR     Normalization    +1,000 ppm    0 ppm         -1,000 ppm
 (dB)
-======  ============  ============  ============
-23.6    41            19            46
-30.0    30            17            34
-======  ============  ============  ============
+======  ===============  ============  ============  ============
+23.6    on               41            19            46
+23.6    off              43            17            47
+30.0    on               30            17            34
+30.0    off              31            8             36
+======  ===============  ============  ============  ============
 
-An asperity in the preamble therefore costs most reads at ±1,000 ppm and
-about a third at 0 ppm. The loop starts from an arbitrary phase with the
+An asperity in the preamble therefore costs most reads at ±1,000 ppm with or
+without the normalization. The loop starts from an arbitrary phase with the
 full offset, and the model's frontend has no DC loop, so the tail of the
 asperity (about 1 LSB at bit 256) reaches the first data words. The share
-of each cause was not measured. The SNR factor is 0 in these reads, as it
-is at 23.6 dB, so the normalization does not add to the slips.
+of each cause was not measured. At 30 dB and 0 ppm the normalization
+doubles the slips. The SNR factor is 0 there, while the pattern code rises
+as the phase error thins out the weighted decision pairs, so the loop runs
+above its gain at 30 dB without a reduction. Holding the pattern code at 0
+while the SNR factor has fallen back for ``ta`` would avoid that, and it
+was not built.
