@@ -680,7 +680,8 @@ def print_slope_table(channel, setup, count, first_seed, error=0.05):
                     lanes[side, pair] += 1
     used = np.min(lanes, axis=0) > 0
     slope = np.zeros(64)
-    slope[used] = (totals[0, used] / lanes[0, used] - totals[1, used] / lanes[1, used]) / (2 * error)
+    means = totals[:, used] / lanes[:, used]
+    slope[used] = (means[0] - means[1]) / (2 * error)
     share = np.sum(lanes, axis=0) / np.sum(lanes)
 
     # scale on the largest slope of a pair seen in at least 1 % of the lanes
@@ -693,7 +694,7 @@ def print_slope_table(channel, setup, count, first_seed, error=0.05):
         print(f"{pair:4d} {names.get(pair >> 3, math.nan):+7.0f} {names.get(pair & 7, math.nan):+8.0f} "
               f"{share[pair]:7.4f} {slope[pair]:8.1f} {table[pair]:5d}")
     mean = float(np.sum(share * table))
-    print(f"mean entry per lane {mean:.3f}, PAT_REF 0x{round(mean * 16):02X}")
+    print(f"mean entry per lane {mean:.3f} (0x{round(mean * 16):02X} in 4.4)")
     print("slope table " + ",".join(str(v) for v in table))
 
 
@@ -809,7 +810,8 @@ def main(argv):
     table = tuple(numbers(args.table, int))
     if len(table) != 64 or min(table) < 0 or max(table) > 15:
         parser.error("--table needs 64 entries of 0 .. 15")
-    setup = replace(setup, snr_norm=bool(args.snr_norm), snr_thresh=tuple(numbers(args.snr_thresh, int)),
+    setup = replace(setup, snr_norm=bool(args.snr_norm),
+                    snr_thresh=tuple(numbers(args.snr_thresh, int)),
                     snr_gain=tuple(numbers(args.snr_gain, int)), pat_norm=bool(args.pat_norm),
                     pat_window=args.pat_window, pat_ref=args.pat_ref, pat_min=pat_min,
                     pat_max=pat_max, slope=table,
