@@ -410,11 +410,11 @@ Offset    Name              Access  Reset        Fields
                                                  [15:12] KI_TRK (right shifts)
 0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
 0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T
-0x090     TIM_NORM          CFG     0x0          [0] SNR_EN, [1] PAT_EN, [5:4] PAT_WINDOW,
+0x090     TIM_NORM          CFG     0x06005803   [0] SNR_EN, [1] PAT_EN, [5:4] PAT_WINDOW,
                                                  [15:8] PAT_REF (unsigned 4.4),
                                                  [23:16] PAT_MIN, [31:24] PAT_MAX (signed)
-0x094     TIM_SNR_THRESH    CFG     0x0          [8i+7:8i] SNR_THRESH[i], i 0 to 3, unsigned
-0x098     TIM_SNR_GAIN      CFG     0x0          [8i+7:8i] SNR_GAIN[i], i 0 to 3, signed
+0x094     TIM_SNR_THRESH    CFG     0x4A443E38   [8i+7:8i] SNR_THRESH[i], i 0 to 3, unsigned
+0x098     TIM_SNR_GAIN      CFG     0xFCFDFEFF   [8i+7:8i] SNR_GAIN[i], i 0 to 3, signed
 0x0A0     AGC_TARGET        CFG     0x200        [15:0] mean x² of the preamble at the
                                                  frontend output
 0x0A4     AGC_CTRL          CFG     0x440200     [11:0] GAIN_INIT (unsigned 4.8),
@@ -427,7 +427,7 @@ Offset    Name              Access  Reset        Fields
 0x0C4     TARGET            CFG     0x081008     [5:0] G0, [13:8] G1, [21:16] G2, signed
 0x0C8     LLR_SCALE         CFG     0x4          [3:0] LLR_SCALE, unsigned 2.2,
                                                  [10:8] REL_SHIFT
-0x0E0+4r  TIM_SLOPE[r]      CFG     0x0          [4j+3:4j] slope entry 8r + j, unsigned, r 0 to 7
+0x0E0+4r  TIM_SLOPE[r]      CFG     see text     [4j+3:4j] slope entry 8r + j, unsigned, r 0 to 7
 0x100+4i  FIR_TAP[i]        CFG     see text     [9:0] initial tap i, signed 2.8, i below N
 0x140+4i  FIR_ADAPT[i]      RO      FIR_TAP      [9:0] adapted tap i, i below N
 0x200+4c  PDNP_PRED[c]      CFG     0x0          [7:0] P1, [15:8] P2, signed 1.6
@@ -440,6 +440,8 @@ elsewhere. FIR_ADAPT[i] shows the equalizer's current tap, which holds the
 FIR_TAP reset values after ``rst_ni``. The counters CNT_* are cleared by
 ``rst_ni``, by ``presetn_ni`` and by CTRL.CNT_CLEAR. BRANCH_M[t] resets to the noiseless target level of branch t with
 the reset target and zero predictors. The held taps are C - 1, C and C + 1.
+TIM_SLOPE[0], [1], [4] and [5] reset to 0x000000F0, 0x00F0007E, 0x00F00080
+and 0x007E00EF and the other four to 0.
 
 6.3 Refused accesses
 --------------------

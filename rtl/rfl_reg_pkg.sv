@@ -218,13 +218,13 @@ package rfl_reg_pkg;
   localparam logic [ApbDataWidth-1:0] LoopGainsReset   = 32'h0000_A765;
   localparam logic [ApbDataWidth-1:0] LockCtrlReset    = 32'h0000_2010;
   localparam logic [ApbDataWidth-1:0] ZpsTrimReset     = 32'h0000_0000;
-  localparam logic [ApbDataWidth-1:0] TimNormReset     = 32'h0000_0000;
-  localparam logic [ApbDataWidth-1:0] TimSnrThreshReset = 32'h0000_0000;
-  localparam logic [ApbDataWidth-1:0] TimSnrGainReset   = 32'h0000_0000;
+  localparam logic [ApbDataWidth-1:0] TimNormReset     = 32'h0600_5803;
+  localparam logic [ApbDataWidth-1:0] TimSnrThreshReset = 32'h4A44_3E38;
+  localparam logic [ApbDataWidth-1:0] TimSnrGainReset   = 32'hFCFD_FEFF;
   // TIM_SLOPE0 is the last word of the list
   localparam logic [SlopeRegCount-1:0][ApbDataWidth-1:0] TimSlopeReset = '{
-      32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
-      32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
+      32'h0000_0000, 32'h0000_0000, 32'h007E_00EF, 32'h00F0_0080,
+      32'h0000_0000, 32'h0000_0000, 32'h00F0_007E, 32'h0000_00F0
   };
   localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0200;
   // The package holds MU_DD 4, so the word is 0x440200 and not 0x44200

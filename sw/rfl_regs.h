@@ -278,10 +278,12 @@
 #define RFL_LMS_MU_RESET             0x0000000Cu
 #define RFL_TARGET_RESET             0x00081008u
 #define RFL_LLR_SCALE_RESET          0x00000004u
-#define RFL_TIM_NORM_RESET           0x00000000u
-#define RFL_TIM_SNR_THRESH_RESET     0x00000000u
-#define RFL_TIM_SNR_GAIN_RESET       0x00000000u
-#define RFL_TIM_SLOPE_RESET(r)       0x00000000u
+#define RFL_TIM_NORM_RESET           0x06005803u
+#define RFL_TIM_SNR_THRESH_RESET     0x4A443E38u
+#define RFL_TIM_SNR_GAIN_RESET       0xFCFDFEFFu
+#define RFL_TIM_SLOPE_RESET(r)       \
+  ((r) == 0 ? 0x000000F0u : (r) == 1 ? 0x00F0007Eu : \
+   (r) == 4 ? 0x00F00080u : (r) == 5 ? 0x007E00EFu : 0x00000000u)
 #define RFL_FIR_TAP_CURSOR_RESET     0x00000100u
 #define RFL_PDNP_PRED_RESET          0x00000000u
 #define RFL_PDNP_WEIGHT_RESET        0x00000002u

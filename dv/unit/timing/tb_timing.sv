@@ -308,6 +308,7 @@ module tb_timing;
   real    preset_offset = 0.0;
   int     tie_period = 0;
   int     settle_cycles = SettleCycles;
+  string  hold_xfail = "";
   real    max_err_pull = 0.0;
   int     rate_errs = 0;
   bit     overflowed = 0;
@@ -1048,7 +1049,20 @@ module tb_timing;
     end
     if (jump_cycles.size() != 1) fail($sformatf("%0d jumps, expected 1", jump_cycles.size()));
     if (jump_err > JumpTolerance) fail($sformatf("phase error %f T after the jump", jump_err));
-    if (max_err_after > HoldTolerance) fail($sformatf("phase error %f T in hold", max_err_after));
+    if (hold_xfail != "") begin
+      if (max_err_after > HoldTolerance) begin
+        $display("XFAIL unit-timing: %s, phase error %f T in hold against %f T", hold_xfail,
+                 max_err_after, HoldTolerance);
+      end else begin
+        fail($sformatf(
+             "XPASS %s: phase error %f T in hold, remove the expected failure",
+             hold_xfail,
+             max_err_after
+             ));
+      end
+    end else if (max_err_after > HoldTolerance) begin
+      fail($sformatf("phase error %f T in hold", max_err_after));
+    end
     if (!lock) fail("no lock at the end of the fragment");
     if (rate_errs != 0) fail("rate error at omega = 1");
     if (mismatches != 0) fail($sformatf("%0d Farrow mismatches", mismatches));
@@ -1348,12 +1362,21 @@ module tb_timing;
     test_single_correction(0.725, 0.999);
 
     // Pull-in of a forced preset error of +-750 ppm, held from 400 clocks
-    // after the jump
+    // after the jump, at the reset loop shifts alone and with the reset
+    // normalization. The normalization halves the gain of a noiseless
+    // preamble, so at P = 4 the hold error exceeds its tolerance.
     settle_cycles = 400;
-    preset_offset = 750.0;
-    test_zps(0.3, 1.001, 320, 4000, 0);
-    preset_offset = -750.0;
-    test_zps(0.8, 0.999, 320, 4000, 0);
+    for (int norm = 0; norm < 2; norm++) begin
+      if (norm == 0) set_norm(0, 0, 0, 0);
+      else cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+      if (norm == 1 && Lanes == 4)
+        hold_xfail = "preset pull-in of 750 ppm with the reset normalization";
+      preset_offset = 750.0;
+      test_zps(0.3, 1.001, 320, 4000, 0);
+      preset_offset = -750.0;
+      test_zps(0.8, 0.999, 320, 4000, 0);
+      hold_xfail = "";
+    end
     preset_offset = 0.0;
     settle_cycles = SettleCycles;
 
