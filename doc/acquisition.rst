@@ -686,3 +686,70 @@ reads of 40 at 30 dB, and no read slips. Scaling the shifts by a detector
 slope measured in each read, or giving the detector better decisions than the
 symbol slicer of the equalizer, would let the acquisition gains rise at the
 operating point without the overshoot at 30 dB. Neither was built.
+
+8.8 Asperity in the preamble
+----------------------------
+
+An asperity in the preamble corrupts the phases of the sub-windows it
+touches, and the frontend flags it with ``ta`` only after TA_ASSERT words
+over its threshold. The model adds the asperity of the channel model to the
+readback and sets ``ta`` on the words that the frontend detector would flag
+(threshold 16 LSB, TA_ASSERT and TA_RELEASE of 4 words, no DC correction).
+A sub-window is dirty when ``ta`` is set on one of its words or on one of
+the four words after it. The line is then fitted over the longest run of
+clean sub-windows, the later one of two equal runs, and extrapolated from
+that run to the jump. Below the shortest run the jump and the preset are
+left out, as they are for every asperity in the window without the fit.
+
+The following table compares the fit with the behaviour before it and with
+the same reads without an asperity. Every read has a 64-bit asperity of
+60 LSB from preamble bit 160 and the reset DFT window of bits 16 to 256,
+which leaves sub-windows 9 to 12 dirty and a clean run of 9. The runs were
+``acquisition.py --trials 200 --ppm 1000,-1000 --snr 30 --ta-preamble
+160,64,60`` and the same at 23.6 dB, with ``--ta-min-run 0`` for the
+behaviour before the fit and without ``--ta-preamble`` for the reads
+without an asperity. The figures give the locked and slipped reads of 200.
+
+======  ======  ===============  ===============  ===============  ==========
+SNR     Offset  No fit           Clean-run fit    No asperity      Preset RMS
+(dB)    (ppm)   locked, slipped  locked, slipped  locked, slipped  (ppm)
+======  ======  ===============  ===============  ===============  ==========
+30.0    +1,000  0, 126           83, 0            137, 0           251
+30.0    -1,000  0, 140           93, 0            145, 0           242
+23.6    +1,000  0, 179           65, 17           104, 0           459
+23.6    -1,000  0, 188           72, 21           120, 0           447
+======  ======  ===============  ===============  ===============  ==========
+
+The preset error in the last column is that of the clean-run fit. Without
+an asperity it is 136, 117, 234 and 208 ppm. A run of 9 sub-windows
+measures the slope about (15/9)^1.5 = 2.2 times less precisely than the
+whole window, and its jump error is 0.080 T RMS at 23.6 dB against 0.032 T.
+The fit removes every slip at 30 dB, and at 23.6 dB 38 of 400 reads still
+slip, all after the jump, as the larger preset error drifts the phase
+through the preamble and the data field. Marking the 8 words after ``ta``
+falls as dirty too (``--ta-settle 8``) changed no figure over 20 reads at
+each offset at 30 dB, because the fitted run lies ahead of the asperity, so
+those words are not marked.
+
+The shortest run was chosen from the estimate alone. A long asperity
+(1,024 bits of 60 LSB) from bit 16 + 16R leaves a single clean run of R
+sub-windows at the start of the window, the worst place, because the jump
+is extrapolated over the rest of it. The next table gives the jump and
+preset errors at 23.6 dB over 40 reads at each of ±1,000 ppm
+(``acquisition.py --trials 40 --ppm 1000,-1000 --snr 23.6 --ta-preamble
+48,1024,60 --ta-min-run 2`` for R = 2, and so on). Those reads slip anyway,
+because the asperity covers the rest of the preamble.
+
+====  ==================  =================
+R     Jump RMS (T)        Preset RMS (ppm)
+====  ==================  =================
+2     0.285, 0.296        5,137, 5,790
+3     0.282, 0.273        2,692, 2,897
+4     0.252, 0.286        1,907, 1,848
+6     0.159, 0.153        835, 799
+8     0.103, 0.098        568, 545
+====  ==================  =================
+
+Up to 4 sub-windows the jump is no better than a random phase (0.29 T RMS)
+and the preset error exceeds the 1,000 ppm it replaces. From 6 sub-windows
+both are better than no preset, so the shortest run is 6.

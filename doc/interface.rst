@@ -816,8 +816,17 @@ bits. The frequency preset is ω = 1 - ρ, limited to ω_nom ± 2^-6, where ρ i
 the least-squares slope of the unwrapped φ_i in bits per sample. The phase
 jump is applied to the last word of the window, so that its first instant
 lies on the line fitted through the φ_i, moved by the target and FIR phases
-at 1/(4T) and by ZPS_TRIM. When ``ta`` is seen in the window the jump is
-zero and ω is not preset.
+at 1/(4T) and by ZPS_TRIM.
+
+A sub-window is dirty when ``ta`` is set on one of its words or on one of
+the four words after it, because the frontend flags an asperity only after
+TA_ASSERT words over its threshold. With a dirty sub-window in the window,
+the line is fitted over the longest run of clean sub-windows (the later one
+of two equal runs) and extrapolated from there to the last word of the
+window. With no clean run of at least 6 sub-windows the jump is zero, ω is
+not preset and the loop closes at ω_nom. The four words match the reset
+TA_ASSERT. A larger TA_ASSERT leaves the first words of an asperity in the
+fit.
 
 10.7 LLR calibration
 --------------------

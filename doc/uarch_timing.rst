@@ -21,7 +21,8 @@ The unit is built from the modules below.
 Module                Function
 ====================  ==========================================================
 ``rfl_timing``        input register, 16-word input delay, loop state, gear
-``rfl_tim_zps``       DFT, CORDIC use, phase and slope estimate, jump
+``rfl_tim_zps``       DFT, CORDIC use, clean runs under ``ta``, jump
+``rfl_tim_lsq``       least-squares line of a run, preset, jump offset
 ``rfl_tim_cordic``    pipelined vectoring CORDIC, 11 iterations, 6 stages
 ``rfl_tim_subfilt``   Farrow sub-filters for every base sample (shift-add)
 ``rfl_tim_nco``       instant recursion over P + 2 candidates
@@ -236,31 +237,35 @@ ACQ_DFT_END - ACQ_DFT_START bits, at most 32. With fewer than two
 sub-windows the ZPS does not run and the loop stays open for that fragment.
 
 The CORDIC gives each sub-window phase in units of 2^-16 turn. Phases are
-then handled in bit periods (UI), four times the angle modulo 1. The
-sub-window phases φ_i are unwrapped from the first one, and two running sums
-are kept so that no multiply is needed per sub-window: A = Σ φ_i and
-B = Σ A_i over all but the last partial sum. The least-squares line through
-the phases then has the first moment 2N = (K - 1)·A - 2B = Σ (2i - K + 1)·φ_i.
-The centre phase, taken at sample 8K - 1/2 of the window, is ``u_c = A / K``
-and the slope is ``ρ = 2N · 6 / (16·K·(K² - 1))`` UI per sample.
+then handled in bit periods (UI), four times the angle modulo 1. The line
+is fitted over a run of S sub-windows. Without ``ta`` the run is the whole
+window (S = K). The sub-window phases φ_i are unwrapped from the first one
+of the run, and two running sums are kept so that no multiply is needed per
+sub-window: A = Σ φ_i and B = Σ A_i over all but the last partial sum. The
+least-squares line through the phases then has the first moment
+2N = (S - 1)·A - 2B = Σ (2i - S + 1)·φ_i. The centre phase, taken at sample
+8S - 1/2 of the run, is ``u_c = A / S`` and the slope is
+``ρ = 2N · 6 / (16·S·(S² - 1))`` UI per sample.
 
-The constants 1/K, 96/(K(K² - 1)) and 96(8K + 1 - P)/(K(K² - 1)) (the
-last two in 2^-24 UI) are held in a table indexed by K as a 10-bit mantissa
-and a right shift, which limits their relative error to 2^-10. A product of
-a 30-bit value and a mantissa is formed as three 10-bit chunk products in
-one clock and summed in the next. Every unwrap step is below half a bit, so
-abs(2N) stays below 2^29, which an assertion checks. The solve steps are listed in the
-following table, in clocks after the last word of the window was on
+The constants 1/S and 96/(S(S² - 1)) (the second in 2^-24 UI) are held in
+tables indexed by S, and 96(8S + 16g + 1 - P)/(S(S² - 1)) in a table
+indexed by S and by the number g of sub-windows between the run and the end
+of the window. Each entry is a 10-bit mantissa and a right shift, which
+limits its relative error to 2^-10. A product of a 30-bit value and a
+mantissa is formed as three 10-bit chunk products in one clock and summed
+in the next. Every unwrap step is below half a bit, so abs(2N) stays below
+2^29, which an assertion checks. The solve (``rfl_tim_lsq``) is listed in
+the following table, in clocks after the last word of the window was on
 ``data_i``.
 
 =====  ====================================================================
 Clock  Step
 =====  ====================================================================
-12     (K - 1)·A as two 13-bit chunk products, expected phase
-13     2N
+12     (S - 1)·A as two 13-bit chunk products, expected phase
+13     2N, extrapolation constant of S and g read from its table
 14     chunk products of 2N and A with the three constants
 15     chunk sums
-16     rounded shifts: ρ, ρ·(8K + 1 - P) and u_c
+16     rounded shifts: ρ, ρ·(8S + 16g + 1 - P) and u_c
 17     phase and NCO terms, frequency preset value
 18     offset e - τ, fire: ω preset, jump computed from τ
 20     jump applied at the NCO
@@ -271,14 +276,26 @@ with G = (g0 - g2) - j·g1 and H = Σ w_i·exp(-jπi/2), both put through the
 same CORDIC. Tap i is taken to weight the sample i bits before the newest.
 The error of the NCO lattice at the first instant of the jump cycle is
 
-``e = τ + u_c - u_exp + ρ·(8K + 1 - P) + 2P·(ω - 1)``   (modulo 1)
+``e = τ + u_c - u_exp + ρ·(8S + 16g + 1 - P) + 2P·(ω - 1)``   (modulo 1)
 
 where τ is ``nco_phase_q`` two cycles before the jump. The jump is ``J = -e``
 in [-1/2, 1/2) and the integrator is preset to ``1 - ρ - ω_nom``, limited
 to ±2^-6. ω takes the preset value in the same cycle as the jump. The terms
 left out (ρ·(τ - 1/2), the second order of ω - 1 and the instant count over
-the last two cycles) stay below 2·abs(ω - 1) UI. When ``ta`` was seen in the
-window the jump is zero and there is no preset.
+the last two cycles) stay below 2·abs(ω - 1) UI.
+
+An asperity corrupts the phase of every sub-window it touches. The frontend
+sets ``ta`` only after TA_ASSERT words over its threshold, so a sub-window
+is dirty when ``ta`` is set on one of its words or on one of the four words
+after it (the reset TA_ASSERT). Words are still watched for four words past
+the window. The dirty marks of a sub-window are complete six clocks before
+its phase reaches the sums, provided ``valid_i`` stays high, and an
+assertion checks that no mark arrives late. A dirty sub-window ends the
+current run, and the next clean one restarts the unwrap and the sums. The
+longest run is kept in a second set of sums, the later of two equal runs.
+With a run shorter than 6 sub-windows the jump is zero and there is no
+preset, and the loop closes at ω_nom. The model found no gain from also
+marking the words after ``ta`` falls, so they are not marked.
 
 The jump applies to the last word of the window. One word later, a backward
 jump at -1,000 ppm could move the first bit after the window into the word

@@ -36,6 +36,7 @@ rtl/rfl_tim_nco.sv
 rtl/rfl_tim_pd.sv
 rtl/rfl_tim_repack.sv
 rtl/rfl_tim_subfilt.sv
+rtl/rfl_tim_lsq.sv
 rtl/rfl_tim_zps.sv
 rtl/rfl_tim_snr.sv
 rtl/rfl_tim_pattern.sv

@@ -48,7 +48,7 @@ module rfl_tim_zps
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned SubSamples = 16;
   localparam int unsigned SubWords = SubSamples / Lanes;
-  localparam int unsigned LogLanes = $clog2(Lanes);
+  localparam int unsigned LogSubWords = $clog2(SubWords);
   localparam int unsigned MaxSubs = 32;
   localparam int unsigned SubWidth = $clog2(MaxSubs + 1);
   localparam int unsigned FracWidth = OmegaWidth - 2;
@@ -59,24 +59,22 @@ module rfl_tim_zps
   localparam int unsigned StepWidth = 5;
   localparam int unsigned SumWidth = 26;
   localparam int unsigned RampWidth = 30;
-  localparam int unsigned MantWidth = 10;
-  localparam int unsigned ChunkWidth = 10;
-  localparam int unsigned SlopeWidth = 30;
+  localparam int unsigned IndexWidth = $clog2(MaxSubs * SubWords + 32);
+
+  // The frontend flags an asperity only after TA_ASSERT words over its
+  // threshold, so the words before a ta word are dirty too. The reset
+  // TA_ASSERT is taken, because the window must be known before ta is.
+  localparam int unsigned TaLookahead = 4;
+
+  // Shortest clean run of sub-windows that is fitted
+  localparam int unsigned MinRun = 6;
 
   // Solve steps, in cycles after the last word of the window is seen
   localparam int unsigned StepTarget = 3;
   localparam int unsigned StepEq = 4;
   localparam int unsigned StepSolve = 10;
-  localparam int unsigned StepMoment = 11;
-  localparam int unsigned StepScale = 12;
-  localparam int unsigned StepScaleSum = 13;
-  localparam int unsigned StepNorm = 14;
-  localparam int unsigned StepExtrap = 15;
   localparam int unsigned StepSum = 16;
   localparam int unsigned StepFire = 17;
-
-  // Frequency preset and slope limit, 2^-6 in units of 2^-24
-  localparam int RhoLimit = 1 << 18;
 
   localparam logic [1:0] TagSub = 2'd0;
   localparam logic [1:0] TagTarget = 2'd1;
@@ -93,93 +91,6 @@ module rfl_tim_zps
   typedef logic signed [CordicIn-1:0] cordic_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [RampWidth-1:0] ramp_t;
-  typedef logic signed [SlopeWidth-1:0] slope_t;
-
-  // A constant k(S) as a 10-bit mantissa and a right shift
-  typedef struct packed {
-    logic [MantWidth-1:0] mant;
-    logic [5:0]           shift;
-  } scale_t;
-
-  typedef enum logic [1:0] {
-    ScaleSlope,
-    ScaleExtrap,
-    ScaleMean
-  } scale_e;
-
-  // Least-squares constants for S sub-windows: the slope in 2^-24 UI per
-  // sample is 2N * 96 / (S (S^2 - 1)) and the extrapolation to the jump
-  // (8S + 1 - P) times that, with 2N = sum (2i - S + 1) phi_i. The mean is
-  // 1 / S.
-  function automatic scale_t scale_of(scale_e kind, int subs);
-    real    count;
-    real    spread;
-    real    value;
-    scale_t result;
-    int     shift;
-    if (subs < 2) return '0;
-    count  = real'(subs);
-    spread = count * (count * count - 1.0);
-    unique case (kind)
-      ScaleSlope:  value = 96.0 / spread;
-      ScaleExtrap: value = 96.0 * (8.0 * count + 1.0 - real'(Lanes)) / spread;
-      default:     value = 1.0 / count;
-    endcase
-    shift = 0;
-    while (value * real'(1 << shift) < real'(1 << (MantWidth - 1))) shift++;
-    result.mant  = MantWidth'($rtoi(value * real'(1 << shift) + 0.5));
-    result.shift = 6'(shift);
-    return result;
-  endfunction
-
-  typedef scale_t [MaxSubs:0] scale_table_t;
-
-  function automatic scale_table_t table_of(scale_e kind);
-    scale_table_t values;
-    for (int subs = 0; subs <= MaxSubs; subs++) values[subs] = scale_of(kind, subs);
-    return values;
-  endfunction
-
-  localparam scale_table_t SlopeTable = table_of(ScaleSlope);
-  localparam scale_table_t ExtrapTable = table_of(ScaleExtrap);
-  localparam scale_table_t MeanTable = table_of(ScaleMean);
-
-  // Value times mantissa as three 10-bit chunk products, summed a stage later
-  typedef logic signed [ChunkWidth+MantWidth+2:0] part_t;
-  typedef part_t [2:0] parts_t;
-
-  function automatic parts_t chunk_products(slope_t value, logic [MantWidth-1:0] mant);
-    parts_t parts;
-    logic signed [MantWidth:0] factor;
-    factor   = $signed({1'b0, mant});
-    parts[0] = part_t'($signed({1'b0, value[ChunkWidth-1:0]}) * factor);
-    parts[1] = part_t'($signed({1'b0, value[2*ChunkWidth-1:ChunkWidth]}) * factor);
-    parts[2] = part_t'($signed(value[SlopeWidth-1:2*ChunkWidth]) * factor);
-    return parts;
-  endfunction
-
-  function automatic longint chunk_sum(parts_t parts);
-    return (longint'(parts[2]) <<< (2 * ChunkWidth)) + (longint'(parts[1]) <<< ChunkWidth)
-           + longint'(parts[0]);
-  endfunction
-
-  // Rounded arithmetic right shift
-  function automatic longint round_shift(longint value, logic [5:0] shift);
-    if (shift == '0) return value;
-    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
-  endfunction
-
-  function automatic int clamp(int value, int limit);
-    if (value > limit) return limit;
-    if (value < -limit) return -limit;
-    return value;
-  endfunction
-
-  function automatic longint clamp_wide(longint value, longint limit);
-    if (value > limit) return limit;
-    if (value < -limit) return -limit;
-    return value;
-  endfunction
 
   // ===========================================================================
   // Window size
@@ -211,7 +122,6 @@ module rfl_tim_zps
 
   zps_state_e                          state_q;
   logic                                done_q;
-  logic                                bad_q;
   logic       [$clog2(SubWords+1)-1:0] word_q;
   logic       [          SubWidth-1:0] sub_q;
   logic       [         StepWidth-1:0] step_q;
@@ -232,14 +142,12 @@ module rfl_tim_zps
     if (!rst_ni) begin
       state_q <= ZpsIdle;
       done_q  <= 1'b0;
-      bad_q   <= 1'b0;
       word_q  <= '0;
       sub_q   <= '0;
       step_q  <= '0;
     end else if (valid_i && (side_i.rise || !side_i.rg)) begin
       state_q <= ZpsIdle;
       done_q  <= 1'b0;
-      bad_q   <= 1'b0;
       word_q  <= '0;
       sub_q   <= '0;
       step_q  <= '0;
@@ -248,7 +156,6 @@ module rfl_tim_zps
         ZpsIdle: begin
           if (start) begin
             state_q <= ZpsMeasure;
-            bad_q   <= side_i.ta;
             word_q  <= ($clog2(SubWords + 1))'(SubWords > 1 ? 1 : 0);
             sub_q   <= '0;
           end
@@ -259,7 +166,6 @@ module rfl_tim_zps
               state_q <= ZpsIdle;
               done_q  <= 1'b1;
             end else begin
-              bad_q <= bad_q || side_i.ta;
               if (sub_last_word) begin
                 word_q <= '0;
                 sub_q  <= sub_q + 1'b1;
@@ -282,6 +188,46 @@ module rfl_tim_zps
         end
         default: state_q <= ZpsIdle;
       endcase
+    end
+  end
+
+  // ===========================================================================
+  // Sub-windows touched by ta
+  // ===========================================================================
+
+  // A ta word marks its own sub-window and those of the TaLookahead words
+  // before it. Words keep being counted after the window, so that ta rising
+  // just past its end still marks the last sub-windows.
+  logic [IndexWidth-1:0] index_q;
+  logic [IndexWidth-1:0] index;
+  logic [   MaxSubs-1:0] dirty_q;
+  logic [   MaxSubs-1:0] marks;
+
+  assign index = start ? '0 : index_q;
+
+  always_comb begin
+    marks = '0;
+    if (in_window || (state_q == ZpsSolve && valid_i)) begin
+      if (side_i.ta) begin
+        for (int k = 0; k <= TaLookahead; k++) begin
+          if (32'(index) >= k && ((32'(index) - k) >> LogSubWords) < MaxSubs) begin
+            marks[(32'(index)-k)>>LogSubWords] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+      dirty_q <= '0;
+    end else if (start) begin
+      index_q <= IndexWidth'(1);
+      dirty_q <= marks;
+    end else if (valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve)) begin
+      if (index_q != '1) index_q <= index_q + 1'b1;
+      dirty_q <= dirty_q | marks;
     end
   end
 
@@ -431,31 +377,63 @@ module rfl_tim_zps
   // ===========================================================================
 
   // Phases are kept in bit periods (UI): four times the angle in turns,
-  // modulo one. sum_q is the sum of the unwrapped phases and ramp_q the sum
-  // of sum_q over all but the last phase, so that the first moment needs no
-  // multiply per sub-window.
-  phase_t psi;
-  phase_t psi_last_q;
-  int     unwrap_q;
-  logic   unwrap_valid_q;
-  sum_t   sum_q;
-  ramp_t  ramp_q;
-  phase_t target_angle_q;
+  // modulo one. sum_q is the sum of the unwrapped phases of the current run
+  // of clean sub-windows and ramp_q the sum of sum_q over all but its last
+  // phase, so that the first moment needs no multiply per sub-window. The
+  // unwrap restarts after a dirty sub-window, whose phase may be anything.
+  phase_t                psi;
+  phase_t                psi_last_q;
+  int                    unwrap_q;
+  logic                  unwrap_valid_q;
+  logic   [SubWidth-1:0] arrive_q;
+  logic                  restart;
+  logic                  clean;
+  sum_t                  sum_q;
+  ramp_t                 ramp_q;
+  sum_t                  sum_next;
+  ramp_t                 ramp_next;
+  logic   [SubWidth-1:0] run_len_q;
+  logic   [SubWidth-1:0] best_len_q;
+  logic   [SubWidth-1:0] best_last_q;
+  sum_t                  best_sum_q;
+  ramp_t                 best_ramp_q;
+  phase_t                target_angle_q;
 
-  assign psi = {angle[PhaseWidth-3:0], 2'b00};
+  assign psi       = {angle[PhaseWidth-3:0], 2'b00};
+  assign restart   = angle_tag[0] || dirty_q[arrive_q[SubWidth-2:0]];
+  assign clean     = !dirty_q[arrive_q[SubWidth-2:0]];
+  assign sum_next  = run_len_q == '0 ? sum_t'(unwrap_q) : sum_q + sum_t'(unwrap_q);
+  assign ramp_next = run_len_q == '0 ? '0 : ramp_q + ramp_t'(sum_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unwrap_valid_q <= 1'b0;
+      arrive_q       <= '0;
+      run_len_q      <= '0;
+      best_len_q     <= '0;
+      best_last_q    <= '0;
     end else begin
       unwrap_valid_q <= angle_valid && angle_tag[2:1] == TagSub;
+      if (angle_valid && angle_tag[2:1] == TagSub) begin
+        arrive_q <= angle_tag[0] ? '0 : arrive_q + 1'b1;
+      end
+      if (start) begin
+        run_len_q  <= '0;
+        best_len_q <= '0;
+      end else if (unwrap_valid_q) begin
+        run_len_q <= clean ? run_len_q + 1'b1 : '0;
+        if (clean && run_len_q + 1'b1 >= best_len_q) begin
+          best_len_q  <= run_len_q + 1'b1;
+          best_last_q <= arrive_q;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (angle_valid && angle_tag[2:1] == TagSub) begin
       psi_last_q <= psi;
-      if (angle_tag[0]) begin
+      if (restart) begin
         unwrap_q <= int'($signed(psi));
       end else begin
         unwrap_q <= unwrap_q + int'($signed(psi - psi_last_q));
@@ -464,12 +442,13 @@ module rfl_tim_zps
     if (angle_valid && angle_tag[2:1] == TagTarget) begin
       target_angle_q <= angle;
     end
-    if (start) begin
-      sum_q  <= '0;
-      ramp_q <= '0;
-    end else if (unwrap_valid_q) begin
-      sum_q  <= sum_q + sum_t'(unwrap_q);
-      ramp_q <= ramp_q + ramp_t'(sum_q);
+    if (unwrap_valid_q && clean) begin
+      sum_q  <= sum_next;
+      ramp_q <= ramp_next;
+      if (run_len_q + 1'b1 >= best_len_q) begin
+        best_sum_q  <= sum_next;
+        best_ramp_q <= ramp_next;
+      end
     end
   end
 
@@ -477,87 +456,56 @@ module rfl_tim_zps
   // Solve
   // ===========================================================================
 
-  // Least-squares line through the S sub-window phases. The centre phase is
-  // at sample 8S - 1/2 of the window. All later terms are in 2^-24 UI and
-  // only their value modulo one bit is used.
-  logic        [          SubWidth-1:0] moment_subs_q;
-  logic signed [SumWidth-13+SubWidth:0] moment_hi_q;
-  logic signed [         13+SubWidth:0] moment_lo_q;
-  logic signed [           RampWidth:0] ramp_twice_q;
-  sum_t                                 mean_sum_q;
-  slope_t                               moment_q;
-  parts_t      [                   2:0] parts_q;
-  longint                               scaled_q      [3];
-  phase_t                               centre_q;
-  phase_t                               expect_q;
-  int                                   rho_q;
-  logic        [         FracWidth-1:0] term_slope_q;
-  logic        [         FracWidth-1:0] term_phase_q;
-  logic        [         FracWidth-1:0] term_nco_q;
-  logic        [         FracWidth-1:0] offset_q;
-  logic                                 fire_q;
-  longint                               moment_full;
+  // The longest clean run is fitted, the later one of two equal runs. A
+  // window with too short a run gets no jump and no preset.
+  logic                 solve_start;
+  logic                 reject_q;
+  logic                 fire_q;
+  logic [ SubWidth-1:0] gap;
+  logic [FracWidth-1:0] offset;
+  logic [FracWidth-1:0] error_at_jump;
 
-  // Each unwrap step is below half a bit, so abs(2N) stays below 2^29 and
-  // the top chunk of the moment is a signed 10-bit value
-  assign moment_full = (longint'(moment_hi_q) <<< 13) + longint'(moment_lo_q)
-                       - longint'(ramp_twice_q);
+  assign solve_start = state_q == ZpsSolve && step_q == StepWidth'(StepSolve);
+  assign gap = sub_count - best_last_q;
 
-  always_ff @(posedge clk_i) begin
-    // 2N = (S - 1) sum - 2 ramp, the product split at bit 13
-    if (state_q == ZpsSolve && step_q == StepWidth'(StepSolve)) begin
-      moment_subs_q <= subs_q;
-      moment_hi_q <= $signed(sum_q[SumWidth-1:13]) * $signed({1'b0, sub_count});
-      moment_lo_q <= $signed({1'b0, sum_q[12:0]}) * $signed({1'b0, sub_count});
-      ramp_twice_q <= $signed({ramp_q, 1'b0});
-      mean_sum_q <= sum_q;
-      // u_exp = -1/4 turn' + 4 (arg G - arg H) + trim
-      expect_q <= phase_t'(16'h8000 + ((target_angle_q - angle) << 2) + (phase_t'(trim_i) << 8));
-    end
-    if (state_q == ZpsSolve && step_q == StepWidth'(StepMoment)) begin
-      moment_q <= slope_t'(moment_full);
-    end
-
-    // Constants of S as mantissa products, then their sums and shifts
-    if (state_q == ZpsSolve && step_q == StepWidth'(StepScale)) begin
-      parts_q[ScaleSlope]  <= chunk_products(moment_q, SlopeTable[moment_subs_q].mant);
-      parts_q[ScaleExtrap] <= chunk_products(moment_q, ExtrapTable[moment_subs_q].mant);
-      parts_q[ScaleMean]   <= chunk_products(slope_t'(mean_sum_q), MeanTable[moment_subs_q].mant);
-    end
-    if (state_q == ZpsSolve && step_q == StepWidth'(StepScaleSum)) begin
-      for (int k = 0; k < 3; k++) begin
-        scaled_q[k] <= chunk_sum(parts_q[k]);
-      end
-    end
-    if (state_q == ZpsSolve && step_q == StepWidth'(StepNorm)) begin
-      rho_q <= int'(clamp_wide(
-          round_shift(scaled_q[ScaleSlope], SlopeTable[moment_subs_q].shift), longint'(RhoLimit)
-      ));
-      term_slope_q <= FracWidth'(round_shift(
-          scaled_q[ScaleExtrap], ExtrapTable[moment_subs_q].shift
-      ));
-      centre_q <= phase_t'(round_shift(scaled_q[ScaleMean], MeanTable[moment_subs_q].shift));
-    end
-
-    if (state_q == ZpsSolve && step_q == StepWidth'(StepExtrap)) begin
-      term_phase_q  <= FracWidth'(longint'(phase_t'(centre_q - expect_q)) <<< (FracWidth - PhaseWidth));
-      // (omega - 1) 2P: lattice drift over the two cycles to the jump
-      term_nco_q <= FracWidth'((longint'(omega_i) - (64'sd1 <<< FracWidth)) <<< (LogLanes + 1));
-      preset_freq_o <= 24'(clamp((1 << FracWidth) - int'(omega_nom_i) - rho_q, RhoLimit));
-    end
-    if (state_q == ZpsSolve && step_q == StepWidth'(StepSum)) begin
-      offset_q <= term_slope_q + term_phase_q + term_nco_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_q <= 1'b0;
+    end else if (solve_start) begin
+      reject_q <= best_len_q != subs_q && best_len_q < SubWidth'(MinRun);
     end
   end
+
+  rfl_tim_lsq #(
+      .Cfg       (Cfg),
+      .MaxSubs   (MaxSubs),
+      .SubWidth  (SubWidth),
+      .SumWidth  (SumWidth),
+      .RampWidth (RampWidth),
+      .PhaseWidth(PhaseWidth)
+  ) u_lsq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (solve_start && best_len_q >= SubWidth'(2)),
+      .subs_i        (best_len_q),
+      .gap_i         (gap),
+      .sum_i         (best_sum_q),
+      .ramp_i        (best_ramp_q),
+      .target_angle_i(target_angle_q),
+      .eq_angle_i    (angle),
+      .trim_i        (trim_i),
+      .omega_nom_i   (omega_nom_i),
+      .omega_i       (omega_i),
+      .preset_freq_o (preset_freq_o),
+      .offset_o      (offset)
+  );
 
   // ===========================================================================
   // Fire
   // ===========================================================================
 
   // The jump uses the live NCO phase two cycles before it applies
-  logic [FracWidth-1:0] error_at_jump;
-
-  assign error_at_jump = nco_phase_i[FracWidth-1:0] + offset_q;
+  assign error_at_jump = nco_phase_i[FracWidth-1:0] + offset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,10 +514,10 @@ module rfl_tim_zps
       jump_valid_o   <= 1'b0;
       jump_o         <= '0;
     end else begin
-      fire_q         <= state_q == ZpsSolve && step_q == StepWidth'(StepSum);
-      preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !bad_q;
-      jump_valid_o   <= fire_q;
-      jump_o         <= bad_q ? (OmegaWidth - 1)'(0) : -(OmegaWidth - 1)'($signed(error_at_jump));
+      fire_q <= state_q == ZpsSolve && step_q == StepWidth'(StepSum);
+      preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q;
+      jump_valid_o <= fire_q;
+      jump_o <= reject_q ? (OmegaWidth - 1)'(0) : -(OmegaWidth - 1)'($signed(error_at_jump));
     end
   end
 
@@ -599,13 +547,25 @@ module rfl_tim_zps
   a_jump_range :
   assert property (p_jump_range);
 
-  property p_moment_range;
-    @(posedge clk_i) disable iff (!rst_ni)
-    state_q == ZpsSolve && step_q == StepWidth'(StepMoment) |->
-        moment_full < (64'sd1 <<< (SlopeWidth - 1)) && moment_full >= -(64'sd1 <<< (SlopeWidth - 1));
+  // No ta word marks a sub-window after its phase has been summed, which
+  // holds while valid_i stays high for TaLookahead words past the window
+  logic [MaxSubs-1:0] summed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summed_q <= '0;
+    end else if (start) begin
+      summed_q <= '0;
+    end else if (unwrap_valid_q) begin
+      summed_q[arrive_q[SubWidth-2:0]] <= 1'b1;
+    end
+  end
+
+  property p_marks_in_time;
+    @(posedge clk_i) disable iff (!rst_ni) !start |-> (marks & summed_q) == '0;
   endproperty
-  a_moment_range :
-  assert property (p_moment_range);
+  a_marks_in_time :
+  assert property (p_marks_in_time);
 `endif
 
 endmodule

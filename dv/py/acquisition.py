@@ -40,6 +40,11 @@ LOCK_LIMIT     = 0.10
 JITTER_LIMIT   = 0.03
 MAX_RUN        = 16       # bits, longest run of equal bits the format allows
 
+# TA detector reset fields, in ADC LSB and words
+TA_THRESH      = 16
+TA_ASSERT      = 4
+TA_RELEASE     = 4
+
 # The word sum enters the phase path with its LSB at 2^-KP_POINT sample and
 # the frequency integrator at 2^-KI_POINT sample per bit, ahead of the shifts.
 KP_POINT       = 10
@@ -68,6 +73,9 @@ class Setup:
     preset_error: float = None
     data: str = "random"
     max_run: int = MAX_RUN
+    ta_preamble: tuple = None
+    ta_min_run: int = 6
+    ta_settle: int = 0
 
     def gains(self, bit_count):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
@@ -139,8 +147,12 @@ class Readback:
         a = [2 * ((t >> j) & 1) - 1 for j in range(3)]
         return g0 * a[0] + g1 * a[1] + g2 * a[2]
 
-    def readback(self, ppm, seed, omega_nom, preamble=PREAMBLE, data="random", run=MAX_RUN):
-        """Frontend output, scenario, rise word and first preamble bit of one fragment."""
+    def readback(self, ppm, seed, omega_nom, preamble=PREAMBLE, data="random", run=MAX_RUN,
+                 ta=None):
+        """Frontend output, scenario, rise word and first preamble bit of one fragment.
+
+        ta is an asperity (preamble bit, length in T, ADC LSB) added to the readback.
+        """
         rng = np.random.default_rng([seed, 7])
         scn = replace(self.scn, omega=omega_nom * (1 + ppm * 1e-6), phase=rng.uniform(0, 1),
                       lead=LEAD_WORDS + int(rng.integers(0, LANES)), noise_seed=seed)
@@ -150,14 +162,37 @@ class Readback:
             bits = ((np.arange(DATA_BITS) // run + bits[0]) % 2).astype(np.int8)
         scn.fragments = [Fragment(preamble, SYNC_LEN, SYNC_PATTERN, DATA_BITS, PAD_BITS, 1,
                                   data=bits)]
+        if ta is not None:
+            scn.fragments[0].ta.append(ta)
         bits_seed, wave_seed = np.random.SeedSequence([seed, 11]).spawn(2)
         layout = lay_out(scn, bits_seed)
         rise = int(np.argmax(layout.gate))
         count = (rise + (preamble + SYNC_LEN + DATA_BITS + PAD_BITS) // LANES + 8) * LANES
         times = layout.times[:count]
-        analog = synthesize(scn.channel(), layout.a, layout.first_bit, times, seed=wave_seed)
+        analog = synthesize(scn.channel(), layout.a, layout.first_bit, times,
+                            ta_events=layout.ta_events, seed=wave_seed)
         x = adc(analog) * self.gain
         return x, scn, rise, layout.starts[0]
+
+
+def ta_flags(raw, rise):
+    """ta of every word from the rise, as the frontend sets it on its output."""
+    means = np.mean(raw[rise * LANES:].reshape(-1, LANES), axis=1)
+    flags = np.zeros(len(means), dtype=bool)
+    on = False
+    run = 0
+    for w, mean in enumerate(means):
+        flags[w] = on
+        over = abs(mean) > TA_THRESH
+        if not on:
+            run = run + 1 if over else 0
+            if run == TA_ASSERT:
+                on, run = True, 0
+        else:
+            run = 0 if over else run + 1
+            if run == TA_RELEASE:
+                on, run = False, 0
+    return flags
 
 
 # =============================================================================
@@ -181,11 +216,45 @@ def cordic_angle(i, q, iterations):
     return wrap(angle, 2 * math.pi)
 
 
-def estimate(values, positions, setup):
+def clean_run(dirty, shortest):
+    """First and end sub-window of the longest run without a dirty one, the later of equals.
+
+    None when that run is shorter than shortest.
+    """
+    best, first, length = (0, 0), 0, 0
+    for j, bad in enumerate(dirty):
+        if bad:
+            length = 0
+            continue
+        if length == 0:
+            first = j
+        length += 1
+        if length >= best[1] - best[0]:
+            best = (first, j + 1)
+    if best[1] - best[0] < max(shortest, 2):
+        return None
+    return best
+
+
+def dirty_windows(flags, setup):
+    """Sub-windows of the DFT span that an asperity touches, for the input site."""
+    subs = (setup.dft_end - setup.dft_start) // setup.window
+    dirty = np.zeros(subs, dtype=bool)
+    for j in range(subs):
+        first = (setup.dft_start + j * setup.window) // LANES
+        last = (setup.dft_start + (j + 1) * setup.window - 1) // LANES
+        lo = max(first - setup.ta_settle, 0)
+        dirty[j] = np.any(flags[lo:last + TA_ASSERT + 1])
+    return dirty
+
+
+def estimate(values, positions, setup, dirty=None):
     """Intercept, slope (rad per sample) and mean position of the preamble tone phase.
 
     values are the DFT input samples, positions their places in samples, and
-    the reference turns by -pi/2 per sample of the stream.
+    the reference turns by -pi/2 per sample of the stream. With dirty set,
+    only the longest clean run of sub-windows is fitted, and None is returned
+    when it is shorter than setup.ta_min_run.
     """
     count = len(values) // setup.window * setup.window
     values = np.asarray(values[:count]).reshape(-1, setup.window)
@@ -199,6 +268,13 @@ def estimate(values, positions, setup):
         phases = np.array([cordic_angle(s.real, s.imag, setup.cordic) for s in sums])
     else:
         phases = np.angle(sums)
+
+    # longest clean run
+    if dirty is not None and np.any(dirty):
+        run = clean_run(dirty[:len(phases)], setup.ta_min_run)
+        if run is None:
+            return None
+        phases, index, positions = (v[run[0]:run[1]] for v in (phases, index, positions))
 
     # tone phase at each sub-window centre, then a straight line through them
     tone = np.unwrap(phases) + np.pi / 2 * np.mean(index, axis=1)
@@ -224,7 +300,7 @@ def farrow(x, position):
             - (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2)
 
 
-def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None):
+def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None, flags=None):
     """Clocked timing loop: interpolant positions (samples) and decision clocks."""
     taps = channel.taps[::-1]
     span = len(taps)
@@ -265,15 +341,28 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             else:
                 values = dft_values
                 where = dft_positions
-            intercept, slope, mean = estimate(values, where, setup)
-            wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
-                                               + setup.trim)
-            error = wrap(intercept + slope * (tau - mean) - wanted, np.pi / 2)
-            jump = -error / slope
-            tau += jump
-            step = (np.pi / 2) / slope
-            if setup.preset_error is not None:
-                step = omega * (1 + setup.preset_error * 1e-6)
+            dirty = None
+            if flags is not None and setup.site == "input":
+                dirty = dirty_windows(flags, setup)
+                if setup.ta_min_run == 0:
+                    # no fit at all once ta is set on a word of the span
+                    seen = np.any(flags[setup.dft_start // LANES:setup.dft_end // LANES])
+                    dirty = np.full(len(dirty), seen)
+            fit = estimate(values, where, setup, dirty)
+
+            # with no clean run the loop closes at omega_nom from where it is
+            if fit is None:
+                jump = 0.0
+            else:
+                intercept, slope, mean = fit
+                wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
+                                                   + setup.trim)
+                error = wrap(intercept + slope * (tau - mean) - wanted, np.pi / 2)
+                jump = -error / slope
+                tau += jump
+                step = (np.pi / 2) / slope
+                if setup.preset_error is not None:
+                    step = omega * (1 + setup.preset_error * 1e-6)
             preset = step
             closed = True
             first_after_jump = len(positions)
@@ -332,11 +421,14 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
 
 def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
-                                        setup.max_run)
+                                        setup.max_run, setup.ta_preamble)
+    flags = None
+    if setup.ta_preamble is not None:
+        flags = ta_flags(np.rint(x / channel.gain), rise)
     preamble = setup.preamble
     words = (preamble + SYNC_LEN + DATA_BITS) // LANES + 4
     positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words,
-                                          omega=scn.omega)
+                                          omega=scn.omega, flags=flags)
     result = Trial(ppm, seed, channel.scn.snr_db)
 
     # interpolant times against the nearest bit instants, from bit 256 on
@@ -498,6 +590,11 @@ def main(argv):
                         help="words after the jump also blanked")
     parser.add_argument("--preamble", type=int, default=PREAMBLE, help="bits, lock counted from its end")
     parser.add_argument("--latency", type=int, default=LOOP_DELAY, help="loop clocks")
+    parser.add_argument("--ta-preamble", help="asperity BIT,LENGTH,LSB from the preamble start")
+    parser.add_argument("--ta-min-run", type=int, default=Setup.ta_min_run,
+                        help="shortest clean run of sub-windows fitted, 0 for no fit under ta")
+    parser.add_argument("--ta-settle", type=int, default=Setup.ta_settle,
+                        help="words after ta falls that still make a sub-window dirty")
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
     parser.add_argument("--list-slips", action="store_true",
                         help="print the seed, first slipped bit and preset error of every slip")
@@ -513,7 +610,10 @@ def main(argv):
                   ki_trk=ki_trk, track=args.track, trim=args.trim, cordic=args.cordic,
                   blank=args.blank, preamble=args.preamble, latency=args.latency,
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
-                  max_run=args.max_run)
+                  max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle)
+    if args.ta_preamble:
+        bit, length, level = numbers(args.ta_preamble)
+        setup.ta_preamble = (int(bit), int(length), level)
 
     if args.timeline:
         for clock, event in timeline(setup):

@@ -37,6 +37,11 @@ module tb_timing;
   localparam real JumpMin = 0.2;
   localparam real ProbeStep = 1.0 / 256.0;
 
+  // Zero-phase start under ta: words before a ta word that are dirty (the
+  // reset TA_ASSERT) and the shortest clean run that is fitted
+  localparam int TaLookahead = 4;
+  localparam int ZpsMinRun = 6;
+
   // The longest passing run is about 14,000 clocks (P = 4)
   localparam int WatchdogCycles = 100_000;
 
@@ -306,6 +311,13 @@ module tb_timing;
   longint last_bit = 0;
   bit     last_bit_known = 0;
   real    preset_offset = 0.0;
+  int     ta_from_bit = 0;
+  int     ta_bits = 0;
+  int     zps_run_seen = -1;
+  int     zps_last_seen = -1;
+  bit     zps_reject_seen = 0;
+  bit     zps_reject_case = 0;
+  longint zps_jump_seen = 0;
   int     tie_period = 0;
   int     settle_cycles = SettleCycles;
   real    max_err_pull = 0.0;
@@ -679,6 +691,12 @@ module tb_timing;
         end
         snr_checked++;
       end
+      if (u_dut.u_zps.solve_start) begin
+        zps_run_seen  = int'(u_dut.u_zps.best_len_q);
+        zps_last_seen = int'(u_dut.u_zps.best_last_q);
+      end
+      if (u_dut.u_zps.fire_q) zps_reject_seen = u_dut.u_zps.reject_q;
+      if (u_dut.u_zps.jump_valid_o) zps_jump_seen = longint'(u_dut.u_zps.jump_o);
       if (u_dut.u_loop.preset_i) begin
         preset_ppm = ((real'(cfg.omega_nom) + real'(u_dut.u_loop.preset_freq_i)) / real'(One)
                       / omega_now - 1.0) * 1.0e6;
@@ -989,10 +1007,14 @@ module tb_timing;
 
   task automatic test_zps(real offset, real omega, int preamble_bits, int data_bits,
                           bit measure_latency);
-    int lead_words = 24;
-    int rise_word;
-    int end_word;
-    int total_words;
+    int  lead_words = 24;
+    int  rise_word;
+    int  end_word;
+    int  total_words;
+    int  run_subs;
+    int  run_best;
+    int  run_last;
+    real preset_limit = PresetTolerance;
     reset_dut();
     cfg.omega_nom = OmegaWidth'(One);
     offset_now    = offset;
@@ -1009,8 +1031,17 @@ module tb_timing;
     end
     for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
     for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
-    gear_check = 1;
-    norm_check = 1;
+    for (int w = 0; w < total_words; w++) begin
+      int count = (w - rise_word) * int'(Lanes);
+      if (ta_bits > 0 && count >= ta_from_bit && count < ta_from_bit + ta_bits)
+        word_side[w].ta = 1'b1;
+    end
+    zps_run_seen    = -1;
+    zps_last_seen   = -1;
+    zps_reject_seen = 0;
+    zps_jump_seen   = -1;
+    gear_check      = 1;
+    norm_check      = 1;
     begin
       int value;
       frag_snr_code.push_back(snr_reference(rise_word, value));
@@ -1038,8 +1069,21 @@ module tb_timing;
     $display(
         "zps offset %f omega %f: jump at cycle %p, error after jump %f T, preset %0.1f ppm off, peak before hold %f T, worst hold error %f T, lock %0d",
         offset, omega, jump_cycles, jump_err, preset_ppm, max_err_pull, max_err_after, lock);
-    if (preset_offset == 0.0 && (preset_ppm > PresetTolerance || preset_ppm < -PresetTolerance))
-    begin
+
+    // A run of S of the K sub-windows measures the slope (K/S)^1.5 times
+    // less precisely, so the preset tolerance grows by that factor
+    zps_run_reference(rise_word, run_subs, run_best, run_last);
+    if (run_best >= 2)
+      preset_limit = PresetTolerance * $pow(real'(run_subs) / real'(run_best), 1.5);
+
+    // Too short a clean run: no preset and a zero jump, the loop is not judged
+    if (zps_reject_case) begin
+      if (preset_ppm != 1.0e6) fail("frequency preset with no clean run");
+      if (zps_jump_seen != 0) fail($sformatf("jump of %0d with no clean run", zps_jump_seen));
+      zps_run_check(rise_word);
+      return;
+    end
+    if (preset_offset == 0.0 && (preset_ppm > preset_limit || preset_ppm < -preset_limit)) begin
       fail($sformatf("frequency preset %0.1f ppm off", preset_ppm));
     end
     if (slips != 0) fail($sformatf("%0d slips after the jump", slips));
@@ -1080,6 +1124,47 @@ module tb_timing;
       else if (latency > LatencyBudget) fail("loop latency over budget");
       else if (latency != LoopLatency + norm_lag)
         fail("bypassed normalization changed the latency");
+    end
+    zps_run_check(rise_word);
+  endtask
+
+  // Longest run of sub-windows with no ta on their words or on the
+  // TaLookahead words after them, the later one of two equal runs
+  function automatic void zps_run_reference(int rise_word, output int subs, output int best,
+                                            output int last);
+    int words = 16 / int'(Lanes);
+    int first_word = rise_word + int'(cfg.acq_dft_start) / int'(Lanes);
+    int length = 0;
+    subs = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    best = 0;
+    last = -1;
+    if (subs > 32) subs = 32;
+    for (int j = 0; j < subs; j++) begin
+      bit dirty = 0;
+      for (
+          int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++
+      ) begin
+        if (word_side[w].ta) dirty = 1;
+      end
+      length = dirty ? 0 : length + 1;
+      if (!dirty && length >= best) begin
+        best = length;
+        last = j;
+      end
+    end
+  endfunction
+
+  task automatic zps_run_check(int rise_word);
+    int subs;
+    int best;
+    int last;
+    bit reject;
+    zps_run_reference(rise_word, subs, best, last);
+    reject = best != subs && best < ZpsMinRun;
+    $display("zps run: %0d of %0d sub-windows ending at %0d, reject %0d (seen %0d %0d %0d)", best,
+             subs, last, reject, zps_run_seen, zps_last_seen, zps_reject_seen);
+    if (zps_run_seen != best || (best > 0 && zps_last_seen != last) || zps_reject_seen != reject) begin
+      fail("zero-phase start fitted another run of sub-windows");
     end
   endtask
 
@@ -1389,6 +1474,24 @@ module tb_timing;
     cfg.pat_max  = '0;
     test_zps(0.0, 1.0, 320, 4000, 1);
     set_norm(0, 0, 0, 0);
+
+    // ta in the window: an asperity flagged from bit 176 for 32 bits, and
+    // one flagged just past the window whose first words lie inside it
+    ta_from_bit = 176;
+    ta_bits     = 32;
+    test_zps(0.3, 1.001, 320, 1600, 0);
+    test_zps(0.8, 0.999, 320, 1600, 0);
+    ta_from_bit = 256;
+    ta_bits     = 8;
+    test_zps(0.55, 1.001, 320, 1600, 0);
+
+    // ta over most of the window leaves runs of at most 2 sub-windows
+    ta_from_bit     = 64;
+    ta_bits         = 160;
+    zps_reject_case = 1;
+    test_zps(0.3, 1.001, 320, 1600, 0);
+    zps_reject_case = 0;
+    ta_bits         = 0;
 
     $display("normalization: %0d words clamped low, %0d clamped high, %0d blocks with S = 0",
              norm_low, norm_high, norm_empty);

@@ -18,6 +18,7 @@ UNIT_TIMING_SOURCES := \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_pd.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_loop.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_lock.sv \
+	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_lsq.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_zps.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_snr.sv \
 	$(UNIT_TIMING_ROOT)/rtl/rfl_tim_pattern.sv \
