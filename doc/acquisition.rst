@@ -753,3 +753,11 @@ R     Jump RMS (T)        Preset RMS (ppm)
 Up to 4 sub-windows the jump is no better than a random phase (0.29 T RMS)
 and the preset error exceeds the 1,000 ppm it replaces. From 6 sub-windows
 both are better than no preset, so the shortest run is 6.
+
+In the top-level cases ta_preamble_300 and ta_preamble_236 of
+``make test-targets`` the fit now takes the jump and the preset, and the
+reads still slip (20 of 20 at 30 dB). With a 512-bit preamble and the DFT
+span moved past the asperity (``+acq_dft=02000120``) every read slips as
+well, whereas with an asperity at bit 320, after the loop has closed, no
+read slips. The loss of lock therefore follows an asperity ahead of
+the loop closing, and its cause lies outside the zero-phase start.
