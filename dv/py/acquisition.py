@@ -40,6 +40,11 @@ LOCK_LIMIT     = 0.10
 JITTER_LIMIT   = 0.03
 MAX_RUN        = 16       # bits, longest run of equal bits the format allows
 
+# TA detector reset fields, in ADC LSB and words
+TA_THRESH      = 16
+TA_ASSERT      = 4
+TA_RELEASE     = 4
+
 # The word sum enters the phase path with its LSB at 2^-KP_POINT sample and
 # the frequency integrator at 2^-KI_POINT sample per bit, ahead of the shifts.
 KP_POINT       = 10
@@ -115,6 +120,9 @@ class Setup:
     pat_max: int = PAT_MAX
     slope: tuple = SLOPE_TABLE
     ta: tuple = None
+    ta_preamble: tuple = None
+    ta_min_run: int = 6
+    ta_settle: int = 0
 
     def gains(self, bit_count):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
@@ -206,23 +214,18 @@ class Readback:
             bits = ((np.arange(DATA_BITS) // run + bits[0]) % 2).astype(np.int8)
         scn.fragments = [Fragment(preamble, SYNC_LEN, SYNC_PATTERN, DATA_BITS, PAD_BITS, 1,
                                   data=bits)]
+        if ta is not None:
+            scn.fragments[0].ta.append(ta)
         bits_seed, wave_seed = np.random.SeedSequence([seed, 11]).spawn(2)
         layout = lay_out(scn, bits_seed)
         rise = int(np.argmax(layout.gate))
         count = (rise + (preamble + SYNC_LEN + DATA_BITS + PAD_BITS) // LANES + 8) * LANES
         times = layout.times[:count]
-        events = ()
-        if ta is not None:
-            events = ((layout.starts[0] + ta[0], ta[1], ta[2]),)
-        analog = synthesize(scn.channel(), layout.a, layout.first_bit, times, ta_events=events,
-                            seed=wave_seed)
+        analog = synthesize(scn.channel(), layout.a, layout.first_bit, times,
+                            ta_events=layout.ta_events, seed=wave_seed)
         x = adc(analog) * self.gain
         return x, scn, rise, layout.starts[0]
 
-
-# =============================================================================
-# Zero-phase start estimator
-# =============================================================================
 
 def cordic_angle(i, q, iterations):
     """Vectoring CORDIC on integer I and Q, angle in radians."""
@@ -241,11 +244,45 @@ def cordic_angle(i, q, iterations):
     return wrap(angle, 2 * math.pi)
 
 
-def estimate(values, positions, setup):
+def clean_run(dirty, shortest):
+    """First and end sub-window of the longest run without a dirty one, the later of equals.
+
+    None when that run is shorter than shortest.
+    """
+    best, first, length = (0, 0), 0, 0
+    for j, bad in enumerate(dirty):
+        if bad:
+            length = 0
+            continue
+        if length == 0:
+            first = j
+        length += 1
+        if length >= best[1] - best[0]:
+            best = (first, j + 1)
+    if best[1] - best[0] < max(shortest, 2):
+        return None
+    return best
+
+
+def dirty_windows(flags, setup):
+    """Sub-windows of the DFT span that an asperity touches, for the input site."""
+    subs = (setup.dft_end - setup.dft_start) // setup.window
+    dirty = np.zeros(subs, dtype=bool)
+    for j in range(subs):
+        first = (setup.dft_start + j * setup.window) // LANES
+        last = (setup.dft_start + (j + 1) * setup.window - 1) // LANES
+        lo = max(first - setup.ta_settle, 0)
+        dirty[j] = np.any(flags[lo:last + TA_ASSERT + 1])
+    return dirty
+
+
+def estimate(values, positions, setup, dirty=None):
     """Intercept, slope (rad per sample) and mean position of the preamble tone phase.
 
     values are the DFT input samples, positions their places in samples, and
-    the reference turns by -pi/2 per sample of the stream.
+    the reference turns by -pi/2 per sample of the stream. With dirty set,
+    only the longest clean run of sub-windows is fitted, and None is returned
+    when it is shorter than setup.ta_min_run.
     """
     count = len(values) // setup.window * setup.window
     values = np.asarray(values[:count]).reshape(-1, setup.window)
@@ -259,6 +296,13 @@ def estimate(values, positions, setup):
         phases = np.array([cordic_angle(s.real, s.imag, setup.cordic) for s in sums])
     else:
         phases = np.angle(sums)
+
+    # longest clean run
+    if dirty is not None and np.any(dirty):
+        run = clean_run(dirty[:len(phases)], setup.ta_min_run)
+        if run is None:
+            return None
+        phases, index, positions = (v[run[0]:run[1]] for v in (phases, index, positions))
 
     # tone phase at each sub-window centre, then a straight line through them
     tone = np.unwrap(phases) + np.pi / 2 * np.mean(index, axis=1)
@@ -429,11 +473,19 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 codes["factor"] = factor
                 codes["blocks"] = []
                 codes["skipped"] = seen_ta
-            if seen_ta:
+            dirty = None
+            if setup.site == "input":
+                dirty = dirty_windows(ta, setup)
+                if setup.ta_min_run == 0:
+                    # no fit at all once ta is set on a word of the span
+                    dirty = np.full(len(dirty), seen_ta)
+            fit = estimate(values, where, setup, dirty)
+
+            # with no clean run the loop closes at omega_nom from where it is
+            if fit is None:
                 jump = 0.0
-                preset = step
             else:
-                intercept, slope, mean = estimate(values, where, setup)
+                intercept, slope, mean = fit
                 wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
                                                    + setup.trim)
                 error = wrap(intercept + slope * (tau - mean) - wanted, np.pi / 2)
@@ -442,7 +494,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 step = (np.pi / 2) / slope
                 if setup.preset_error is not None:
                     step = omega * (1 + setup.preset_error * 1e-6)
-                preset = step
+            preset = step
             closed = True
             first_after_jump = len(positions)
 
@@ -520,10 +572,10 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
 
 def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
-                                        setup.max_run, setup.ta)
+                                        setup.max_run, setup.ta_preamble or setup.ta)
     preamble = setup.preamble
     words = (preamble + SYNC_LEN + DATA_BITS) // LANES + 4
-    ta = ta_words(x / channel.gain, rise, words, setup.ta)
+    ta = ta_words(x / channel.gain, rise, words, setup.ta_preamble or setup.ta)
     codes = {}
     positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words,
                                           omega=scn.omega, ta=ta, codes=codes)
@@ -767,6 +819,11 @@ def main(argv):
                         help="words after the jump also blanked")
     parser.add_argument("--preamble", type=int, default=PREAMBLE, help="bits, lock counted from its end")
     parser.add_argument("--latency", type=int, default=LOOP_DELAY, help="loop clocks")
+    parser.add_argument("--ta-preamble", help="asperity BIT,LENGTH,LSB from the preamble start")
+    parser.add_argument("--ta-min-run", type=int, default=Setup.ta_min_run,
+                        help="shortest clean run of sub-windows fitted, 0 for no fit under ta")
+    parser.add_argument("--ta-settle", type=int, default=Setup.ta_settle,
+                        help="words after ta falls that still make a sub-window dirty")
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
     parser.add_argument("--list-slips", action="store_true",
                         help="print the seed, first slipped bit and preset error of every slip")
@@ -805,7 +862,7 @@ def main(argv):
                   ki_trk=ki_trk, track=args.track, trim=args.trim, cordic=args.cordic,
                   blank=args.blank, preamble=args.preamble, latency=args.latency,
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
-                  max_run=args.max_run)
+                  max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle)
     pat_min, pat_max = numbers(args.pat_clamp, int)
     table = tuple(numbers(args.table, int))
     if len(table) != 64 or min(table) < 0 or max(table) > 15:
@@ -816,6 +873,9 @@ def main(argv):
                     pat_window=args.pat_window, pat_ref=args.pat_ref, pat_min=pat_min,
                     pat_max=pat_max, slope=table,
                     ta=tuple(numbers(args.ta)) if args.ta else None)
+    if args.ta_preamble:
+        bit, length, level = numbers(args.ta_preamble)
+        setup.ta_preamble = (int(bit), int(length), level)
 
     if args.registers:
         for name, word in registers(setup).items():
