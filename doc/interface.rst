@@ -354,9 +354,11 @@ The framer writes one operation per cycle at most, as ``valid``,
   read's end once every sector written before it has left.
 
 ``aborted`` is set with ``read_end`` when the read was aborted. The output
-buffer reports the end of a read (``read_end`` with ``aborted``) in the cycle
-the ``tlast`` beat of a sector marked ``read_end`` is accepted, or for
-``ObEnd`` once every sector ahead of it has left.
+buffer reports the end of a read (``read_end`` with ``aborted``) one clock
+after the ``tlast`` beat of a sector marked ``read_end`` is accepted, or for
+``ObEnd`` in the first clock after the ``ObEnd`` once the ``tlast`` handshake
+of every sector ahead of it lies at least one clock back. The sector
+statistics reach the counters one clock after each ``tlast`` handshake.
 
 6. Registers
 ============

@@ -44,12 +44,14 @@ Port                    Dir    Type                            Description
 ``read_end_o``          out    logic                           pulse, a read has ended
 ``read_end_aborted_o``  out    logic                           with ``read_end_o``, read aborted
 ``overflow_o``          out    logic                           pulse, a sector began to be refused
-``stat_o``              out    ``rfl_sector_stat_t``           pulses at every tlast handshake
+``stat_o``              out    ``rfl_sector_stat_t``           pulses after every tlast handshake
 ======================  =====  ==============================  ==================================
 
-``read_end_o``, ``read_end_aborted_o`` and ``stat_o`` are combinational from
-``tready`` because they mark the cycle of the tlast handshake. Every other
-output is a register.
+No output depends on ``tready`` within the clock, so the path from
+``tready`` ends at the flops of this unit. ``stat_o`` and every other output
+but the read-end pair are registers. ``read_end_o`` and
+``read_end_aborted_o`` are decoded from the head read-end record and the
+count of sectors sent, both registers.
 
 3. Data RAM
 ===========
@@ -199,7 +201,9 @@ beat, and the flags are zero on every other beat.
 A stored beat is sent once it has reached the input register. A zero beat is
 sent once the sector is closed or is being refused, because no stored beat
 can follow it then. The tlast beat waits for the close, since the flags come
-with it, and for every earlier read end to be reported. The port register
+with it, and for every earlier read end to be reported. It can load in the
+clock that reports the last of those ends, so the port loses no clock to the
+registered report. The port register
 follows the AXI4-Stream rules. ``tvalid`` is raised without waiting for
 ``tready`` and the beat is held unchanged until it is accepted.
 
@@ -211,10 +215,12 @@ Each pulse is raised in the clock given in the following table.
 ======================  =====================================================
 Output                  Clock of the pulse
 ======================  =====================================================
-``read_end_o``          sector closed with ``read_end``: its tlast handshake
-``read_end_o``          ``ObEnd``: the first clock after the ``ObEnd`` by which
-                        every earlier sector has had its tlast handshake
-``stat_o``              every tlast handshake, with that beat's flags
+``read_end_o``          sector closed with ``read_end``: one clock after its
+                        tlast handshake
+``read_end_o``          ``ObEnd``: the first clock after the ``ObEnd`` that
+                        follows the tlast handshake of every earlier sector
+``stat_o``              one clock after every tlast handshake, with that
+                        beat's flags
 ``overflow_o``          one clock after a sector's first refused beat
 ======================  =====================================================
 
@@ -238,7 +244,8 @@ RAM read to the beat in prefetch            1 clock
 ==========================================  ======================================
 
 The RAM enables and address depend on registers only. ``tready`` reaches the
-prefetch FIFO, the port register and the queue head within the clock. The
+prefetch FIFO, the port register and the queue head within the clock, and no
+output. The
 unit synthesizes to about 5,900 ASAP7 cells plus the macros.
 
 9. Verification

@@ -116,6 +116,8 @@ module rfl_outbuf
   logic [  EndCntWidth-1:0]               end_count_q;
   logic                                   end_valid;
   logic                                   end_fire;
+  logic [  EndIdxWidth-1:0]               end_look_idx;
+  logic                                   end_look_valid;
 
   // Read side
   logic [     LenWidth-1:0]               rd_beat_q;
@@ -289,9 +291,11 @@ module rfl_outbuf
   // Read-end records
   // ===========================================================================
 
+  // An end fires once sent_seq_q has counted its last sector, one clock after
+  // that tlast handshake. Firing at the handshake itself would carry tready
+  // on into the sequencer.
   assign end_valid = end_count_q != '0;
-  assign end_fire  = end_valid && ((end_tag_q[end_head_q] == sent_seq_q) ||
-      ((end_tag_q[end_head_q] == (sent_seq_q + 1'b1)) && tlast_handshake));
+  assign end_fire  = end_valid && (end_tag_q[end_head_q] == sent_seq_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,10 +339,15 @@ module rfl_outbuf
   assign cur_final = !cur_open || wr_refusing_q;
   assign is_tlast = (rd_beat_q + 1'b1) == head_len;
 
-  // A tlast waits for the sector's close and for older read ends to be reported
-  assign end_pending = end_valid && (end_tag_q[end_head_q] == issue_seq_q);
-  assign run_trunc    = end_valid && end_trunc_q[end_head_q] &&
-      (end_tag_q[end_head_q] == (issue_seq_q + 1'b1));
+  // A tlast waits for the sector's close and for older read ends to be
+  // reported. The read side looks past a record reported in this clock, so a
+  // tlast can load in the clock of that report, as early as with an end
+  // reported at the handshake itself.
+  assign end_look_idx = end_fire ? end_next(end_head_q) : end_head_q;
+  assign end_look_valid = end_fire ? (end_count_q > EndCntWidth'(1)) : end_valid;
+  assign end_pending = end_look_valid && (end_tag_q[end_look_idx] == issue_seq_q);
+  assign run_trunc      = end_look_valid && end_trunc_q[end_look_idx] &&
+      (end_tag_q[end_look_idx] == (issue_seq_q + 1'b1));
 
   assign can_issue    = !queue_empty && (need_data ? data_avail : cur_final) &&
       !(is_tlast && (cur_open || end_pending));
@@ -412,6 +421,19 @@ module rfl_outbuf
     end
   end
 
+  // Registered, so that tready stops at the flops of this unit
+  rfl_sector_stat_t stat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q.sent     <= tlast_handshake;
+      stat_q.overflow <= tlast_handshake && out_user_q[TuserOverflow];
+      stat_q.trunc    <= tlast_handshake && out_user_q[TuserTrunc];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       out_data_q <= need_data ? data_beat : '0;
@@ -435,9 +457,7 @@ module rfl_outbuf
   assign read_end_o         = end_fire && end_read_end_q[end_head_q];
   assign read_end_aborted_o = end_fire && end_read_end_q[end_head_q] && end_aborted_q[end_head_q];
   assign overflow_o         = overflow_q;
-  assign stat_o.sent        = tlast_handshake;
-  assign stat_o.overflow    = tlast_handshake && out_user_q[TuserOverflow];
-  assign stat_o.trunc       = tlast_handshake && out_user_q[TuserTrunc];
+  assign stat_o             = stat_q;
 
   // ===========================================================================
   // Assertions

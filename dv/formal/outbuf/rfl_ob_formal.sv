@@ -200,6 +200,24 @@ module rfl_ob_formal
     end
   end
 
+  // Statistics and read ends leave one clock after the tlast handshake
+  logic             tlast_handshake_q;
+  rfl_sector_stat_t stat_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tlast_handshake_q <= 1'b0;
+      stat_due_q        <= '0;
+    end else begin
+      tlast_handshake_q <= tlast_handshake;
+      stat_due_q <= {
+        tlast_handshake,
+        tlast_handshake && axis_req.tuser[TuserOverflow],
+        tlast_handshake && axis_req.tuser[TuserTrunc]
+      };
+    end
+  end
+
   assign open_o        = open_q;
   assign written_o     = written_q;
   assign last_len_o    = last_len_q;
@@ -343,8 +361,7 @@ module rfl_ob_formal
 
   assign end_arm = end_write && pick_end_i && !end_armed_q;
   assign end_turn = end_armed_q && (end_ahead_q == '0);
-  assign end_due    = end_turn &&
-      ((end_sectors_q == '0) || ((end_sectors_q == SectorCntWidth'(1)) && tlast_handshake));
+  assign end_due    = end_turn && (end_sectors_q == '0);
   assign end_report = end_turn && read_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -410,7 +427,7 @@ module rfl_ob_formal
       reach_trunc_tlast : cover (sector_on_port && axis_req.tlast && sector_trunc_q);
       reach_ta_tlast : cover (sector_on_port && axis_req.tlast && sector_ta_q);
       reach_end_closing : cover (end_report && end_closing_q && read_end_aborted);
-      reach_end_alone : cover (end_report && !end_closing_q && (end_sectors_q != '0));
+      reach_end_alone : cover (end_report && !end_closing_q && tlast_handshake_q);
     end
   end
 `endif
@@ -457,9 +474,7 @@ module rfl_ob_formal
       refusal_no_holes : assert (!(op_more && refusing_q) || !accept);
       overflow_pulse : assert (overflow == overflow_due_q);
 
-      sector_stat :
-      assert (stat == {tlast_handshake, tlast_handshake && axis_req.tuser[TuserOverflow],
-          tlast_handshake && axis_req.tuser[TuserTrunc]});
+      sector_stat : assert (stat == stat_due_q);
       end_aborted_with_end : assert (!read_end_aborted || read_end);
     end
   end
@@ -504,7 +519,7 @@ module rfl_ob_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni && Trackers[2]) begin
       end_report_due : assert (end_report == end_due);
-      end_report_tlast : assert (!(end_report && end_closing_q) || tlast_handshake);
+      end_report_tlast : assert (!(end_report && end_closing_q) || tlast_handshake_q);
       end_report_aborted : assert (!end_report || (read_end_aborted == end_aborted_q));
       end_report_pending : assert (!read_end || (ends_q != '0));
     end

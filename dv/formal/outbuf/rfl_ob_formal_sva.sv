@@ -122,14 +122,20 @@ module rfl_ob_formal_sva
   assert property ((tlast_handshake && open_q) |-> (outstanding_q > 1));
 
   sector_stat_sent :
-  assert property (stat.sent == tlast_handshake);
+  assert property (tlast_handshake |=> stat.sent);
+
+  sector_stat_quiet :
+  assert property (!tlast_handshake |=> !stat.sent);
 
   sector_stat_flags :
-  assert property (tlast_handshake |-> ((stat.overflow == tuser[TuserOverflow]) &&
-      (stat.trunc == tuser[TuserTrunc])));
+  assert property (tlast_handshake |=> ((stat.overflow == $past(
+      tuser[TuserOverflow]
+  )) && (stat.trunc == $past(
+      tuser[TuserTrunc]
+  ))));
 
   sector_stat_idle :
-  assert property (!tlast_handshake |-> !(stat.overflow || stat.trunc));
+  assert property (!tlast_handshake |=> !(stat.overflow || stat.trunc));
 
   // ===========================================================================
   // AXI4-Stream
@@ -155,7 +161,7 @@ module rfl_ob_formal_sva
   assert property ((end_turn && read_end) |-> end_due);
 
   end_report_tlast :
-  assert property ((end_turn && read_end && end_closing_q) |-> tlast_handshake);
+  assert property ((end_turn && read_end && end_closing_q) |-> $past(tlast_handshake));
 
   end_report_aborted :
   assert property ((end_turn && read_end) |-> (read_end_aborted == end_aborted_q));

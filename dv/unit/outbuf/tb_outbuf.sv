@@ -295,6 +295,7 @@ module tb_outbuf;
     sent            = 0;
     last_end_cycle  = -1;
     expect_overflow = 1'b0;
+    stat_expected   = '0;
     stall_prev      = 1'b0;
     last_was_tlast  = 1'b1;
     idle_prev       = 1'b0;
@@ -304,6 +305,10 @@ module tb_outbuf;
     return (ops.size() == 0) && (open_id < 0) && (out_id == sectors.size()) &&
         (ends.size() == 0) && !axis_req.tvalid;
   endfunction
+
+  // Statistics and read ends follow a tlast handshake by one clock
+  rfl_sector_stat_t stat_expected;
+  int               sent_before;
 
   function automatic void close_sector(rfl_ob_ctl_t ctl);
     sector_c sector;
@@ -422,20 +427,22 @@ module tb_outbuf;
       count_sustained++;
     end
 
-    handshake = axis_req.tvalid && axis_rsp.tready && axis_req.tlast;
+    handshake   = axis_req.tvalid && axis_rsp.tready && axis_req.tlast;
+    sent_before = sent;
     if (handshake) begin
       sent++;
       count_sectors++;
     end
-    if ((stat.sent != handshake) ||
-        (stat.overflow != (handshake && axis_req.tuser[TuserOverflow])) ||
-        (stat.trunc != (handshake && axis_req.tuser[TuserTrunc]))) begin
-      fail("stat_o does not match the tlast handshake");
+    if (stat != stat_expected) begin
+      fail("stat_o does not match the tlast handshake of the clock before");
     end
+    stat_expected.sent = handshake;
+    stat_expected.overflow = handshake && axis_req.tuser[TuserOverflow];
+    stat_expected.trunc = handshake && axis_req.tuser[TuserTrunc];
 
     // Read ends in order, each in the first clock that allows it
-    due = (ends.size() != 0) && (sent >= ends[0].position) && (cycle > ends[0].op_cycle) &&
-        (cycle > last_end_cycle);
+    due = (ends.size() != 0) && (sent_before >= ends[0].position) &&
+        (cycle > ends[0].op_cycle) && (cycle > last_end_cycle);
     if (read_end != due) begin
       fail($sformatf("read_end_o %b, expected %b", read_end, due));
     end else if (due) begin
