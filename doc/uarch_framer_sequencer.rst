@@ -16,8 +16,12 @@ for a fragment (the rise).
 --------------
 
 At a rise while ``enable_i`` is set, the front half takes one of the actions
-in the following table, in priority order. ``desc_pop_o`` is asserted in
-cycle *t* itself for every action that pops.
+in the following table, in priority order. The decision is taken in cycle
+*t*, and ``desc_pop_o`` is asserted from a register in cycle *t* + 1 for
+every action that pops, so ``rd_gate_i`` reaches no other unit within the
+clock. In cycle *t* + 1 the FIFO still shows the popped descriptor, and the
+front half takes that cycle as one without a descriptor. A descriptor FIFO
+reset in cycle *t* + 1 drops the pop.
 
 =====================================================  =====  ========  =========================
 Condition at the rise                                  Pop    Fragment  Event
@@ -114,9 +118,17 @@ In the cycle *c* of an abort, ``abort_o`` is asserted unless the framer
 reported the failure itself, every in-flight entry is marked flushed, and
 the unflushed ``first`` entries are counted as finished reads. From *c* + 1
 the front half is in the discard state with no read active, and the
-descriptor FIFO is flushed by one pop per clock while ``desc_valid_i`` is
-high. The first clock without a descriptor ends the flush. Descriptors that
-arrive later are handled by the discard state.
+descriptor FIFO is flushed by one pop every second clock while
+``desc_valid_i`` is high, because each pop leaves a clock later. The first
+clock without a descriptor and without a pop in flight ends the flush.
+Descriptors that arrive later are handled by the discard state.
+
+Two events can fall in the clock after a pop, when the FIFO head is not yet
+known, and both are judged one clock later. A rise during a flush raises
+NO_DESC in the next clock if no descriptor is left then. An ``abort_cmd_i``
+while no read is active is taken in the next clock if a descriptor is left
+then. A rise outside a flush cannot fall in that clock, because the gate
+must fall first.
 
 Several sources in one cycle make a single abort. Sources in consecutive
 cycles repeat the actions harmlessly.
@@ -145,6 +157,12 @@ zero.
 
 ``busy_o`` is high while a read is active at the front half, while the queue
 holds an unflushed entry, or while a popped read has not ended.
+
+The output buffer raises ``read_end_i`` from its own registers, one clock
+after the ``tlast`` handshake of the read's last sector. The finished count
+and ``busy_o`` therefore change two clocks after that handshake, and the
+configuration lock opens one clock later than it would with an end taken at
+the handshake. No other logic here depends on that clock.
 
 1.7 Events
 ----------

@@ -51,6 +51,9 @@ module rfl_sequencer
   logic                            gate_q;
   logic                            rise;
   logic                            have_desc;
+  logic                            pop_q;
+  logic                            rise_late_q;
+  logic                            abort_late_q;
 
   logic                            active_q;
   logic                            discard_q;
@@ -93,7 +96,7 @@ module rfl_sequencer
   // ===========================================================================
 
   assign framer_fail = frag_done_i && (frag_status_i != FragOk);
-  assign cmd_abort   = (abort_cmd_i || preset_abort_i) && (busy || have_desc);
+  assign cmd_abort   = (abort_cmd_i || preset_abort_i || abort_late_q) && (busy || have_desc);
   assign rate_abort  = rate_err_i && busy;
   assign abort_go    = framer_fail || cmd_abort || rate_abort || nodesc_abort_q;
   assign abort_o     = abort_go && !framer_fail;
@@ -102,18 +105,22 @@ module rfl_sequencer
   // Front half decision
   // ===========================================================================
 
+  // The pop leaves registered, so that rd_gate_i stops at the flops of this
+  // unit. The FIFO still shows the popped head in the next clock, which is
+  // therefore taken as one without a descriptor.
   assign rise        = rd_gate_i && !gate_q;
-  assign have_desc   = desc_valid_i && !desc_rst_i;
+  assign have_desc   = desc_valid_i && !desc_rst_i && !pop_q;
 
   // A rise in the cycle of an abort is ignored without an event. The flush
-  // that follows takes its descriptor.
+  // that follows takes its descriptor. A rise during a flush in the clock
+  // after a pop is judged one clock later, when the FIFO head is known.
   always_comb begin
     accept      = 1'b0;
     pop_discard = 1'b0;
     no_desc     = 1'b0;
     if (flushing_q) begin
       pop_discard = have_desc;
-      no_desc     = rise && enable_i && !have_desc && !abort_go;
+      no_desc     = (rise || rise_late_q) && enable_i && !have_desc && !pop_q && !abort_go;
     end else if (rise && enable_i && !abort_go) begin
       if (!have_desc) begin
         no_desc = 1'b1;
@@ -128,7 +135,9 @@ module rfl_sequencer
   end
 
   assign starts_read = accept && (desc_i.first || desc_i.restart);
-  assign desc_pop_o  = accept || pop_discard;
+
+  // A FIFO reset in the clock of the pop has emptied the FIFO already
+  assign desc_pop_o  = pop_q && !desc_rst_i;
 
   always_comb begin
     push_desc       = desc_i;
@@ -147,10 +156,16 @@ module rfl_sequencer
       discard_q      <= 1'b0;
       flushing_q     <= 1'b0;
       nodesc_abort_q <= 1'b0;
+      pop_q          <= 1'b0;
+      rise_late_q    <= 1'b0;
+      abort_late_q   <= 1'b0;
     end else begin
       gate_q         <= rd_gate_i;
       nodesc_abort_q <= no_desc && active_q && !abort_go;
-      flushing_q     <= abort_go || (flushing_q && have_desc);
+      flushing_q     <= abort_go || (flushing_q && (have_desc || pop_q));
+      pop_q          <= accept || pop_discard;
+      rise_late_q    <= rise && enable_i && flushing_q && pop_q && !abort_go;
+      abort_late_q   <= abort_cmd_i && pop_q && !cmd_abort;
       if (abort_go) begin
         active_q  <= 1'b0;
         discard_q <= 1'b1;
@@ -366,6 +381,21 @@ module rfl_sequencer
     @(posedge clk_i) disable iff (!rst_ni) !side_o.rg |-> side_o == '0;
   endproperty
   assert property (p_side_quiet_outside_rg);
+
+  property p_no_pop_behind_pop;
+    @(posedge clk_i) disable iff (!rst_ni) pop_q |-> !(accept || pop_discard);
+  endproperty
+  assert property (p_no_pop_behind_pop);
+
+  property p_no_rise_behind_pop;
+    @(posedge clk_i) disable iff (!rst_ni) pop_q && !flushing_q |-> !rise;
+  endproperty
+  assert property (p_no_rise_behind_pop);
+
+  property p_late_rise_in_flush;
+    @(posedge clk_i) disable iff (!rst_ni) rise_late_q |-> flushing_q && !pop_q;
+  endproperty
+  assert property (p_late_rise_in_flush);
 
   property p_no_accept_in_discard_without_restart;
     @(posedge clk_i) disable iff (!rst_ni) accept && discard_q |-> desc_i.restart;
