@@ -40,7 +40,8 @@ of 5 % of its clock's period, for inputs and outputs alike. Ports whose names
 begin with ``apb_``, and ``irq_o``, ``prst_ni`` and ``presetn_ni``, belong to
 ``pclk``, and every other port belongs to ``clk``. The rule is written over
 all ports, so the same file serves the whole block and each unit laid out on
-its own.
+its own. In a unit run the delays count from the clock at the flops of the
+neighbouring unit (section 4.2).
 
 2.2 Timing exceptions
 ---------------------
@@ -52,7 +53,7 @@ Exception                                    Reason
 ===========================================  ==================================================
 ``set_max_delay -ignore_clock_latency``      Gray pointers, toggles and the snapshot bus must
 2,500 ps from ``clk`` to ``pclk`` and from   reach their synchronizers within one sample of
-``pclk`` to ``clk``                          each other. One period of the faster clock,
+``pclk`` to ``clk``, port clocks included    each other. One period of the faster clock,
                                              clock latency excluded, bounds that skew.
 ``set_false_path -hold`` between the clocks  the clocks share no edge, so a hold check across
                                              them has no meaning
@@ -172,10 +173,48 @@ Each unit run bounds its interface with the port delays of section 2.1. An
 input is taken to arrive 750 ps after the ``clk`` edge at the latest and
 125 ps at the earliest, and an output must settle 750 ps before the next edge
 (1,500 ps and 250 ps for ``pclk`` ports). A path from an input straight to an
-output has the remaining 40 % of the period. The port delays are referred to
-the ideal clock edge, while the unit's own flops see its clock tree latency,
-so the latency counts against the setup margin of outputs and the hold margin
-of inputs.
+output has the remaining 40 % of the period.
+
+In a unit run these times count from the clock at the flops of the
+neighbouring unit. Those flops are taken to sit behind a clock tree of about
+the same insertion delay as the unit's own, so the port delays refer to a
+virtual clock (``clk_port``, ``pclk_port``) of the same period whose latency
+is that of the unit's tree. The latency is given as an early and a late
+figure. OpenSTA takes the early figure for an input's earliest arrival and
+for an output's setup requirement, and the late figure for an input's latest
+arrival and for an output's hold requirement. The early figure is the first
+sink of the unit's tree at the BC corner and the late figure the last sink
+at the WC corner, so both corners see the full spread. This costs the
+difference between the two figures in hold margin at unit inputs and in
+setup margin at unit outputs, both at the WC corner. Before clock-tree
+synthesis the real clock carries the late figure as its ideal latency, which
+the propagated tree replaces.
+
+The virtual clock is the usual way to carry this latency in OpenSTA. With a
+propagated clock, a port delay is launched or captured at the clock edge at
+the port plus the clock's source latency, so the unit's own tree delays its
+flops and not its ports. The options ``-network_latency_included`` and
+``-source_latency_included`` of ``set_input_delay`` only keep a latency out
+of a port delay, and ``write_sdc`` drops ``-network_latency_included``,
+while the flow rewrites the constraints after every stage. The latency of
+the virtual clock is a source latency (``set_clock_latency -source -early
+-late``). Clock-tree synthesis marks every clock propagated, the virtual one
+included, and drops any network latency set on it, which left a first run
+with port delays on the port edge again and the same 134 hold buffers as
+before. A source latency is kept through every stage.
+
+The latencies set in ``syn/constraints.sdc`` are listed in the following
+table. A unit that is not listed, and the whole block, keep their port
+delays on the clock edge at the port. The check of ``make pnr`` prints the
+first and last sink of each tree at both corners, which gives the figures
+for a unit from any earlier run of it.
+
+==================  =======  ==========  =========  ==========================================
+Unit (``UNIT``)     Clock    Early (ps)  Late (ps)  Source
+==================  =======  ==========  =========  ==========================================
+``rfl_framer``      ``clk``  65          160        routed tree, 66.4 ps (BC) to 157.4 ps
+                                                    (WC), ``make pnr UNIT=rfl_framer``
+==================  =======  ==========  =========  ==========================================
 
 The runs check each side of a path between two units against the budget that
 the other side assumes, not the joined path. The driving unit's part is
@@ -183,7 +222,14 @@ checked against 70 % of the period, as is the receiving unit's part, so the
 joined path fits one period only where one side stays within 30 %. The joined
 paths are timed by ``make synth`` before placement (section 3). A hold check
 at a unit input assumes that the driving unit changes its output no earlier
-than 125 ps after the edge, which no unit run checks.
+than 125 ps after the clock at its flops, which no unit run checks.
+
+As read from the RTL, no top-level input reaches the logic of a second unit
+within the clock. ``tready`` ends at the output buffer's flops (section 2 of
+the Riffle-RDC Output Buffer Microarchitecture) and ``rd_gate_i`` at the
+sequencer's (section 1.1 of the Riffle-RDC Framer and Sequencer Datasheet).
+``adc_i`` is registered at the frontend input, the APB request stays in the
+register block, and the resets come from the reset synchronizers.
 
 4.3 Results
 -----------
@@ -199,7 +245,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ===========================  =======  =====  ========  =======  ========  =======  ========
 ``rfl_frontend``             16.0k    42 %   +675.7    +39.0    +1,279.9  +29.4    passes
 ``rfl_sova_engine``          26,491   43 %   +655.1    +58.8    +844.8    +2.4     passes
-``rfl_framer``               4,390    44 %   +692.1    +14.7    +950.3    +26.6    passes
+``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    passes
 ``rfl_sequencer``            5,616    34 %   +450.7    +17.1    +762.9    +35.9    passes
 ``rfl_outbuf``               8,113    51 %   +59.2     +83.1    +562.0    +8.4     passes
 ``rfl_regs``                 11,850   45 %   +807.1    +34.0    +1,335.8  +19.7    passes
@@ -217,7 +263,7 @@ Unit (``UNIT``)           Run time    Peak memory  Threads
 ========================  ==========  ===========  ========
 ``rfl_frontend``          38 min      5.9 GB       4
 ``rfl_sova_engine``       not kept    not kept     not kept
-``rfl_framer``            19 min      3.7 GB       3
+``rfl_framer``            13 min      2.2 GB       2
 ``rfl_sequencer``         24 min      3.5 GB       3
 ``rfl_outbuf``            43 min      12.8 GB      3
 ``rfl_regs``              28 min      4.9 GB       3
@@ -229,7 +275,19 @@ Unit (``UNIT``)           Run time    Peak memory  Threads
 
 The frontend and the SOVA engine were laid out from earlier RTL, before the
 equalizer's DC trim and the phase detector's tie rule, neither of which
-touches them. The other units were laid out from the present RTL.
+touches them. The output buffer and the sequencer were laid out before the
+read end and the descriptor pop were registered. The other units were laid
+out from the present RTL.
+
+The framer is laid out with the port clocks of section 4.2 and has 5,961
+routed nets. Hold repair found no violation and added no buffer. A run of
+the same RTL with the port delays on the port edge, stopped during detailed
+routing, had added 135 hold buffers (134 after clock-tree synthesis and 1
+after global routing). The worst setup path at WC runs from ``frag_i`` to
+``beats_left_q``. Its slack fell from +692.1 ps in the earlier layout to
++534.3 ps, because an input's latest arrival now counts the neighbour's
+tree, against which the earlier run credited the unit's own tree of about
+150 ps.
 
 The sequencer has 2,100 port bits, more than the die edge holds at 40 %
 utilization, and pin placement stopped with PPL-0024. It is laid out at 25 %
@@ -265,11 +323,14 @@ which leaves 6 um of rows in every 10 um gap and sizes the core (312 um by
 202 um) to the row of RAMs.
 
 The clock tree of the output buffer reaches its flops about 320 ps after the
-clock port at the WC corner. Because the earliest input arrival of 125 ps is
-referred to the ideal edge, hold repair added 2,136 buffers on input paths.
-Its worst setup path runs from ``tready`` through the unit to
-``read_end_o`` without a register, and it crosses 19 of those hold buffers
-(about 490 ps) on its way.
+clock port at the WC corner. In its last layout the earliest input arrival of
+125 ps was referred to the ideal edge, and hold repair added 2,136 buffers on
+input paths. Its worst setup path ran from ``tready`` through the unit to
+``read_end_o`` without a register, and it crossed 19 of those hold buffers
+(about 490 ps) on its way. The read end and the sector statistics are now
+decoded from registers, and the port clocks of section 4.2 remove the cause
+of those hold buffers once the unit's own latency is listed there. The
+output buffer has not been laid out since.
 
 4.4 Units not laid out
 ----------------------

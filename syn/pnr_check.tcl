@@ -54,6 +54,20 @@ foreach corner {WC BC} {
   }
 }
 
+# =============================================================================
+# Clock tree
+# =============================================================================
+
+# First and last sink of each tree at both corners, the figures that the port
+# clock latency of the unit is taken from
+set tree_clocks [get_clocks -quiet {clk pclk}]
+foreach corner {WC BC} {
+  puts "clock tree at $corner"
+  report_clock_latency -clocks $tree_clocks -scenes $corner -digits 1
+}
+
+puts "hold buffers: [llength [get_cells -quiet hold*]]"
+
 report_design_area
 
 if {$failures == 0} {
