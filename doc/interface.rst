@@ -692,9 +692,23 @@ metric of branch t is computed from the FIR outputs y as follows.
 The noiseless value of branch t is
 M_t = ŷ_k - (P1_c·ŷ_{k-1} + P2_c·ŷ_{k-2}) / 64 with
 ŷ_j = G0·a_j + G1·a_{j-1} + G2·a_{j-2}, rounded half up and saturated to
-eight bits, which is what BRANCH_M[t] is meant to hold. The output LLR of a bit has the
-magnitude clamp((LLR_SCALE·rel) >> 2, 1, 31), with rel the bit's five-bit
-reliability and LLR_SCALE in unsigned 2.2, and it is negative for a decided 1.
+eight bits, which is what BRANCH_M[t] is meant to hold.
+
+The PDNP tables are scaled to 20 metric units per nat. With σ_c² the residual
+variance of class c, the shift-add weight of PDNP_WEIGHT[c] is meant to hold
+10/σ_c² and BIAS_c to hold 10·ln(σ_c²/σ_min²), rounded as the training does,
+so that a path metric is 20 times the negative log-likelihood of the path in
+nats. A class variance below 6.7 LSB² would need a weight above 1.5 and gets
+1.5, with fewer units per nat.
+
+At every add-compare-select the metric difference g of the two paths into a
+state gives rel = min(g >> REL_SHIFT, 127), and a bit's reliability is the
+smallest rel of the competitors that decide it otherwise. The output LLR of a
+bit has the magnitude max(1, min(31, round(LLR_SCALE·rel))), with LLR_SCALE
+in unsigned 2.2 and a half rounded up, and it is negative for a decided 1.
+A detected bit never gets 0. One LSB of the LLR stands for
+2^REL_SHIFT / (5·LLR_SCALE) nats with LLR_SCALE as its 4-bit code, which is
+1.28 nats at the reset values REL_SHIFT = 5 and LLR_SCALE = 5 (1.25).
 
 The detector decides each core block of B bits in its own window. At the
 operating point where the hard-decision BER is 1e-3, at most 0.1 % of the LLRs

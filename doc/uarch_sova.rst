@@ -63,8 +63,8 @@ Port         Dir    Type                              Description
 ``side_o``   out    ``rfl_side_t``                    sideband of the same word
 ===========  =====  ================================  ============================================
 
-The detector reads PDNP_PRED, PDNP_WEIGHT, BRANCH_M and LLR_SCALE from
-``cfg_i`` and ignores the other fields. Every word in gives exactly one word
+The detector reads PDNP_PRED, PDNP_WEIGHT, BRANCH_M, LLR_SCALE and REL_SHIFT
+from ``cfg_i`` and ignores the other fields. Every word in gives exactly one word
 out, in order, with its own sideband.
 
 3. Detection algorithm
@@ -133,12 +133,13 @@ before step 0 of every window. At step i, for each state s':
    e  = (M1 - M0) mod 4096
    dec_i[s']   = 1 if e >= 2048, else 0
    PM'[s']     = M1 if dec_i[s'] = 1, else M0
-   delta_i[s'] = min(31, e) if dec_i[s'] = 0, else min(31, 4096 - e)
+   g           = e if dec_i[s'] = 0, else 4096 - e
+   delta_i[s'] = min(127, g >> REL_SHIFT)
 
 Under the invariant of section 6 this equals the unwrapped computation, so a
 model may use unbounded integers. There t1 wins only when its metric is
-strictly smaller, and delta is the absolute metric difference saturated
-to 31.
+strictly smaller, and delta is the absolute metric difference shifted right
+by REL_SHIFT and saturated to 127 (RelMax, 7 bits).
 
 3.5 Survivors and the maximum-likelihood path
 ---------------------------------------------
@@ -178,7 +179,7 @@ decisions:
 
    C'[s'] = ((C[p] << 1) | dec_j[s']) mod 2^(U-1),   p = 2(s' mod 8) + dec_j[s']
 
-The reliability vector rho[0..U-1] (5 bits each) and the hard-decision vector
+The reliability vector rho[0..U-1] (7 bits each) and the hard-decision vector
 eta[0..U-1] follow the maximum-likelihood path. At step i, with j = i - D + 3,
 m = m_i and the competitor registers before this step's update:
 
@@ -203,10 +204,15 @@ With rel = rho'[U-1], eta = eta'[U-1] and LLR_SCALE as unsigned 2.2:
 
 .. code-block:: text
 
-   magnitude = min(31, max(1, (LLR_SCALE * rel) >> 2))
+   magnitude = max(1, min(31, (LLR_SCALE * rel + 2) >> 2))
    LLR       = -magnitude if eta = 1, else +magnitude
 
-The detector never emits 0, which is reserved for erasure.
+The product is rounded half up. The detector never emits 0, which is
+reserved for erasure, so a bit with rel = 0 (every metric difference on its
+competitors below 2^REL_SHIFT) leaves with magnitude 1. Because the shift and
+the clamp are monotone, taking the minimum of rel along the path gives the
+same result as shifting and clamping the minimum of the unshifted
+differences.
 
 Block k outputs the LLRs of window offsets w = A to A + B - 1, made final at
 steps i = A + D + U to W - 1. The tail of every window ends exactly with its
@@ -238,7 +244,7 @@ The procedure below restates sections 3.3 to 3.7 for one block.
            M0, M1 = PM[p0] + BM[2*sp], PM[p1] + BM[2*sp+1]
            dec[i][sp]   = 1 if M1 < M0 else 0
            PMn[sp]      = min(M0, M1)
-           delta[i][sp] = min(31, abs(M1 - M0))
+           delta[i][sp] = min(127, abs(M1 - M0) >> REL_SHIFT)
            Rn[sp] = ((R[p0 + dec[i][sp]] << 1) | dec[i][sp]) % 2**(D-2)
        PM, R = PMn, Rn
        r = R[beta_prev]                                        # 3.5
@@ -255,6 +261,51 @@ The procedure below restates sections 3.3 to 3.7 for one block.
        w = i - D - U
        if A <= w < A + B:
            output LLR of bit s + w from rho[U-1], eta[U-1]     # 3.7
+
+3.10 Reliability scale
+----------------------
+
+The training programs the PDNP tables for a metric of 20 units per nat. The
+weight of class c stands for K/sigma_c^2 and BIAS_c for
+K ln(sigma_c^2/sigma_min^2), with K = 10 and sigma_c^2 the residual variance
+of the class, so that a path metric is 2K times the Gaussian negative
+log-likelihood in nats. A branch on the true path then stays below 255 out to
+about five sigma. The weight cannot exceed 1.5, so a class with a variance
+below K/1.5 (6.7 LSB^2) gets fewer units per nat than stated, and its LLRs
+come out too small.
+
+One LLR LSB stands for 2^REL_SHIFT / (5 LLR_SCALE) nats, with LLR_SCALE taken
+as its 4-bit code. At the reset values REL_SHIFT = 5 and LLR_SCALE = 5 (1.25)
+this is 1.28 nats per LSB, and 31 stands for 39.7 nats. Because one step of
+rel is 1.6 nats at this setting, the magnitudes 2, 7, 12, 17, 22 and 27 do
+not occur.
+
+The reset values were chosen on the model of section 3 at 23.6 dB
+(``make unit-sova-llr``: the trained channel of the reference testbench,
+2,000,000 bits, hard-decision BER 1.05e-3). An error probability of
+1 / (1 + exp(1.28 |LLR|)) is implied by each magnitude. The following table
+gives the measured and the implied error counts.
+
+=======  =========  =======  ========  =========
+\|LLR|   Bits       Share    Errors    Implied
+=======  =========  =======  ========  =========
+1        7,971      0.40 %   1,676     1,734.1
+3        7,801      0.39 %   254       164.1
+4        13,135     0.66 %   92        78.0
+5        21,455     1.07 %   40        35.6
+6        32,481     1.62 %   17        15.0
+8        48,222     2.41 %   8         1.7
+9        68,101     3.41 %   7         0.7
+10-30    1,580,101  79.03 %  0         0.3
+31       220,093    11.01 %  0         0.0
+=======  =========  =======  ========  =========
+
+At most 20 % of the LLRs may sit at 31, and every magnitude with at least 20
+implied errors must lie within a factor of 2 of them. Both hold, with 11.0 %
+at 31 and a worst factor of 1.55 (magnitude 3). Note that the magnitudes 8
+and 9 carry 5 to 10 times the implied errors. The SOVA is overconfident
+there, because the update sees only competitors that merge within U bits,
+but these bins hold too few errors to count.
 
 4. Microarchitecture
 ====================
@@ -334,8 +385,9 @@ Stage  Registered result
 5      q_t
 6      s_t >> WSHIFT_c in 8 bits, and a flag for any higher bit
 7      BM_t
-8      PM, dec and delta (ACS), written to the delay RAM in the next tick
-9      survivor registers R, first two levels of the best-state tree
+8      PM, dec and the metric distance g (ACS)
+9      survivor registers R, first two levels of the best-state tree, delta
+       (g shifted and clamped) written to the delay RAM
 10     beta, m and h, delayed dec and delta read from the delay RAM
 11     competitor registers C, rho and eta
 12     LLR, gathered into the word of P LLRs
@@ -365,8 +417,10 @@ complement. Any bit of s_t >> WSHIFT_c at or above 256 saturates BM_t, so only
 its low 8 bits and an overflow flag are kept. The WADD term is the kept value
 shifted right by one, since s_t >> (WSHIFT_c + 1) equals (s_t >> WSHIFT_c) >> 1.
 
+The shift by REL_SHIFT and the clamp to 127 act on the registered distance g
+on its way into the delay RAM, so they stay out of the metric loop of stage 8.
 The delay RAM of each engine holds dec and delta of the last D - 2 steps
-(96 bits per step). It is written at every tick at the tick count and read
+(128 bits per step). It is written at every tick at the tick count and read
 D - 2 ticks behind it, both modulo the RAM depth. The dispatcher keeps a
 separate pair of address counters for each engine. A single tick bit that
 drives the address pins of all N_E delay RAMs and also the ring read slots
@@ -413,7 +467,7 @@ simulation models of the macros.
 Storage                 Instances  Depth x width                   Macros at the default
 ======================  =========  ==============================  =========================
 sample ring             1          128 x 16P                       2 x fakeregfile_128x64
-delay RAM               N_E        2^ceil(log2(D-1)) x 96          3 x fakeregfile_32x46 each
+delay RAM               N_E        2^ceil(log2(D-1)) x 128         3 x fakeregfile_32x46 each
 collector               1          128 x 6P                        1 x fakeregfile_128x64
 sideband FIFO           1          32 x 64, 64 x 64 at P=8, D=64   2 x fakeregfile_32x46
 prefetch banks          2 N_E      16P bits, clock-gated
@@ -442,7 +496,11 @@ P     D     W     N_E   T_W   Latency  Limit
 4     64    240   8     256   237      288
 ====  ====  ====  ====  ====  =======  =====
 
-The default build synthesizes to about 255,000 ASAP7 cells with Yosys and
+The figures of this section and the slack of section 4.4 were taken before
+the reliability grew from 5 to 7 bits, which widens the delay RAM word from
+96 to 128 bits (no more macros), adds a shifter and widens 16 registers from
+5 to 12 bits in every engine. Synthesis has not been run since. The default build
+synthesizes to about 255,000 ASAP7 cells with Yosys and
 ABC (hierarchical synthesis, slow-corner RVT libraries), plus 41 register-file
 macros. This is about 1.8 times the area budget of 140,000 cells. No layout has
 been run. The cells of each module are listed below.
@@ -532,6 +590,8 @@ Assertion                    Module        Property
                                            2^11 - 255 after every step
 ``a_pm_shadow``              acs           PM equals the shadow modulo 4096
 ``a_dec_shadow``             acs           modulo decision equals the unwrapped decision
+``a_distance_shadow``        acs           distance g equals the unwrapped absolute
+                                           metric difference
 ``a_start_idle``             engine        a start finds no fetch outstanding
 ``a_bank_free``              engine        no ring entry loaded into the bank being read
 ``a_step_in_window``         engine        a window's first step follows the previous one's
@@ -563,3 +623,13 @@ limit of section 5. The assertions of section 6 are on.
 
 The testbench does not check LLR magnitudes. They are left to the bit-exact
 model of section 3.
+
+The reference testbench (``make unit-sova-ref``) compares every LLR with the
+model of section 3 at P = 8 with D = 16, 32 and 64 and at P = 4 with D = 32.
+LLR_SCALE and REL_SHIFT are random wherever the tables are, and one stream
+holds at least 20 % reliabilities of 0, that is metric differences below
+2^REL_SHIFT. The model is also run over every stream in pieces of four
+blocks, each piece with the block ahead of it for its warm-up and predictor
+history, and must give the same LLRs as the design. The loss table of the
+BER model runs the model in the same way. ``make unit-sova-llr`` checks the
+reliability scale of section 3.10 against its limits.

@@ -148,6 +148,7 @@ module rfl_sova
         .multiples_i  (multiples),
         .branch_m_i   (cfg_i.branch_m),
         .llr_scale_i  (cfg_i.llr_scale),
+        .rel_shift_i  (cfg_i.rel_shift),
         .start_i      (start[e]),
         .start_fetch_i(start_fetch),
         .start_base_i (start_base),

@@ -6,13 +6,14 @@ module rfl_sova_acs
   import rfl_pkg::*;
   import rfl_sova_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                init_i,
-    input  bm_t  [Branches-1:0] bm_i,
-    output pm_t  [  States-1:0] pm_o,
-    output logic [  States-1:0] dec_o,
-    output rel_t [  States-1:0] delta_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      init_i,
+    input  rel_shift_t                rel_shift_i,
+    input  bm_t        [Branches-1:0] bm_i,
+    output pm_t        [  States-1:0] pm_o,
+    output logic       [  States-1:0] dec_o,
+    output rel_t       [  States-1:0] delta_o
 );
 
   // ===========================================================================
@@ -22,7 +23,8 @@ module rfl_sova_acs
   pm_t  [States-1:0] pm_in;
   pm_t  [States-1:0] pm_next;
   logic [States-1:0] dec_next;
-  rel_t [States-1:0] delta_next;
+  pm_t  [States-1:0] distance_next;
+  pm_t  [States-1:0] distance_q;
 
   always_comb begin
     for (int unsigned s = 0; s < States; s++) begin
@@ -35,25 +37,33 @@ module rfl_sova_acs
       pm_t metric0;
       pm_t metric1;
       pm_t diff;
-      pm_t diff_negated;
-      metric0      = pm_in[{s[2:0], 1'b0}] + pm_t'(bm_i[2*s]);
-      metric1      = pm_in[{s[2:0], 1'b1}] + pm_t'(bm_i[2*s+1]);
-      diff         = metric1 - metric0;
-      diff_negated = -diff;
-      dec_next[s]  = diff[PmWidth-1];
-      pm_next[s]   = dec_next[s] ? metric1 : metric0;
-      if (!dec_next[s]) begin
-        delta_next[s] = (diff >= pm_t'(RelMax)) ? rel_t'(RelMax) : rel_t'(diff);
-      end else begin
-        delta_next[s] = (diff_negated >= pm_t'(RelMax)) ? rel_t'(RelMax) : rel_t'(diff_negated);
-      end
+      metric0          = pm_in[{s[2:0], 1'b0}] + pm_t'(bm_i[2*s]);
+      metric1          = pm_in[{s[2:0], 1'b1}] + pm_t'(bm_i[2*s+1]);
+      diff             = metric1 - metric0;
+      dec_next[s]      = diff[PmWidth-1];
+      pm_next[s]       = dec_next[s] ? metric1 : metric0;
+      distance_next[s] = dec_next[s] ? -diff : diff;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pm_o    <= pm_next;
-    dec_o   <= dec_next;
-    delta_o <= delta_next;
+    pm_o       <= pm_next;
+    dec_o      <= dec_next;
+    distance_q <= distance_next;
+  end
+
+  // ===========================================================================
+  // Reliability
+  // ===========================================================================
+
+  // Shift and clamp the registered distance on its way to the delay RAM, to
+  // keep them out of the metric loop.
+  always_comb begin
+    for (int unsigned s = 0; s < States; s++) begin
+      pm_t shifted;
+      shifted    = distance_q[s] >> rel_shift_i;
+      delta_o[s] = (shifted > pm_t'(RelMax)) ? rel_t'(RelMax) : rel_t'(shifted);
+    end
   end
 
   // ===========================================================================
@@ -64,12 +74,15 @@ module rfl_sova_acs
   // Unwrapped shadow of the path metrics, restarted with the hardware
   localparam longint SpreadLimit = longint'(2 ** (PmWidth - 1)) - longint'(BmMax);
 
-  longint shadow_q       [States];
-  longint shadow_in      [States];
-  longint shadow_next    [States];
+  longint shadow_q            [States];
+  longint shadow_in           [States];
+  longint shadow_next         [States];
   logic   shadow_valid_q;
+  longint distance_shadow_q   [States];
+  longint distance_shadow_next[States];
   logic   dec_matches;
   logic   pm_matches;
+  logic   distance_matches;
   longint spread;
 
   always_comb begin
@@ -83,11 +96,18 @@ module rfl_sova_acs
     for (int unsigned s = 0; s < States; s++) begin
       longint metric0;
       longint metric1;
-      metric0        = shadow_in[{s[2:0], 1'b0}] + longint'(bm_i[2*s]);
-      metric1        = shadow_in[{s[2:0], 1'b1}] + longint'(bm_i[2*s+1]);
-      shadow_next[s] = dec_next[s] ? metric1 : metric0;
+      metric0                 = shadow_in[{s[2:0], 1'b0}] + longint'(bm_i[2*s]);
+      metric1                 = shadow_in[{s[2:0], 1'b1}] + longint'(bm_i[2*s+1]);
+      shadow_next[s]          = dec_next[s] ? metric1 : metric0;
+      distance_shadow_next[s] = (metric1 < metric0) ? metric0 - metric1 : metric1 - metric0;
       if (dec_next[s] != (metric1 < metric0)) begin
         dec_matches = 1'b0;
+      end
+    end
+    distance_matches = 1'b1;
+    for (int unsigned s = 0; s < States; s++) begin
+      if (longint'(distance_q[s]) != distance_shadow_q[s]) begin
+        distance_matches = 1'b0;
       end
     end
     low  = shadow_q[0];
@@ -111,7 +131,8 @@ module rfl_sova_acs
   end
 
   always_ff @(posedge clk_i) begin
-    shadow_q <= shadow_next;
+    shadow_q          <= shadow_next;
+    distance_shadow_q <= distance_shadow_next;
   end
 
   a_pm_spread :
@@ -121,6 +142,10 @@ module rfl_sova_acs
   a_pm_shadow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_valid_q |-> pm_matches)
   else $error("path metrics differ from the unwrapped shadow");
+
+  a_distance_shadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_valid_q |-> distance_matches)
+  else $error("metric distance differs from the unwrapped difference");
 
   a_dec_shadow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,6 +18,7 @@ module rfl_sova_engine
     input  multiples_t      [   PdnpClasses-1:0]      multiples_i,
     input  logic            [      Branches-1:0][7:0] branch_m_i,
     input  logic            [    ScaleWidth-1:0]      llr_scale_i,
+    input  rel_shift_t                                rel_shift_i,
     // Dispatcher
     input  logic                                      start_i,
     input  logic            [ RingAddrWidth-1:0]      start_fetch_i,
@@ -222,13 +223,14 @@ module rfl_sova_engine
   );
 
   rfl_sova_acs u_acs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .init_i (step_q == StepWidth'(AcsDelay)),
-      .bm_i   (bm),
-      .pm_o   (pm),
-      .dec_o  (dec),
-      .delta_o(delta)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_i     (step_q == StepWidth'(AcsDelay)),
+      .rel_shift_i(rel_shift_i),
+      .bm_i       (bm),
+      .pm_o       (pm),
+      .dec_o      (dec),
+      .delta_o    (delta)
   );
 
   rfl_sova_surv #(

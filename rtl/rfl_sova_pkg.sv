@@ -14,7 +14,8 @@ package rfl_sova_pkg;
   localparam int unsigned StateWidth = 4;
   localparam int unsigned PmWidth = 12;
   localparam int unsigned BmWidth = 8;
-  localparam int unsigned RelWidth = 5;
+  localparam int unsigned RelWidth = 7;
+  localparam int unsigned RelShiftWidth = 3;
   localparam int unsigned MultipleWidth = 9;
   localparam int unsigned ZWidth = 9;
   localparam int unsigned QWidth = 6;
@@ -35,6 +36,7 @@ package rfl_sova_pkg;
   typedef logic [BmWidth-1:0] bm_t;
   typedef logic [PmWidth-1:0] pm_t;
   typedef logic [RelWidth-1:0] rel_t;
+  typedef logic [RelShiftWidth-1:0] rel_shift_t;
   typedef logic [LlrWidth-1:0] llr_t;
 
   // ===========================================================================

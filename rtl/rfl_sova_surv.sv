@@ -164,8 +164,9 @@ module rfl_sova_surv
   logic [ScaledWidth-3:0] magnitude;
   llr_t                   llr_magnitude;
 
-  // LLR_SCALE is unsigned 2.2
-  assign scaled    = ScaledWidth'(llr_scale_i) * ScaledWidth'(rel_q[Update-1]);
+  // LLR_SCALE is unsigned 2.2, and the product is rounded half up. The
+  // rounding constant rides in the multiplier's adder tree.
+  assign scaled    = ScaledWidth'(llr_scale_i) * ScaledWidth'(rel_q[Update-1]) + ScaledWidth'(2);
   assign magnitude = (ScaledWidth - 2)'(scaled >> 2);
 
   always_comb begin

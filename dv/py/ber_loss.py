@@ -134,9 +134,13 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
-def tables_of(regs, llr_scale):
-    """SOVA tables from the register writes of a case."""
-    tables = sova_model.Tables(llr_scale=llr_scale)
+def tables_of(regs):
+    """SOVA tables from the register writes of a case, LLR_SCALE and REL_SHIFT at reset
+    unless written."""
+    tables = sova_model.Tables()
+    if 0x0C8 in regs:
+        tables.llr_scale = regs[0x0C8] & 0xF
+        tables.rel_shift = (regs[0x0C8] >> 8) & 7
     for c in range(8):
         pred = regs[0x200 + 4 * c]
         weight = regs[0x220 + 4 * c]
@@ -213,6 +217,7 @@ class Case:
     llr_wrong: np.ndarray  # decision wrong
     model_match: int       # LLRs where the SOVA model on the RTL's y agrees
     model_checked: int
+    model_differ: list     # data bits where it does not, or gives no LLR
     delta: np.ndarray      # uncapped reliability of the first UNCAPPED_BITS bits
     power: np.ndarray      # mean squared error of y on the target levels, per row but the last
 
@@ -349,57 +354,42 @@ def measure(case_dir):
 
     # LLRs: the dump, and the SOVA model on the recorded equalizer output
     llrs = np.concatenate(read_llrs(os.path.join(case_dir, "case.dump")))
-    tables = tables_of(read_regs(os.path.join(case_dir, "case.regs")), 4)
+    tables = tables_of(read_regs(os.path.join(case_dir, "case.regs")))
     model_llr, phase = sova_llrs(record.y, tables, offset + delay + start, llrs)
-    valid = model_llr != 0
-    match = int(np.sum(model_llr[valid] == llrs[valid]))
+    differ = np.flatnonzero(model_llr != llrs)
     delta = uncapped(record.y, tables, offset + delay + start, phase, min(UNCAPPED_BITS, len(data)))
     return Case(name, scn.snr_db, [len(s) for s in rtl], errors, notes, np.abs(llrs), flat,
-                match, int(valid.sum()), delta, np.array(power))
+                len(llrs) - len(differ), len(llrs), differ.tolist(), delta, np.array(power))
 
 
 def uncapped(y, tables, first, phase, count):
-    """Reliability of the SOVA model with the 5-bit cap on the metric difference lifted."""
-    saved = sova_model.DELTA_MAX, sova_model.LLR_MAX
-    sova_model.DELTA_MAX = sova_model.LLR_MAX = 1 << 20
+    """Metric difference of the SOVA model, neither shifted nor clamped."""
+    saved = sova_model.REL_MAX, sova_model.LLR_MAX
+    sova_model.REL_MAX = sova_model.LLR_MAX = 1 << 20
+    plain = sova_model.Tables(p1=tables.p1, p2=tables.p2, wshift=tables.wshift, wadd=tables.wadd,
+                              bias=tables.bias, m=tables.m, llr_scale=4, rel_shift=0)
     try:
         lead = 2 * sova_model.BLOCK + phase
-        return np.abs(sova_run(y, tables, first - lead, lead + count)[lead:])
+        return np.abs(sova_run(y, plain, first - lead, lead + count)[lead:])
     finally:
-        sova_model.DELTA_MAX, sova_model.LLR_MAX = saved
+        sova_model.REL_MAX, sova_model.LLR_MAX = saved
 
 
 def sova_run(y, tables, base, count):
     """Windowed SOVA model LLRs of y[base:base + count], blocks from base, in pieces."""
-    llr = np.zeros(count, dtype=np.int64)
-    piece = CHUNK_BLOCKS * sova_model.BLOCK
-    extra = sova_model.window_length(DEPTH)
-    for lo in range(0, count, piece):
-        segment = y[base + lo:base + lo + piece + extra].astype(np.int64)
-        part, _, _ = sova_model.sova_windowed(segment, tables, DEPTH)
-        reach = min(piece, count - lo)
-        llr[lo:lo + reach] = part[:reach]
-    return llr
+    return sova_model.sova_pieces(np.asarray(y, dtype=np.int64), tables, DEPTH, base, count,
+                                  CHUNK_BLOCKS)
 
 
 def sova_llrs(y, tables, first, rtl):
     """Model LLRs of the data bits from y[first] on, in the design's block phase.
 
-    The design's blocks start at its first equalizer word, which the record
-    does not mark, so the phase is the one whose LLRs fit a stretch of the
-    RTL's best.
+    The record holds every word the detector took since reset, so the design's
+    block k starts at y[k B]. Fitting the phase to the RTL's LLRs does not
+    work, because the windows change an LLR only now and then.
     """
-    lead = 2 * sova_model.BLOCK
-    stretch = 16 * sova_model.BLOCK
-    best = None
-    for phase in range(sova_model.BLOCK):
-        base = first - lead - phase
-        llr = sova_run(y, tables, base, lead + phase + stretch)[lead + phase:]
-        score = int(np.sum(llr == rtl[:stretch]))
-        if best is None or score > best[0]:
-            best = (score, phase)
-    base = first - lead - best[1]
-    return sova_run(y, tables, base, lead + best[1] + len(rtl))[lead + best[1]:], best[1]
+    phase = first % sova_model.BLOCK
+    return sova_run(y, tables, first - phase, phase + len(rtl))[phase:], phase
 
 
 # =============================================================================
@@ -559,7 +549,7 @@ def print_power(cases):
 
 def print_llrs(cases):
     print()
-    print("RTL LLR magnitudes at LLR_SCALE 4 (case.dump), error rate of each magnitude and")
+    print("RTL LLR magnitudes (case.dump), error rate of each magnitude and")
     print("the log-likelihood ratio it stands for, ln((right + 1/2) / (wrong + 1/2))")
     for title, group in (("all cases", cases),
                          ("24.0 dB", [c for c in cases if c.snr_db == 24.0])):
@@ -602,8 +592,8 @@ def print_llrs(cases):
         print(f"below 31: {products / squares:.3f} nats per LSB on a line through the origin, "
               f"so 31 stands for {31 * products / squares:.2f} nats. Measured at 31: {clamp:.2f} nats")
     print()
-    print(f"Metric difference of the SOVA model with its 5-bit cap lifted (first {UNCAPPED_BITS} "
-          f"bits of every case)")
+    print(f"Metric difference of the SOVA model, neither shifted nor clamped (first "
+          f"{UNCAPPED_BITS} bits of every case)")
     delta = np.concatenate([c.delta for c in cases])
     wrong = np.concatenate([c.llr_wrong[:len(c.delta)] for c in cases])
     print(f"{'delta':>9s} {'bits':>9s} {'share %':>8s} {'errors':>7s} {'nats':>6s} {'per unit':>8s}")
@@ -622,6 +612,10 @@ def print_llrs(cases):
     checked = sum(c.model_checked for c in cases)
     matched = sum(c.model_match for c in cases)
     print(f"SOVA model on the recorded equalizer output: {matched} of {checked} LLRs equal the RTL's")
+    for c in cases:
+        if c.model_differ:
+            shown = " ".join(str(bit) for bit in c.model_differ[:8])
+            print(f"{'':10s} {c.name}: {len(c.model_differ)} differ, data bits {shown}")
 
 
 def main(argv):
@@ -667,6 +661,10 @@ def main(argv):
     print_llrs(cases)
 
     print()
+    differ = sum(len(c.model_differ) for c in cases)
+    checked = sum(c.model_checked for c in cases)
+    print(f"{'FAIL' if differ else 'pass'}  ber-loss: {differ} of {checked} RTL LLRs differ from "
+          f"the SOVA model")
     model, rtl = snrs[0][0], snrs[0][-1]
     if model is None or rtl is None:
         print("FAIL  ber-loss: a curve does not cross 1e-3")
@@ -676,7 +674,7 @@ def main(argv):
     print(f"{'pass' if passed else 'FAIL'}  ber-loss: BER {BER_POINT:g} at {rtl:.2f} dB (RTL) and "
           f"{model:.2f} dB (model), RTL {rtl - model:+.2f} dB, 90 % interval {span_text(bounds)} dB, "
           f"limit {MARGIN_DB} dB")
-    return 0 if passed else 1
+    return 0 if passed and not differ else 1
 
 
 if __name__ == "__main__":

@@ -23,10 +23,12 @@ STATES       = 16
 BRANCHES     = 32
 CLASSES      = 8
 PM_MODULUS   = 4096
-DELTA_MAX    = 31
+REL_MAX      = 127
 Q_MAX        = 63
 BM_MAX       = 255
 LLR_MAX      = 31
+LLR_SCALE    = 5               # reset LLR_SCALE, 1.25 in 2.2
+REL_SHIFT    = 5               # reset REL_SHIFT
 SPREAD_LIMIT = 2048 - 255      # modulo and unwrapped metrics agree below this
 
 
@@ -44,7 +46,8 @@ class Tables:
     wadd: np.ndarray = field(default_factory=lambda: np.zeros(CLASSES, dtype=np.int64))
     bias: np.ndarray = field(default_factory=lambda: np.zeros(CLASSES, dtype=np.int64))
     m: np.ndarray = field(default_factory=lambda: np.zeros(BRANCHES, dtype=np.int64))
-    llr_scale: int = 4
+    llr_scale: int = LLR_SCALE
+    rel_shift: int = REL_SHIFT
 
     def check(self):
         ranges = (("p1", self.p1, -128, 127), ("p2", self.p2, -128, 127),
@@ -56,6 +59,8 @@ class Tables:
                 raise ValueError(f"{name} outside {low} to {high}")
         if not 0 <= self.llr_scale <= 15:
             raise ValueError("LLR_SCALE outside 0 to 15")
+        if not 0 <= self.rel_shift <= 7:
+            raise ValueError("REL_SHIFT outside 0 to 7")
 
 
 def target_branch_levels(target, p1=None, p2=None):
@@ -74,7 +79,8 @@ def target_branch_levels(target, p1=None, p2=None):
 
 
 def reset_tables():
-    """Register reset values: zero predictors, WSHIFT 2, the target (8, 16, 8)."""
+    """Register reset values: zero predictors, WSHIFT 2, the target (8, 16, 8), LLR_SCALE and
+    REL_SHIFT at reset."""
     return Tables(m=target_branch_levels((8, 16, 8)))
 
 
@@ -103,8 +109,15 @@ def branch_metrics(y, y1, y2, tables):
     return np.minimum(weighted, BM_MAX)
 
 
+def reliability(difference, rel_shift):
+    """rel = min(|M1 - M0| >> REL_SHIFT, RelMax)."""
+    return np.minimum(np.abs(np.asarray(difference, dtype=np.int64)) >> int(rel_shift), REL_MAX)
+
+
 def llr_values(rel, eta, llr_scale):
-    magnitude = np.clip((int(llr_scale) * np.asarray(rel, dtype=np.int64)) >> 2, 1, LLR_MAX)
+    """max(1, min(31, round(LLR_SCALE * rel))), LLR_SCALE in 2.2, half rounded up."""
+    scaled = int(llr_scale) * np.asarray(rel, dtype=np.int64)
+    magnitude = np.clip((scaled + 2) >> 2, 1, LLR_MAX)
     return np.where(np.asarray(eta) != 0, -magnitude, magnitude)
 
 
@@ -115,7 +128,7 @@ def llr_values(rel, eta, llr_scale):
 _P0 = 2 * (np.arange(STATES) % 8)
 
 
-def _detect_windows(metrics, depth, first_out, count_out):
+def _detect_windows(metrics, depth, first_out, count_out, rel_shift=0):
     """Run every row of metrics (rows, steps, 32) from zero path metrics.
 
     Returns rel and eta of window offsets first_out .. first_out + count_out - 1,
@@ -147,7 +160,7 @@ def _detect_windows(metrics, depth, first_out, count_out):
         metric1 = pm[:, _P0 + 1] + metrics[:, i, 1::2]
         dec = (metric1 < metric0).astype(np.int64)
         pm = np.minimum(metric0, metric1)
-        delta = np.minimum(np.abs(metric1 - metric0), DELTA_MAX)
+        delta = reliability(metric1 - metric0, rel_shift)
         decisions[i] = dec
         deltas[i] = delta
         spread = max(spread, int((pm.max(axis=1) - pm.min(axis=1)).max()))
@@ -206,20 +219,46 @@ def window_length(depth):
     return WARMUP + BLOCK + depth + depth // 2
 
 
-def sova_windowed(y, tables, depth):
-    """LLRs of every block whose window lies inside y, the bits covered and the PM spread."""
+def windowed_reliability(y, tables, depth):
+    """rel and eta of every block whose window lies inside y, the bits covered and the spread."""
     tables.check()
     steps = window_length(depth)
     blocks = (len(y) - steps + WARMUP) // BLOCK + 1 if len(y) >= steps - WARMUP else 0
-    llr = np.zeros(len(y), dtype=np.int64)
     if blocks <= 0:
-        return llr, 0, 0
+        return np.zeros(0, dtype=np.int64), np.zeros(0, dtype=np.int64), 0, 0
     samples = np.stack([_history(y, k * BLOCK - WARMUP, steps) for k in range(blocks)])
-    rel, eta, spread = _detect_windows(_metrics_of(samples, tables), depth, WARMUP, BLOCK)
+    rel, eta, spread = _detect_windows(_metrics_of(samples, tables), depth, WARMUP, BLOCK,
+                                       tables.rel_shift)
     if spread >= SPREAD_LIMIT:
         raise ValueError(f"path-metric spread {spread} breaks the 12-bit invariant")
-    llr[:blocks * BLOCK] = llr_values(rel, eta, tables.llr_scale).reshape(-1)
-    return llr, blocks * BLOCK, spread
+    return rel.reshape(-1), eta.reshape(-1), blocks * BLOCK, spread
+
+
+def sova_windowed(y, tables, depth):
+    """LLRs of every block whose window lies inside y, the bits covered and the PM spread."""
+    rel, eta, covered, spread = windowed_reliability(y, tables, depth)
+    llr = np.zeros(len(y), dtype=np.int64)
+    llr[:covered] = llr_values(rel, eta, tables.llr_scale)
+    return llr, covered, spread
+
+
+def sova_pieces(y, tables, depth, base, count, piece_blocks):
+    """LLRs of y[base:base + count] with blocks from base, run piece by piece.
+
+    Each piece is run with the block ahead of it, whose LLRs are dropped, so
+    that its first window gets the same warm-up samples and predictor history
+    as in the stream. Samples before x = 0 are 0 as in the design.
+    """
+    llr = np.zeros(count, dtype=np.int64)
+    piece = piece_blocks * BLOCK
+    extra = window_length(depth)
+    for lo in range(0, count, piece):
+        first = base + lo - BLOCK
+        segment = _history(y, first, BLOCK + piece + extra)[2:]
+        part, covered, _ = sova_windowed(segment, tables, depth)
+        reach = min(piece, count - lo, max(covered - BLOCK, 0))
+        llr[lo:lo + reach] = part[BLOCK:BLOCK + reach]
+    return llr
 
 
 def sova_continuous(streams, depth):
@@ -236,7 +275,10 @@ def sova_continuous(streams, depth):
                            -WARMUP, longest + WARMUP)
         metrics.append(_metrics_of(samples, tables))
     count = max(longest - depth - update, 0)
-    rel, eta, _ = _detect_windows(np.stack(metrics), depth, WARMUP, count)
+    shifts = {tables.rel_shift for _, tables in streams}
+    if len(shifts) != 1:
+        raise ValueError("the streams of one batch must share REL_SHIFT")
+    rel, eta, _ = _detect_windows(np.stack(metrics), depth, WARMUP, count, shifts.pop())
     result = []
     for row, (y, tables) in enumerate(streams):
         llr = np.zeros(len(y), dtype=np.int64)
@@ -280,7 +322,7 @@ def sova_block_literal(y, tables, depth, k):
             e = (metric1 - metric0) % PM_MODULUS
             dec[state] = 1 if e >= PM_MODULUS // 2 else 0
             new_pm[state] = metric1 if dec[state] else metric0
-            delta[state] = min(DELTA_MAX, PM_MODULUS - e if dec[state] else e)
+            delta[state] = min(REL_MAX, (PM_MODULUS - e if dec[state] else e) >> tables.rel_shift)
             new_survivor[state] = (((survivor[p0 + dec[state]] << 1) | dec[state])
                                    % (1 << (depth - 2)))
         pm, survivor = new_pm, new_survivor

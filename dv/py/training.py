@@ -23,14 +23,11 @@ K (z - m)^2 / sigma_c^2 + K ln sigma_c^2 is mapped onto the shift-add weight
 and the bias. Each weight is rounded in the log domain, and the bias uses the
 variance that the rounded weight stands for, relative to the smallest.
 
-The shift-add weights are spaced by factors of 1.5 and 4/3, which is coarse
-beside the spread of the class variances (about 1.3 at the BER operating
-point). K is therefore searched over one octave, from 0.75 times the smallest
-variance (at most 8) up to twice that, for the value whose rounded weights
-are nearest to K / sigma_c^2, the squared log error weighted by the class
-counts. Ratios between classes then survive the rounding. K stays below 1.5
-times the smallest variance and below 16, so a branch on the true path
-saturates at 255 only beyond about four sigma.
+K is fixed at 10, so the metric holds 2K = 20 units per nat and the SOVA's
+reliabilities have a known scale. A branch on the true path then stays below
+255 out to about five sigma. Weights above 1.5 cannot be programmed, so a
+class with a variance below K / 1.5 (6.7 LSB^2) gets weight 1.5 and fewer
+units per nat than the format states.
 """
 
 import math
@@ -44,8 +41,7 @@ TRAIN_BITS     = 40000
 GAIN_MAX       = 4095
 MU_PRE         = 4
 MU_DD          = 4
-K_MAX          = 16.0
-K_STEPS        = 64
+METRIC_SCALE   = 10.0    # K, half the metric units per nat
 VARIANCE_FLOOR = 0.25
 
 FIR_TAP     = 0x100
@@ -151,20 +147,6 @@ def weight_fields(weight):
     return best[1:]
 
 
-def metric_scale(variance, counts):
-    """K of the octave search whose rounded weights fit K / sigma_c^2 best."""
-    low = min(0.75 * variance.min(), K_MAX / 2)
-    best = None
-    for scale in low * 2.0 ** (np.arange(K_STEPS) / K_STEPS):
-        error = 0.0
-        for value, count in zip(variance, counts):
-            rounded = weight_fields(scale / value)[2]
-            error += count * math.log(rounded * value / scale) ** 2
-        if best is None or error < best[0]:
-            best = (error, scale)
-    return best[1]
-
-
 def branch_constants(target, p1, p2):
     """M_t for the 32 branches t = {b_k .. b_k-4}, b_k the MSB."""
     table = np.zeros(32, dtype=np.int64)
@@ -231,14 +213,12 @@ def train_pdnp(y, a, target):
     d = branch_error(y, a, target, p1, p2, table)
     c = pattern_index(a, 3)
     variance = np.zeros(8)
-    counts = np.zeros(8)
     for cls in range(8):
         k = np.nonzero(c == cls)[0]
         k = k[k >= 4]
         variance[cls] = max(np.mean(d[k].astype(np.float64) ** 2), VARIANCE_FLOOR)
-        counts[cls] = len(k)
 
-    scale = metric_scale(variance, counts)
+    scale = METRIC_SCALE
     fields = [weight_fields(scale / v) for v in variance]
     stands_for = np.array([scale / value for _, _, value in fields])
     bias = np.clip(round_half_up(scale * np.log(stands_for / stands_for.min())), 0, 255)

@@ -27,19 +27,23 @@ BUBBLE_SCALE    = 6
 BER_LOW         = 5e-5
 BER_HIGH        = 1e-2
 MISMATCH_SHOWN  = 10
+PIECE_BLOCKS    = 4         # blocks per piece of the model run in pieces
+SMALL_NOISE     = 10.0      # LSB, small_delta stream
+SMALL_SHARE_MIN = 0.2       # final reliabilities of 0 the small_delta stream must reach
 
 # Proposed block-boundary tolerance at the operating point
 EDGE_DIFFER_MAX = 1e-3
 
 
 class Stream:
-    def __init__(self, name, y, tables, bits=None, bubbles=False, boundary=False):
+    def __init__(self, name, y, tables, bits=None, bubbles=False, boundary=False, small=False):
         self.name = name
         self.y = np.asarray(y, dtype=np.int64)
         self.tables = tables
         self.bits = bits
         self.bubbles = bubbles
         self.boundary = boundary
+        self.small = small
 
 
 # =============================================================================
@@ -57,7 +61,7 @@ def random_tables(rng):
     return model.Tables(p1=rng.integers(-128, 128, 8), p2=rng.integers(-128, 128, 8),
                         wshift=rng.integers(0, 8, 8), wadd=rng.integers(0, 2, 8),
                         bias=rng.integers(0, 256, 8), m=rng.integers(-128, 128, 32),
-                        llr_scale=int(rng.integers(0, 16)))
+                        llr_scale=int(rng.integers(0, 16)), rel_shift=int(rng.integers(0, 8)))
 
 
 def near_tables(rng):
@@ -66,12 +70,20 @@ def near_tables(rng):
     m = model.target_branch_levels(TARGET, p1, p2) + rng.integers(-4, 5, 32)
     return model.Tables(p1=p1, p2=p2, wshift=rng.integers(0, 5, 8), wadd=rng.integers(0, 2, 8),
                         bias=rng.integers(0, 41, 8), m=np.clip(m, -128, 127),
-                        llr_scale=int(rng.integers(0, 16)))
+                        llr_scale=int(rng.integers(0, 16)), rel_shift=int(rng.integers(0, 8)))
 
 
 def tie_tables(rng):
     return model.Tables(wshift=rng.integers(6, 8, 8), wadd=rng.integers(0, 2, 8),
-                        m=model.target_branch_levels(TARGET), llr_scale=int(rng.integers(1, 16)))
+                        m=model.target_branch_levels(TARGET), llr_scale=int(rng.integers(1, 16)),
+                        rel_shift=int(rng.integers(0, 8)))
+
+
+def small_delta_tables(rng):
+    """Fine weights on the target, so that most metric differences stay below 2^REL_SHIFT."""
+    return model.Tables(wshift=rng.integers(3, 6, 8), wadd=rng.integers(0, 2, 8),
+                        bias=rng.integers(0, 4, 8), m=model.target_branch_levels(TARGET),
+                        llr_scale=int(rng.integers(1, 16)), rel_shift=int(rng.integers(5, 8)))
 
 
 def tie_y(bits, rng):
@@ -86,7 +98,7 @@ def tie_y(bits, rng):
     return y
 
 
-def trained_tables(training, llr_scale=4):
+def trained_tables(training, llr_scale=model.LLR_SCALE):
     pdnp = training.pdnp
     return model.Tables(p1=pdnp["p1"], p2=pdnp["p2"], wshift=pdnp["wshift"], wadd=pdnp["wadd"],
                         bias=pdnp["bias"], m=pdnp["m"], llr_scale=llr_scale)
@@ -108,6 +120,7 @@ def build_streams(count, seed, channel):
     bits = rng.integers(0, 2, count)
     (y_first, bits_first), (y_second, bits_second), training = channel
     near = np.clip(noiseless_y(bits) + np.rint(rng.normal(0.0, 6.0, count)), -128, 127)
+    weak = np.clip(noiseless_y(bits) + np.rint(rng.normal(0.0, SMALL_NOISE, count)), -128, 127)
     return [
         Stream("clean_reset", noiseless_y(bits), model.reset_tables(), bits=bits),
         Stream("noisy_reset", y_first, model.reset_tables(), bits=bits_first, boundary=True),
@@ -116,6 +129,7 @@ def build_streams(count, seed, channel):
         Stream("random", rng.integers(-128, 128, count), random_tables(rng)),
         Stream("near", near, near_tables(rng)),
         Stream("ties", tie_y(bits[::-1], rng), tie_tables(rng)),
+        Stream("small_delta", weak, small_delta_tables(rng), small=True),
         Stream("bubbles", y_second[count:], trained_tables(training, BUBBLE_SCALE),
                bits=bits_second[count:], bubbles=True, boundary=True),
     ]
@@ -128,7 +142,7 @@ def build_streams(count, seed, channel):
 def write_stream(folder, stream, lanes, rng):
     tables = stream.tables
     with open(os.path.join(folder, stream.name + ".cfg"), "w") as handle:
-        handle.write(f"{tables.llr_scale}\n")
+        handle.write(f"{tables.llr_scale} {tables.rel_shift}\n")
         for c in range(model.CLASSES):
             handle.write(f"{tables.p1[c]} {tables.p2[c]} {tables.wshift[c]} "
                          f"{tables.wadd[c]} {tables.bias[c]}\n")
@@ -148,7 +162,8 @@ def write_stream(folder, stream, lanes, rng):
         handle.write("\n".join(lines) + "\n")
 
     with open(os.path.join(folder, stream.name + ".info"), "w") as handle:
-        handle.write(f"bubbles {int(stream.bubbles)}\nboundary {int(stream.boundary)}\n")
+        handle.write(f"bubbles {int(stream.bubbles)}\nboundary {int(stream.boundary)}\n"
+                     f"small {int(stream.small)}\n")
         if stream.bits is not None:
             handle.write("bits " + "".join(str(int(b)) for b in stream.bits) + "\n")
 
@@ -193,12 +208,13 @@ def hex_or_none(text):
 def read_cfg(path):
     with open(path) as handle:
         values = [int(v) for v in handle.read().split()]
-    if len(values) != 1 + 5 * model.CLASSES + model.BRANCHES:
+    if len(values) != 2 + 5 * model.CLASSES + model.BRANCHES:
         raise ValueError(f"{path}: {len(values)} values")
-    classes = np.array(values[1:1 + 5 * model.CLASSES]).reshape(model.CLASSES, 5)
+    classes = np.array(values[2:2 + 5 * model.CLASSES]).reshape(model.CLASSES, 5)
     return model.Tables(p1=classes[:, 0], p2=classes[:, 1], wshift=classes[:, 2],
                         wadd=classes[:, 3], bias=classes[:, 4],
-                        m=np.array(values[1 + 5 * model.CLASSES:]), llr_scale=values[0])
+                        m=np.array(values[2 + 5 * model.CLASSES:]), llr_scale=values[0],
+                        rel_shift=values[1])
 
 
 def read_stim(path, lanes):
@@ -309,8 +325,21 @@ def check_llrs(tag, name, seed, y, side_in, log, tables, lanes, depth, result):
                  f"{compared} LLRs compared, {len(mismatches)} differ, PM spread {spread}")
     for bit, want, got in mismatches[:MISMATCH_SHOWN]:
         print(f"      stream {name} seed {seed} bit {bit}: expected {want}, seen {got}")
+    # the model run in pieces, as the loss table runs it, against the same words
+    pieces = model.sova_pieces(y, tables, depth, 0, covered, PIECE_BLOCKS)
+    differ = np.flatnonzero(pieces[:min(compared, covered)] != seen[:min(compared, covered)])
+    result.check(f"{tag} model in pieces of {PIECE_BLOCKS} blocks", compared > 0 and len(differ) == 0,
+                 f"{len(differ)} LLRs differ, first at bits {differ[:4].tolist()}")
+
     result.check(f"{tag} sideband of each word", len(log.outputs) > 0 and side_errors == 0,
                  f"{side_errors} of {len(log.outputs)} words wrong")
+
+    if log.info.get("small") == "1":
+        rel, _, _, _ = model.windowed_reliability(y, tables, depth)
+        share = float(np.mean(rel == 0)) if len(rel) else 0.0
+        result.check(f"{tag} reliabilities below 2^REL_SHIFT", share >= SMALL_SHARE_MIN,
+                     f"{100 * share:.1f} % of rel at 0, REL_SHIFT {tables.rel_shift}, "
+                     f"LLR_SCALE {tables.llr_scale}")
 
     if "bits" in log.info and name.startswith("noisy"):
         bits = np.array([int(ch) for ch in log.info["bits"]])

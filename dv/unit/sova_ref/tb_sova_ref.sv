@@ -77,6 +77,7 @@ module tb_sova_ref
   function automatic void read_cfg();
     logic [$bits(rfl_run_cfg_t)-1:0] noise;
     int                              scale;
+    int                              shift;
     int                              p1;
     int                              p2;
     int                              wshift;
@@ -86,8 +87,10 @@ module tb_sova_ref
     for (int unsigned n = 0; n < $bits(rfl_run_cfg_t); n++) noise[n] = 1'($urandom);
     cfg = rfl_run_cfg_t'(noise);
 
-    if ($fscanf(cfg_fd, " %d", scale) != 1) $fatal(1, "LLR_SCALE missing in %s", cfg_path);
+    if ($fscanf(cfg_fd, " %d %d", scale, shift) != 2)
+      $fatal(1, "LLR_SCALE or REL_SHIFT missing in %s", cfg_path);
     cfg.llr_scale = 4'(scale);
+    cfg.rel_shift = 3'(shift);
     for (int c = 0; c < PdnpClasses; c++) begin
       if ($fscanf(cfg_fd, " %d %d %d %d %d", p1, p2, wshift, wadd, bias) != 5)
         $fatal(1, "PDNP class %0d missing in %s", c, cfg_path);

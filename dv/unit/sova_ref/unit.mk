@@ -14,6 +14,9 @@
 #   random          uniform 8-bit y, random tables and LLR_SCALE
 #   near            target levels with noise, random tables near the target
 #   ties            runs of y = 0 with coarse weights, so path metrics tie
+#   small_delta     target levels with noise of 10 LSB and fine weights, so at
+#                   least 20 % of the reliabilities are 0 (metric differences
+#                   below 2^REL_SHIFT), random REL_SHIFT 5 to 7 and LLR_SCALE
 #   bubbles         noisy_trained data with 5 % input bubbles, LLR_SCALE 6
 #
 # Every LLR and sideband must match the model, and a stream fails if fewer
@@ -22,6 +25,9 @@
 # within W + B/P + 16. With bubbles, word n must leave two clocks after input
 # word n + L_r + 1. The model BER of each noisy stream must lie between 5e-5
 # and 1e-2.
+#
+# Tables are random in LLR_SCALE and REL_SHIFT wherever they are random, and
+# the channel streams run at the reset LLR_SCALE and REL_SHIFT.
 #
 # The noisy streams also compare whole blocks with a continuous SOVA of the
 # same D and U. The tolerance is a proposal: at most 0.1 % of the LLRs in the
@@ -87,3 +93,14 @@ $(call sova_ref_bin,$(1)): $(SOVA_REF_SOURCES)
 endef
 $(foreach b,$(SOVA_REF_BUILDS),$(eval $(call SOVA_REF_BUILD_RULE,$(b))))
 $(foreach b,$(SOVA_REF_BUILDS),$(eval unit-sova-ref-$(b): $(call sova_ref_bin,$(b))))
+
+# LLR magnitudes of the model at the reset LLR_SCALE and REL_SHIFT, 23.6 dB,
+# 2,000,000 bits: at most 20 % at 31, and every magnitude with at least 20
+# expected errors within a factor of 2 of them
+SOVA_LLR_PY := $(SOVA_REF_ROOT)/dv/unit/sova_ref/sova_llr.py
+
+TESTS += unit-sova-llr
+
+.PHONY: unit-sova-llr
+unit-sova-llr:
+	python3 $(SOVA_LLR_PY) --seed $(SOVA_REF_SEED)
