@@ -235,7 +235,7 @@ package rfl_reg_pkg;
   localparam logic [ApbDataWidth-1:0] TaMaxReset        = 32'h0000_0400;
   localparam logic [ApbDataWidth-1:0] LmsMuReset        = 32'h0000_000C;
   localparam logic [ApbDataWidth-1:0] TargetReset       = 32'h0008_1008;
-  localparam logic [ApbDataWidth-1:0] LlrScaleReset     = 32'h0000_0004;
+  localparam logic [ApbDataWidth-1:0] LlrScaleReset     = 32'h0000_0505;
   localparam logic [ApbDataWidth-1:0] FirTapCursorReset = 32'h0000_0100;
   localparam logic [ApbDataWidth-1:0] PdnpPredReset     = 32'h0000_0000;
   localparam logic [ApbDataWidth-1:0] PdnpWeightReset   = 32'h0000_0002;

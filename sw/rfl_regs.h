@@ -277,7 +277,7 @@
 #define RFL_TA_MAX_RESET             0x00000400u
 #define RFL_LMS_MU_RESET             0x0000000Cu
 #define RFL_TARGET_RESET             0x00081008u
-#define RFL_LLR_SCALE_RESET          0x00000004u
+#define RFL_LLR_SCALE_RESET          0x00000505u
 #define RFL_TIM_NORM_RESET           0x00000000u
 #define RFL_TIM_SNR_THRESH_RESET     0x00000000u
 #define RFL_TIM_SNR_GAIN_RESET       0x00000000u

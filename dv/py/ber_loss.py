@@ -386,10 +386,11 @@ def sova_llrs(y, tables, first, rtl):
 
     The record holds every word the detector took since reset, so the design's
     block k starts at y[k B]. Fitting the phase to the RTL's LLRs does not
-    work, because the windows change an LLR only now and then.
+    work, because the window placement changes an LLR only now and then.
     """
-    phase = first % sova_model.BLOCK
-    return sova_run(y, tables, first - phase, phase + len(rtl))[phase:], phase
+    llr = sova_model.sova_from(np.asarray(y, dtype=np.int64), tables, DEPTH, first, len(rtl),
+                               CHUNK_BLOCKS)
+    return llr, first % sova_model.BLOCK
 
 
 # =============================================================================

@@ -261,6 +261,16 @@ def sova_pieces(y, tables, depth, base, count, piece_blocks):
     return llr
 
 
+def sova_from(y, tables, depth, first, count, piece_blocks):
+    """LLRs of bits first .. first + count - 1 in the design's block phase, in pieces.
+
+    y must hold every sample since the first valid word, so that block k
+    starts at y[k B].
+    """
+    phase = first % BLOCK
+    return sova_pieces(y, tables, depth, first - phase, phase + count, piece_blocks)[phase:]
+
+
 def sova_continuous(streams, depth):
     """One unwindowed recursion per (y, tables) from x = -A, run as one batch.
 

@@ -32,17 +32,23 @@ RATIO_MAX     = 2.0        # measured against expected errors, either way
 # =============================================================================
 
 def reset_fields(path):
-    """LLR_SCALE and REL_SHIFT of run_cfg_reset in the register package."""
+    """LLR_SCALE and REL_SHIFT of the LLR_SCALE reset constant in the register package."""
     with open(path) as handle:
         text = handle.read()
-    found = {}
-    for name in ("llr_scale", "rel_shift"):
-        match = re.search(rf"cfg\.{name}\s*=\s*\d*'[hdb]?([0-9a-fA-F]+)\s*;", text)
+
+    def number(pattern):
+        match = re.search(pattern, text)
         if not match:
-            raise ValueError(f"{path}: no reset value of {name}")
-        base = 16 if re.search(rf"cfg\.{name}\s*=\s*\d*'h", text) else 10
-        found[name] = int(match.group(1), base)
-    return found["llr_scale"], found["rel_shift"]
+            raise ValueError(f"{path}: no match for {pattern}")
+        return match.group(1)
+
+    reset = int(number(r"LlrScaleReset\s*=\s*32'h([0-9a-fA-F_]+)\s*;").replace("_", ""), 16)
+    fields = []
+    for name in ("Scale", "RelShift"):
+        low = int(number(rf"LlrScale{name}Lsb\s*=\s*(\d+)\s*;"))
+        width = int(number(rf"LlrScale{name}Width\s*=\s*(\d+)\s*;"))
+        fields.append((reset >> low) & ((1 << width) - 1))
+    return tuple(fields)
 
 
 def nats_per_lsb(llr_scale, rel_shift, metric_scale):

@@ -28,6 +28,7 @@ BER_LOW         = 5e-5
 BER_HIGH        = 1e-2
 MISMATCH_SHOWN  = 10
 PIECE_BLOCKS    = 4         # blocks per piece of the model run in pieces
+PIECE_FIRST     = 1000      # first bit of that run, inside block 7
 SMALL_NOISE     = 10.0      # LSB, small_delta stream
 SMALL_SHARE_MIN = 0.2       # final reliabilities of 0 the small_delta stream must reach
 
@@ -325,10 +326,11 @@ def check_llrs(tag, name, seed, y, side_in, log, tables, lanes, depth, result):
                  f"{compared} LLRs compared, {len(mismatches)} differ, PM spread {spread}")
     for bit, want, got in mismatches[:MISMATCH_SHOWN]:
         print(f"      stream {name} seed {seed} bit {bit}: expected {want}, seen {got}")
-    # the model run in pieces, as the loss table runs it, against the same words
-    pieces = model.sova_pieces(y, tables, depth, 0, covered, PIECE_BLOCKS)
-    differ = np.flatnonzero(pieces[:min(compared, covered)] != seen[:min(compared, covered)])
-    result.check(f"{tag} model in pieces of {PIECE_BLOCKS} blocks", compared > 0 and len(differ) == 0,
+    # the model as the loss table runs it: from a bit inside a block, in pieces
+    reach = min(compared, covered) - PIECE_FIRST
+    pieces = model.sova_from(y, tables, depth, PIECE_FIRST, max(reach, 0), PIECE_BLOCKS)
+    differ = PIECE_FIRST + np.flatnonzero(pieces != seen[PIECE_FIRST:PIECE_FIRST + len(pieces)])
+    result.check(f"{tag} model from bit {PIECE_FIRST} in pieces", reach > 0 and len(differ) == 0,
                  f"{len(differ)} LLRs differ, first at bits {differ[:4].tolist()}")
 
     result.check(f"{tag} sideband of each word", len(log.outputs) > 0 and side_errors == 0,
