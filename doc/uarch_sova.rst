@@ -554,23 +554,26 @@ the same bits as a long Viterbi detector on the same metrics.
 
 The shift-add weights are spaced by factors of 1.5 and 4/3, while the eight
 class variances at the operating point differ by a factor of about 1.3 in
-all. The training script therefore chooses the metric scale K within one
-octave so that the rounded weights keep the ratios between the classes. With
-the earlier fixed choice of 1.5 times the smallest variance, classes whose
+all. The figures of this section were taken when the training chose the
+metric scale K within one octave, so that the rounded weights kept the
+ratios between the classes. K is now fixed at 10 (section 3.10). At 23.6 dB,
+with the training record of the reference testbench, the search chose
+K = 9.72, and both give the same weights and biases. With
+an earlier choice of 1.5 times the smallest variance, classes whose
 variances differed by 10 % could get weights 1.5 apart, and the saturation
-at 255 cost another 0.017 dB, against none now. The hard-decision errors
-of both sets of tables on the same records (``make ber-detector``, 1,957,740
-bits per point) are given below, with the loss against the floating-point
-detector at each point.
+at 255 cost another 0.017 dB, against none with the search. The
+hard-decision errors of both sets of tables on the same records
+(``make ber-detector``, 1,957,740 bits per point) are given below, with the
+loss against the floating-point detector at each point.
 
-=======  ==============  ==============  ==============  ==========  ==========
-SNR      Floating point  Earlier tables  Present tables  Loss then   Loss now
-=======  ==============  ==============  ==============  ==========  ==========
-23.5 dB  2,400           2,625           2,586           0.079 dB    0.066 dB
-24.0 dB  1,276           1,512           1,427           0.134 dB    0.089 dB
-=======  ==============  ==============  ==============  ==========  ==========
+=======  ==============  ==============  ==============  ============  =============
+SNR      Floating point  Earlier tables  Searched K      Earlier loss  Searched loss
+=======  ==============  ==============  ==============  ============  =============
+23.5 dB  2,400           2,625           2,586           0.079 dB      0.066 dB
+24.0 dB  1,276           1,512           1,427           0.134 dB      0.089 dB
+=======  ==============  ==============  ==============  ============  =============
 
-Over the six points the loss of the design fell from 0.122 dB to 0.083 dB.
+Over the six points the search lowered the loss from 0.122 dB to 0.083 dB.
 When the equalizer taps are rounded to 2.8 and applied to the 8-bit frontend
 output, as the training script programs them, the loss is 0.112 dB. That
 share belongs to the frontend and the equalizer. The adaptation of the taps

@@ -247,14 +247,17 @@ def sova_pieces(y, tables, depth, base, count, piece_blocks):
 
     Each piece is run with the block ahead of it, whose LLRs are dropped, so
     that its first window gets the same warm-up samples and predictor history
-    as in the stream. Samples before x = 0 are 0 as in the design.
+    as in the stream. Samples before x = 0 are 0 as in the design. Bits whose
+    window runs past the end of y get no LLR (0).
     """
+    y = np.asarray(y, dtype=np.int64)
     llr = np.zeros(count, dtype=np.int64)
     piece = piece_blocks * BLOCK
     extra = window_length(depth)
     for lo in range(0, count, piece):
         first = base + lo - BLOCK
-        segment = _history(y, first, BLOCK + piece + extra)[2:]
+        stop = min(first + BLOCK + piece + extra, len(y))
+        segment = np.concatenate([np.zeros(max(-first, 0), dtype=np.int64), y[max(first, 0):stop]])
         part, covered, _ = sova_windowed(segment, tables, depth)
         reach = min(piece, count - lo, max(covered - BLOCK, 0))
         llr[lo:lo + reach] = part[BLOCK:BLOCK + reach]

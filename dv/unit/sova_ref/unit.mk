@@ -27,7 +27,9 @@
 # and 1e-2.
 #
 # Tables are random in LLR_SCALE and REL_SHIFT wherever they are random, and
-# the channel streams run at the reset LLR_SCALE and REL_SHIFT.
+# the channel streams run at the reset LLR_SCALE and REL_SHIFT. Every stream is
+# also held against the model run from bit 1000 on in pieces of four blocks,
+# in the design's block phase, the way the BER loss table runs it.
 #
 # The noisy streams also compare whole blocks with a continuous SOVA of the
 # same D and U. The tolerance is a proposal: at most 0.1 % of the LLRs in the
