@@ -496,8 +496,8 @@ P     D     W     N_E   T_W   Latency  Limit
 4     64    240   8     256   237      288
 ====  ====  ====  ====  ====  =======  =====
 
-The figures of this section and the slack of section 4.4 were taken before
-the reliability grew from 5 to 7 bits, which widens the delay RAM word from
+The cell counts below and the slack of section 4.4 were taken before the
+reliability grew from 5 to 7 bits, which widens the delay RAM word from
 96 to 128 bits (no more macros), adds a shifter and widens 16 registers from
 5 to 12 bits in every engine. Synthesis has not been run since. The default build
 synthesizes to about 255,000 ASAP7 cells with Yosys and
