@@ -539,43 +539,39 @@ floating-point detector on floating-point y            0          23.66 dB
 y rounded half up and saturated to 8 bits              0.027 dB   23.68 dB
 P1 and P2 rounded to signed 1.6                        0.025 dB   23.68 dB
 integer prediction and rounded BRANCH_M                0.053 dB   23.70 dB
-shift-add weights, unrounded bias                      0.079 dB   23.73 dB
-integer BIAS and shifted squares                       0.083 dB   23.73 dB
-q at 63 and BM at 255                                  0.083 dB   23.73 dB
-SOVA with D = 32 in windows of 2,048 bits              0.083 dB   23.73 dB
-SOVA with D = 32 in windows of B = 128 and A = 16      0.083 dB   23.73 dB
+shift-add weights, unrounded bias                      0.068 dB   23.72 dB
+integer BIAS and shifted squares                       0.069 dB   23.72 dB
+q at 63 and BM at 255                                  0.068 dB   23.72 dB
+SOVA with D = 32 in windows of 2,048 bits              0.068 dB   23.72 dB
+SOVA with D = 32 in windows of B = 128 and A = 16      0.068 dB   23.72 dB
 =====================================================  =========  ===========
 
-The detector is 0.08 dB behind the floating-point detector. About a third of
-the loss comes from the 8-bit samples, a third from the rounding of the
-prediction and of BRANCH_M, and a third from the shift-add weights. The
-windows, the survivor depth and the saturation of the branch metric decide
-the same bits as a long Viterbi detector on the same metrics.
+The detector is 0.07 dB behind the floating-point detector. About 0.03 dB
+comes from the 8-bit samples, 0.03 dB from the integer prediction and the
+rounding of BRANCH_M, and 0.015 dB from the shift-add weights. The windows, the
+survivor depth and the saturation of the branch metric decide the same bits
+as a long Viterbi detector on the same metrics.
 
 The shift-add weights are spaced by factors of 1.5 and 4/3, while the eight
 class variances at the operating point differ by a factor of about 1.3 in
-all. The figures of this section were taken when the training chose the
-metric scale K within one octave, so that the rounded weights kept the
-ratios between the classes. K is now fixed at 10 (section 3.10). At 23.6 dB,
-with the training record of the reference testbench, the search chose
-K = 9.72, and both give the same weights and biases. With
-an earlier choice of 1.5 times the smallest variance, classes whose
-variances differed by 10 % could get weights 1.5 apart, and the saturation
-at 255 cost another 0.017 dB, against none with the search. The
-hard-decision errors of both sets of tables on the same records
-(``make ber-detector``, 1,957,740 bits per point) are given below, with the
-loss against the floating-point detector at each point.
+all. The training now fixes K at 10 (section 3.10). Before, it searched K
+within one octave for the value whose rounded weights kept the ratios
+between the classes best, and before that it took 1.5 times the smallest
+variance, with which classes whose variances differed by 10 % could get
+weights 1.5 apart. The hard-decision errors of the three sets of tables on
+the same records (``make ber-detector``, 1,957,740 bits per point) are given
+below. Over the six points the loss was 0.122 dB with the earliest tables,
+0.083 dB with the searched K and is 0.068 dB with K fixed at 10.
 
-=======  ==============  ==============  ==============  ============  =============
-SNR      Floating point  Earlier tables  Searched K      Earlier loss  Searched loss
-=======  ==============  ==============  ==============  ============  =============
-23.5 dB  2,400           2,625           2,586           0.079 dB      0.066 dB
-24.0 dB  1,276           1,512           1,427           0.134 dB      0.089 dB
-=======  ==============  ==============  ==============  ============  =============
+=======  ==============  ==============  ==============  ==============
+SNR      Floating point  Earlier tables  Searched K      K = 10
+=======  ==============  ==============  ==============  ==============
+23.5 dB  2,400           2,625           2,586           2,560
+24.0 dB  1,276           1,512           1,427           1,410
+=======  ==============  ==============  ==============  ==============
 
-Over the six points the search lowered the loss from 0.122 dB to 0.083 dB.
 When the equalizer taps are rounded to 2.8 and applied to the 8-bit frontend
-output, as the training script programs them, the loss is 0.112 dB. That
+output, as the training script programs them, the loss is 0.111 dB. That
 share belongs to the frontend and the equalizer. The adaptation of the taps
 was not part of this run.
 
