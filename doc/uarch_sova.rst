@@ -307,6 +307,15 @@ and 9 carry 5 to 10 times the implied errors. The SOVA is overconfident
 there, because the update sees only competitors that merge within U bits,
 but these bins hold too few errors to count.
 
+On the RTL the scale is less accurate. In the ber-loss cases bl_240 and
+bl_240c at 24.0 dB (983,040 bits, the LLR report of the BER loss script),
+14.1 % of the LLRs sit at 31, but the magnitudes 3 and 4 carry 1.7 and 3.1
+times the implied errors (120 against 69, and 97 against 32). The detector
+input of the RTL, behind the adaptive equalizer and the DC trim, is noisier
+than the record the tables were trained on, so its metric differences
+overstate the nats. A line through the origin over the magnitudes below 31
+gives 0.82 nats per LSB against the stated 1.28.
+
 4. Microarchitecture
 ====================
 
