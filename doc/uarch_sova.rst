@@ -282,8 +282,8 @@ not occur.
 
 The reset values were chosen on the model of section 3 at 23.6 dB
 (``make unit-sova-llr``: the trained channel of the reference testbench,
-2,000,000 bits, hard-decision BER 1.05e-3). An error probability of
-1 / (1 + exp(1.28 |LLR|)) is implied by each magnitude. The following table
+1,999,360 bits in 10 records, hard-decision BER 1.05e-3). An error
+probability of 1 / (1 + exp(1.28 |LLR|)) is implied by each magnitude. The following table
 gives the measured and the implied error counts.
 
 =======  =========  =======  ========  =========

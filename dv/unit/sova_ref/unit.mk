@@ -97,8 +97,8 @@ $(foreach b,$(SOVA_REF_BUILDS),$(eval $(call SOVA_REF_BUILD_RULE,$(b))))
 $(foreach b,$(SOVA_REF_BUILDS),$(eval unit-sova-ref-$(b): $(call sova_ref_bin,$(b))))
 
 # LLR magnitudes of the model at the reset LLR_SCALE and REL_SHIFT, 23.6 dB,
-# 2,000,000 bits: at most 20 % at 31, and every magnitude with at least 20
-# expected errors within a factor of 2 of them
+# 10 records of 200,000 bits: at most 20 % at 31, and every magnitude with at
+# least 20 expected errors within a factor of 2 of them
 SOVA_LLR_PY := $(SOVA_REF_ROOT)/dv/unit/sova_ref/sova_llr.py
 
 TESTS += unit-sova-llr
