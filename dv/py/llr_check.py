@@ -26,11 +26,9 @@ import numpy as np
 
 from ber_check import COUNTS, read_sectors
 
-# The datasheet gives the LLR format (Riffle-RDC Interface Datasheet, section
-# 3.1) but not yet its unit. Until it does, one LSB at the reset LLR_SCALE
-# of 4 is taken as one unit of the path metric, 1/(2K) nat with K = 10.65,
-# the metric scale of the floating-point training at 23.6 dB.
-U_NATS_PER_LSB = 0.047
+# Unit of the LLR at the reset REL_SHIFT 5 and LLR_SCALE 1.25 (Riffle-RDC
+# Interface Datasheet, section 10.3)
+U_NATS_PER_LSB = 1.28
 
 LLR_MAX        = 31
 SATURATED_MAX  = 0.20

@@ -170,7 +170,7 @@ class rfl_tb_regmap;
       RegTaMax:         value = 32'h400;
       RegLmsMu:         value = 32'hC;
       RegTarget:        value = 32'h081008;
-      RegLlrScale:      value = 32'h4;
+      RegLlrScale:      value = 32'h505;
       RegTimNorm:       value = 32'h06005803;
       RegTimSnrThresh:  value = 32'h4A443E38;
       RegTimSnrGain:    value = 32'hFCFDFEFF;
