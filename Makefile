@@ -209,12 +209,13 @@ synth:
 # =============================================================================
 
 # The equalizer and the timing unit need more memory for layout than the
-# build machine has. The equalizer is laid out in its four-lane build and the
-# timing unit by its submodules.
+# build machine has, so both are laid out by their submodules. The four-lane
+# equalizer shell stays as well.
 PNR_UNITS     := rfl_frontend rfl_framer rfl_outbuf rfl_regs rfl_sequencer \
                  rfl_sova_engine rfl_sova_dispatch rfl_sova_collect rfl_sova_side_fifo \
                  rfl_tim_zps rfl_tim_subfilt rfl_tim_horner rfl_tim_nco rfl_tim_pd \
-                 rfl_tim_loop rfl_equalizer_4lanes
+                 rfl_tim_loop rfl_equalizer_4lanes \
+                 rfl_eq_window rfl_eq_fir_lane rfl_eq_slicer rfl_eq_lms rfl_eq_trim
 UNIT          ?= rfl_frontend
 PNR_DIR       := $(abspath $(BUILD))/pnr
 PNR_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -579,3 +579,38 @@ These rows predate the rest after an asperity. Without the rest, cases ta
 and events_ta also failed on the 4-lane build, with about 1,700 bit errors
 each after the asperity, where the RTL before the trim passes them. With the
 rest they pass (make test-top LANES=4 TB_ONLY="ta events_ta ta_erase").
+
+2.8 Submodules
+--------------
+
+The equalizer is built from five submodules, and ``rfl_equalizer`` only
+connects them and forms the read start and the tap load from ``side_i`` and
+``reload_i``. The FIR is split by output lane, so every submodule of the
+default build is small enough to be laid out alone on the build machine,
+which the eight-lane equalizer as one unit is not. Each is accepted by
+``make pnr UNIT=<submodule>`` at its default parameters (8 lanes, 12 taps).
+The submodules are listed in the following table.
+
+===================  =========  ================================================
+Submodule            Instances  Contents
+===================  =========  ================================================
+``rfl_eq_window``    1          history of N - 1 samples and the window of
+                                P + N - 1 samples that the lanes and the LMS read
+``rfl_eq_fir_lane``  P          N products, adder tree, rounding and saturation
+                                of one output lane (stages 1 to 3)
+``rfl_eq_slicer``    1          levels from the target, stages 4 and 5, and the
+                                delay of ``valid_i`` and ``side_i``
+``rfl_eq_lms``       1          tap accumulators, tap loads, the taps used by the
+                                lanes, and the LMS update
+``rfl_eq_trim``      1          DC trim loop and ``trim_o``
+===================  =========  ================================================
+
+The split moved no register and changed no function. Cases main_4k and bl_225
+(of make ber-loss) gave byte-identical sector dumps and equalizer records
+before and after it.
+
+A submodule laid out alone takes the port delays of the whole block for its
+ports. Several of its inputs come straight from a register of another
+submodule (y of the lanes into the slicer, e into the LMS and the trim, the
+taps into the lanes), so the layout timing of those paths is pessimistic by
+the input delay.

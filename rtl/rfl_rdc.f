@@ -3,6 +3,11 @@ rtl/rfl_reg_pkg.sv
 rtl/rfl_sova_pkg.sv
 rtl/rfl_cdc_fifo.sv
 rtl/rfl_clock_gate.sv
+rtl/rfl_eq_window.sv
+rtl/rfl_eq_fir_lane.sv
+rtl/rfl_eq_slicer.sv
+rtl/rfl_eq_lms.sv
+rtl/rfl_eq_trim.sv
 rtl/rfl_equalizer.sv
 rtl/rfl_framer.sv
 rtl/rfl_framer_align.sv
