@@ -12,6 +12,11 @@ stage per row, so that the last row is the RTL itself and the shares add up
 to the gap. Every row is counted over the same data bits, cut into the RTL's
 sectors.
 
+The LMS rows run the LMS model of replay.py on the recorded equalizer input
+and trim, from an ideal LMS towards the design, one design aspect per row.
+The model with every aspect gives the RTL's taps, which the notes check, so
+the row after the last aspect takes the recorded taps.
+
 The interval of each figure comes from a bootstrap over sectors: at each SNR
 point the sectors of every case at that point are drawn with replacement, the
 same draw for every row, and the crossings are found again.
@@ -23,7 +28,7 @@ import os
 import pickle
 import sys
 from concurrent.futures import ProcessPoolExecutor
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 from scipy.signal import correlate
@@ -33,8 +38,8 @@ from acquisition import LANES, Setup, farrow, run
 from ber_check import COUNTS, crossing, read_dump
 from detector import detect
 from floatmodel import BER_POINT, train
-from replay import (EDGE_BITS, MARGIN_WORDS, OMEGA_NOM, ReplayChannel, adapt, bit_errors,
-                    read_wave)
+from replay import (EDGE_BITS, LMS_IDEAL, LMS_LANES, MARGIN_WORDS, OMEGA_NOM, UPDATE_DELAY,
+                    ReplayChannel, adapt, bit_errors, lms_replay, read_wave)
 from scenario import lay_out, read_scenario
 from training import Training, round_half_up, target_levels
 
@@ -50,6 +55,14 @@ DELTA_BINS    = (1, 8, 16, 24, 32, 48, 64, 96, 128, 192, 256, 1 << 20)
 FIT_SPAN      = (23.4, 24.6)
 DEPTH         = 32
 CHUNK_BLOCKS  = 256
+ACQ_LMS_RESET = 0x200    # bits from the gate rise, register 0x068
+FIR_TAP_BASE  = 0x100
+
+# LMS variants of the rows lms_ideal to lms_acc, each adding one design aspect
+LMS_STEPS = [LMS_IDEAL]
+for change in ({"start": "rtl"}, {"held": "fixed"}, {"lanes": LMS_LANES}, {"leak": True},
+               {"state": "rtl"}, {"error": "rtl"}):
+    LMS_STEPS.append(replace(LMS_STEPS[-1], **change))
 
 ROWS = (
     ("model",     "floating-point chain of replay.py on the case's waveform"),
@@ -58,8 +71,13 @@ ROWS = (
     ("dc",        "slow part of the RTL's interpolant error (DC correction)"),
     ("frontend",  "RTL equalizer input words (frontend, Farrow arithmetic)"),
     ("fir_quant", "fitted taps rounded to 2.8, output rounded to 8 bits"),
-    ("lms_mean",  "RTL taps averaged over the data field, rounded to 2.8"),
-    ("lms",       "RTL taps of each word (LMS) in place of their mean"),
+    ("lms_ideal", "float LMS of every lane from the fitted taps, 2.8 taps used"),
+    ("lms_start", "LMS from the loaded taps at ACQ_LMS"),
+    ("lms_held",  "held taps at their loaded values (no common scale)"),
+    ("lms_lane",  "one lane per word in turn"),
+    ("lms_leak",  "leak of 2^-15 towards the loaded taps"),
+    ("lms_acc",   "22-bit accumulators, taps floor(acc / 4096)"),
+    ("lms",       "e of the 8-bit y: RTL taps of each word"),
     ("dc_trim",   "RTL equalizer output (DC trim applied)"),
     ("detector",  "RTL SOVA decisions (the RTL itself)"),
 )
@@ -334,7 +352,28 @@ def measure(case_dir):
     spread = record.taps[np.maximum(held, 0)].std(axis=0)
     notes.append(f"RTL taps over the data field: mean {' '.join(str(int(v)) for v in mean_taps)}, "
                  f"RMS movement {' '.join(f'{v:.1f}' for v in spread)} LSB")
-    judge(integer_fir(record.z, mean_taps)[offset + delay:].astype(np.float64), start)
+
+    # LMS model on the recorded input and trim, one design aspect added per row
+    regs = read_regs(os.path.join(case_dir, "case.regs"))
+    loaded = np.array([signed(regs[FIR_TAP_BASE + 4 * i], 10) for i in range(scn.taps)])
+    loads = [n for n, row in enumerate(record.taps) if record.tap_words[n] > 0
+             and np.array_equal(row, loaded)]
+    if not loads:
+        raise ValueError(f"{name}: the loaded taps never show in the equalizer record")
+    read_word = int(record.tap_words[loads[0]]) - 1
+    lms_word = read_word + regs.get(0x068, ACQ_LMS_RESET) // LANES
+    data_word = (offset + start) // LANES
+    stop_word = min(len(record.trim),
+                    (offset + delay + start + len(data)) // LANES + 2 * UPDATE_DELAY)
+    for setup in LMS_STEPS:
+        words = lms_replay(record.z, record.trim, scn.target, loaded, read_word, lms_word,
+                           data_word, stop_word, setup, start_taps=quantized)
+        if setup is not LMS_STEPS[-1]:
+            y = integer_fir(record.z[:stop_word * LANES], np.repeat(words, LANES, axis=0))
+            judge(y[offset + delay:].astype(np.float64), start)
+    differ = int(np.sum(np.any(words[data_words] != record.taps[np.maximum(held, 0)], axis=1)))
+    notes.append(f"LMS model with every design aspect: {differ} of {len(data_words)} data bits "
+                 f"filtered with taps other than the RTL's")
     for y in (y_lms, record.y):
         judge(y[offset + delay:].astype(np.float64), start)
 

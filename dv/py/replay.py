@@ -21,13 +21,17 @@ taps and gain.
 Data bit i of a fragment is the interpolant i places after the one nearest
 the first data bit on the medium, counted in stream order as the framer
 counts them from the mark.
+
+lms_replay runs the equalizer's LMS, as designed or with some of its
+fixed-point aspects made ideal, on the input words and trim of an RTL run.
 """
 
 import os
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
 
 from acquisition import LANES, Readback, Setup, farrow, run
 from detector import detect
@@ -118,6 +122,160 @@ def bit_errors(decided, start, data):
     errors = np.ones(len(data), dtype=bool)
     errors[:len(seen)] = seen != data
     return errors
+
+
+# =============================================================================
+# LMS of the equalizer on a recorded input stream
+# =============================================================================
+
+# Design values of the LMS
+TAP_FRACTION = 12       # accumulator bits below the 2.8 tap LSB
+TAP_RANGE    = 1 << 21  # accumulator saturates at +-2^21
+LEAK_SHIFT   = 15
+UPDATE_DELAY = 8        # words from the adapted word to the first word that sees its update
+LMS_LANES    = 1        # lanes adapted per word
+
+
+@dataclass
+class LmsSetup:
+    """One LMS variant. The defaults are the design's.
+
+    lanes    lanes adapted per word k, in turn from lane k mod (P / lanes), with the mean
+             of their gradients as the step
+    error    "rtl": e of the 8-bit y and the slicer, "float": e of the unrounded y
+    state    "rtl": 22-bit accumulators and taps floor(acc / 4096),
+             "float": exact taps, used rounded to 2.8
+    leak     leak of 2^-LEAK_SHIFT towards the loaded taps
+    held     "fixed": held taps at their loaded values, "gain": their common scale adapts
+    start    "rtl": loaded taps, updates from the ACQ_LMS word, "fitted": start_taps,
+             updates from the first data word
+    """
+    lanes: int = LMS_LANES
+    error: str = "rtl"
+    state: str = "rtl"
+    leak: bool = True
+    leak_shift: int = LEAK_SHIFT
+    held: str = "fixed"
+    start: str = "rtl"
+    mu: int = 12
+    delay: int = UPDATE_DELAY
+
+
+LMS_IDEAL = LmsSetup(lanes=8, error="float", state="float", leak=False, held="gain",
+                     start="fitted")
+
+
+class Slicer:
+    """e = y - yhat against the nearest target level, the smaller magnitude on a tie."""
+
+    def __init__(self, target):
+        g0, g1, g2 = target
+        self.mags = np.sort(np.abs([g0 + g1 + g2, g0 + g1 - g2, g0 - g1 + g2, -g0 + g1 + g2]))
+        self.thresholds = self.mags[:-1] + self.mags[1:]
+
+    def error(self, y):
+        magnitude = np.abs(y)
+        pick = np.sum(2 * magnitude[..., None] > self.thresholds, axis=-1)
+        error = magnitude - self.mags[pick]
+        return np.where(y < 0, -error, error)
+
+
+def lms_replay(z, trim, target, loaded, read_word, lms_word, data_word, stop_word, setup,
+               start_taps=None):
+    """Taps (2.8) that filter each input word, for words 0 to stop_word.
+
+    z holds the equalizer input samples in stream order and trim the DC trim
+    of each word (Q8.8), both as recorded. Words before read_word keep the
+    loaded taps. The words are taken in blocks of setup.delay, whose taps
+    depend on the updates of the block before only.
+    """
+    lanes = len(z) // len(trim)
+    count = len(loaded)
+    delay = setup.delay
+    slicer = Slicer(target)
+    cursor = count // 2 - 1
+    held = np.zeros(count, dtype=bool)
+    held[cursor - 1:cursor + 2] = True
+    free = ~held
+    padded = np.concatenate([np.zeros(count - 1, dtype=np.int64), z.astype(np.int64)])
+    history = sliding_window_view(padded, count)[:, ::-1]
+    loaded = np.asarray(loaded, dtype=np.int64)
+    loaded_acc = loaded << TAP_FRACTION
+    stride = lanes // setup.lanes
+    lane_set = np.arange(setup.lanes) * stride
+    scale = 2.0 ** -(setup.mu + 8) / setup.lanes
+
+    if setup.start == "fitted":
+        first, weights = data_word, np.asarray(start_taps, dtype=np.float64) / 256.0
+    else:
+        first, weights = lms_word, loaded / 256.0
+    weights = weights.copy()
+    trio = loaded[held] / 256.0
+    gain = 1.0
+    if setup.start == "fitted" and setup.held == "gain":
+        gain = float(weights[held] @ trio / (trio @ trio))
+    acc = loaded_acc.copy()
+    previous = acc.copy()
+
+    def used():
+        if setup.state == "float":
+            taps = weights.copy()
+            if setup.held == "gain":
+                taps[held] = gain * trio
+            return np.minimum(np.maximum(np.floor(256.0 * taps + 0.5), -512), 511).astype(np.int64)
+        return acc >> TAP_FRACTION
+
+    words = np.empty((stop_word, count), dtype=np.int64)
+    words[:] = loaded
+    steps = {}
+    for block in range(read_word, stop_word, delay):
+        ks = np.arange(block, min(block + delay, stop_word))
+
+        # taps of the block, one update of the block before per word
+        for k in ks:
+            step = steps.pop(k - delay, None)
+            if step is not None:
+                if setup.state == "float":
+                    weights[free] -= step[:count][free]
+                    gain -= step[count]
+                else:
+                    leak = (previous - loaded_acc) >> setup.leak_shift if setup.leak else 0
+                    previous = acc
+                    acc = acc.copy()
+                    acc[free] = np.minimum(np.maximum((acc - step - leak)[free], -TAP_RANGE),
+                                           TAP_RANGE - 1)
+            words[k] = used()
+
+        # errors and steps of the adapted words of the block
+        adapted = ks[(ks >= first) & (ks < stop_word - delay)]
+        if len(adapted) == 0:
+            continue
+        samples = (adapted * lanes + adapted % stride)[:, None] + lane_set[None, :]
+        rows = history[samples]
+        total = np.einsum("wli,wi->wl", rows, words[adapted]) + 128 - trim[adapted][:, None]
+        if setup.error == "float":
+            y = (total - 128) / 256.0
+        else:
+            y = np.clip(total >> 8, -128, 127)
+        error = slicer.error(y)
+        gradient = np.einsum("wl,wli->wi", error, rows)
+        if setup.state == "float":
+            step = gradient * scale
+            if setup.leak:
+                step = step + 2.0 ** -setup.leak_shift * (weights - loaded / 256.0)
+            trio_step = np.einsum("wl,wl->w", error, rows[:, :, held] @ trio) * scale
+            if setup.held != "gain":
+                trio_step[:] = 0.0
+            step = np.concatenate([step, trio_step[:, None]], axis=1)
+        else:
+            if setup.error == "float":
+                step = np.floor(gradient * 2.0 ** (TAP_FRACTION - setup.mu) / setup.lanes)
+                step = step.astype(np.int64)
+            else:
+                step = ((gradient << TAP_FRACTION) // setup.lanes) >> setup.mu
+        for k, row in zip(adapted, step):
+            steps[k] = row
+    return words
 
 
 def replay(case_dir, omega_nom=OMEGA_NOM, setup=None):
