@@ -56,6 +56,7 @@ FIT_SPAN      = (23.4, 24.6)
 DEPTH         = 32
 CHUNK_BLOCKS  = 256
 ACQ_LMS_RESET = 0x200    # bits from the gate rise, register 0x068
+START_SLACK   = 4        # words between the LMS start and the first tap change
 FIR_TAP_BASE  = 0x100
 
 # LMS variants of the rows lms_ideal to lms_acc, each adding one design aspect
@@ -74,7 +75,7 @@ ROWS = (
     ("lms_ideal", "float LMS of every lane from the fitted taps, 2.8 taps used"),
     ("lms_start", "LMS from the loaded taps at ACQ_LMS"),
     ("lms_held",  "held taps at their loaded values (no common scale)"),
-    ("lms_lane",  "one lane per word in turn"),
+    ("lms_lane",  "four lanes per word in turn"),
     ("lms_leak",  "leak of 2^-15 towards the loaded taps"),
     ("lms_acc",   "22-bit accumulators, taps floor(acc / 4096)"),
     ("lms",       "e of the 8-bit y: RTL taps of each word"),
@@ -361,7 +362,16 @@ def measure(case_dir):
     if not loads:
         raise ValueError(f"{name}: the loaded taps never show in the equalizer record")
     read_word = int(record.tap_words[loads[0]]) - 1
+
+    # The lms bit reaches the equalizer ACQ_LMS / P words after the read start, give or take
+    # the word that the timing unit adds or drops, so the start is placed by the first tap
+    # change. A model that starts late, after a first update that changed no tap, shows in
+    # the check of its taps below.
     lms_word = read_word + regs.get(0x068, ACQ_LMS_RESET) // LANES
+    if loads[0] + 1 < len(record.tap_words):
+        changed = int(record.tap_words[loads[0] + 1]) - UPDATE_DELAY
+        if abs(changed - lms_word) <= START_SLACK:
+            lms_word = changed
     data_word = (offset + start) // LANES
     stop_word = min(len(record.trim),
                     (offset + delay + start + len(data)) // LANES + 2 * UPDATE_DELAY)
