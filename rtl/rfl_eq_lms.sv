@@ -66,7 +66,6 @@ module rfl_eq_lms
   // verilog_format: on
 
   typedef logic signed [SampleWidth-1:0] sample_t;
-  typedef logic signed [TapWidth-1:0] tap_t;
   typedef logic signed [YWidth-1:0] y_t;
   typedef logic signed [TapAccWidth-1:0] tap_acc_t;
   typedef logic signed [LmsProdWidth-1:0] lms_prod_t;
