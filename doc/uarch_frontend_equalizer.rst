@@ -646,13 +646,14 @@ data bit. Each further row adds one aspect of the design, and the model with
 all of them reproduces the RTL's taps word for word over the data field. The
 timing loop and the AGC of the recorded run do not react to the model's taps.
 
-The model starts its updates one update delay before the first tap change
-after the read start. For the present design it reproduces the RTL's taps in
-33 of the 36 cases. In the other three the first update changed no tap, so
-the model starts late. The one-lane column was measured with the start
-ACQ_LMS / P words after the read start, or at the first tap change in the 13
-cases where that word was one early, and the model reproduced the RTL's taps
-in every case.
+The word at which the updates start can differ by a word from ACQ_LMS / P
+words after the read start, and a first update can leave every tap as it
+was. The model therefore takes the start, among that word and the words just
+before the first tap change, that fits the recorded taps best over 2,048
+words. It then reproduces the RTL's taps in all 36 cases. The one-lane column
+was measured with the start ACQ_LMS / P words after the read start, or at
+the first tap change in the 13 cases where that word was one early, and the
+model reproduced the RTL's taps in every case.
 
 The following table gives the share of each row in the crossing at BER 1e-3
 (interpolated, with the 90 % interval of the bootstrap over sectors), for the
@@ -662,13 +663,13 @@ design with one lane per word and for the present one.
 Row          Aspect added                                One lane (dB)             Four lanes (dB)
 ===========  ==========================================  ========================  ========================
 lms_ideal    ideal LMS in place of the fitted taps       -0.010 (-0.025, +0.004)   +0.002 (-0.013, +0.017)
-lms_start    loaded taps, updates from ACQ_LMS           +0.029 (+0.013, +0.046)   +0.030 (+0.014, +0.047)
-lms_held     held taps at their loaded values            +0.045 (+0.024, +0.066)   +0.060 (+0.036, +0.078)
-lms_lane     lanes adapted per word                      +0.079 (+0.056, +0.098)   +0.001 (-0.014, +0.014)
-lms_leak     leak of 2^-15                               +0.044 (+0.027, +0.062)   +0.050 (+0.034, +0.066)
-lms_acc      22-bit accumulators, taps floor(acc/4096)   +0.011 (-0.004, +0.027)   +0.001 (-0.012, +0.014)
-lms          e of the 8-bit y and the slicer             -0.027 (-0.044, -0.012)   -0.041 (-0.058, -0.023)
-sum                                                      +0.171                    +0.103
+lms_start    loaded taps, updates from ACQ_LMS           +0.029 (+0.013, +0.046)   +0.031 (+0.015, +0.049)
+lms_held     held taps at their loaded values            +0.045 (+0.024, +0.066)   +0.062 (+0.037, +0.081)
+lms_lane     lanes adapted per word                      +0.079 (+0.056, +0.098)   -0.001 (-0.016, +0.013)
+lms_leak     leak of 2^-15                               +0.044 (+0.027, +0.062)   +0.048 (+0.031, +0.064)
+lms_acc      22-bit accumulators, taps floor(acc/4096)   +0.011 (-0.004, +0.027)   +0.003 (-0.010, +0.015)
+lms          e of the 8-bit y and the slicer             -0.027 (-0.044, -0.012)   -0.041 (-0.058, -0.024)
+sum                                                      +0.171                    +0.104
 ===========  ==========================================  ========================  ========================
 
 One lane per word was the largest aspect. Its gradient comes from an eighth

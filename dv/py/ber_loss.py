@@ -57,6 +57,7 @@ DEPTH         = 32
 CHUNK_BLOCKS  = 256
 ACQ_LMS_RESET = 0x200    # bits from the gate rise, register 0x068
 START_SLACK   = 4        # words between the LMS start and the first tap change
+START_WORDS   = 2048     # words after the nominal LMS start that place the start
 FIR_TAP_BASE  = 0x100
 
 # LMS variants of the rows lms_ideal to lms_acc, each adding one design aspect
@@ -364,14 +365,25 @@ def measure(case_dir):
     read_word = int(record.tap_words[loads[0]]) - 1
 
     # The lms bit reaches the equalizer ACQ_LMS / P words after the read start, give or take
-    # the word that the timing unit adds or drops, so the start is placed by the first tap
-    # change. A model that starts late, after a first update that changed no tap, shows in
-    # the check of its taps below.
-    lms_word = read_word + regs.get(0x068, ACQ_LMS_RESET) // LANES
+    # the word that the timing unit adds or drops, and a first update can leave every tap as it
+    # was. The start is the candidate whose design model fits the recorded taps best over the
+    # first START_WORDS words.
+    nominal = read_word + regs.get(0x068, ACQ_LMS_RESET) // LANES
+    candidates = {nominal}
     if loads[0] + 1 < len(record.tap_words):
         changed = int(record.tap_words[loads[0] + 1]) - UPDATE_DELAY
-        if abs(changed - lms_word) <= START_SLACK:
-            lms_word = changed
+        if abs(changed - nominal) <= START_SLACK:
+            candidates.update(range(changed - START_SLACK, changed + 1))
+    probe_stop = min(len(record.trim), nominal + START_WORDS)
+    probe_words = np.arange(read_word + 1, probe_stop)
+    recorded = record.taps[np.searchsorted(record.tap_words, probe_words, side="right") - 1]
+
+    def misfit(word):
+        taps = lms_replay(record.z, record.trim, scn.target, loaded, read_word, word, word,
+                          probe_stop, LMS_STEPS[-1])
+        return int(np.sum(np.any(taps[probe_words] != recorded, axis=1)))
+
+    lms_word = min(sorted(candidates), key=misfit)
     data_word = (offset + start) // LANES
     stop_word = min(len(record.trim),
                     (offset + delay + start + len(data)) // LANES + 2 * UPDATE_DELAY)
