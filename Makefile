@@ -186,7 +186,7 @@ SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/rfl_rdc/base
 RECURSIONS    := nco u_timing/u_nco/*/D \
                  loop-filter u_timing/u_loop/*/D \
                  acs {u_sova/g_engine\[0\].u_engine/u_acs/*/D} \
-                 lms u_equalizer/tap_acc_q*/D \
+                 lms u_equalizer/u_lms/tap_acc_q*/D \
                  buffer-pointers u_outbuf/u_data/ram_*_ptr_q*/D
 
 .PHONY: synth
@@ -210,13 +210,14 @@ synth:
 # =============================================================================
 
 # The equalizer and the timing unit need more memory for layout than the
-# build machine has. The equalizer is laid out in its four-lane build and the
-# timing unit by its submodules.
+# build machine has, so both are laid out by their submodules. The four-lane
+# equalizer shell stays as well.
 PNR_UNITS     := rfl_frontend rfl_framer rfl_outbuf rfl_regs rfl_sequencer \
                  rfl_sova_engine rfl_sova_dispatch rfl_sova_collect rfl_sova_side_fifo \
                  rfl_tim_zps rfl_tim_lsq rfl_tim_snr rfl_tim_subfilt rfl_tim_horner \
                  rfl_tim_nco rfl_tim_repack rfl_tim_pd rfl_tim_pattern rfl_tim_norm \
-                 rfl_tim_loop rfl_equalizer_4lanes
+                 rfl_tim_loop rfl_equalizer_4lanes \
+                 rfl_eq_window rfl_eq_fir_lane rfl_eq_slicer rfl_eq_lms rfl_eq_trim
 UNIT          ?= rfl_frontend
 PNR_DIR       := $(abspath $(BUILD))/pnr
 PNR_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
