@@ -42,7 +42,7 @@ draw() { shuf -n "$1" --random-source=<(stream "$2"); }
 # so never the assignment) to <, > to >=, >= to >, && and || swapped, + and -
 # swapped outside brackets, 1'b1 and 1'b0 swapped, an increment's 1 to 2,
 # ! or ~ removed, >>> to >>, a literal bit index moved by one.
-files=$(cd rtl && ls rfl_frontend.sv rfl_timing.sv rfl_tim_*.sv rfl_equalizer.sv rfl_sova.sv \
+files=$(cd rtl && ls rfl_frontend.sv rfl_timing.sv rfl_tim_*.sv rfl_equalizer.sv rfl_eq_*.sv rfl_sova.sv \
   rfl_sova_*.sv rfl_framer*.sv rfl_outbuf.sv rfl_ob_*.sv rfl_regs*.sv rfl_cdc_fifo.sv \
   rfl_sequencer.sv rfl_seq_*.sv | grep -v '^rfl_sova_pkg\.sv$')
 
@@ -54,7 +54,7 @@ files=$(cd rtl && ls rfl_frontend.sv rfl_timing.sv rfl_tim_*.sv rfl_equalizer.sv
     if (name ~ /^rfl_(outbuf|ob_)/) return "outbuf"
     if (name ~ /^rfl_(regs|cdc_fifo)/) return "regs"
     if (name ~ /^rfl_seq/) return "sequencer"
-    if (name ~ /^rfl_equalizer/) return "equalizer"
+    if (name ~ /^rfl_(equalizer|eq_)/) return "equalizer"
     return "frontend"
   }
   function emit(pos, len, text, op) {
