@@ -163,6 +163,26 @@ module rfl_tim_lsq
     return value;
   endfunction
 
+  // Table reads as compare-and-select, so synthesis maps them to logic and
+  // never to a memory
+  function automatic scale_t table_read(scale_table_t values, logic [SubWidth-1:0] subs);
+    scale_t value;
+    value = '0;
+    for (int index = 0; index <= MaxSubs; index++) begin
+      if (subs == SubWidth'(index)) value = values[index];
+    end
+    return value;
+  endfunction
+
+  function automatic scale_t extrap_read(logic [SubWidth-1:0] gap, logic [SubWidth-1:0] subs);
+    scale_t value;
+    value = '0;
+    for (int row = 0; row < MaxSubs; row++) begin
+      if (gap == SubWidth'(row)) value = table_read(ExtrapTable[row], subs);
+    end
+    return value;
+  endfunction
+
   // ===========================================================================
   // Stage strobes
   // ===========================================================================
@@ -223,14 +243,16 @@ module rfl_tim_lsq
     end
     if (stage_q[StageMoment-1]) begin
       moment_q       <= slope_t'(moment_full);
-      extrap_scale_q <= ExtrapTable[moment_gap_q][moment_subs_q];
+      extrap_scale_q <= extrap_read(moment_gap_q, moment_subs_q);
     end
 
     // Constants of S as mantissa products, then their sums and shifts
     if (stage_q[StageScale-1]) begin
-      parts_q[ScaleSlope]  <= chunk_products(moment_q, SlopeTable[moment_subs_q].mant);
+      parts_q[ScaleSlope] <= chunk_products(moment_q, table_read(SlopeTable, moment_subs_q).mant);
       parts_q[ScaleExtrap] <= chunk_products(moment_q, extrap_scale_q.mant);
-      parts_q[ScaleMean]   <= chunk_products(slope_t'(mean_sum_q), MeanTable[moment_subs_q].mant);
+      parts_q[ScaleMean] <= chunk_products(
+          slope_t'(mean_sum_q), table_read(MeanTable, moment_subs_q).mant
+      );
     end
     if (stage_q[StageScaleSum-1]) begin
       for (int k = 0; k < 3; k++) begin
@@ -239,10 +261,15 @@ module rfl_tim_lsq
     end
     if (stage_q[StageNorm-1]) begin
       rho_q <= int'(clamp_wide(
-          round_shift(scaled_q[ScaleSlope], SlopeTable[moment_subs_q].shift), longint'(RhoLimit)
+          round_shift(
+              scaled_q[ScaleSlope], table_read(SlopeTable, moment_subs_q).shift
+          ),
+          longint'(RhoLimit)
       ));
       term_slope_q <= FracWidth'(round_shift(scaled_q[ScaleExtrap], extrap_scale_q.shift));
-      centre_q <= phase_t'(round_shift(scaled_q[ScaleMean], MeanTable[moment_subs_q].shift));
+      centre_q <= phase_t'(round_shift(
+          scaled_q[ScaleMean], table_read(MeanTable, moment_subs_q).shift
+      ));
     end
 
     if (stage_q[StageExtrap-1]) begin
