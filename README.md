@@ -38,14 +38,22 @@ operating point (see the known issues).
 - Interpolated timing recovery: NCO over P + 1 candidate positions, cubic
   Lagrange Farrow interpolator, Mueller-Muller phase detector that takes the
   midpoint at a slicer tie, second-order loop whose gains step down every
-  256 bits counted at the phase detector, and a zero-phase start that fits a least-squares line to the
-  preamble phase and applies phase and frequency in one clock.
-- Adaptive FIR of 8 to 16 taps (12 by default), P-parallel, LMS toward a
-  programmable three-tap target with the cursor and its two neighbours held
-  and the other taps leaking slowly toward their loaded values.
+  256 bits counted at the phase detector, and a zero-phase start that fits a
+  least-squares line to the preamble phase, over the sub-windows that an
+  asperity left clean, and applies phase and frequency in one clock.
+- Loop normalization: an SNR code measured on each fragment's preamble
+  lowers the loop gain above the operating point, and a pattern code from
+  the slope that the decided levels predict raises it on low-density data,
+  both in quarter octaves through small register tables.
+- Adaptive FIR of 8 to 16 taps (12 by default), P-parallel, LMS on four
+  lanes per word toward a programmable three-tap target with the cursor and
+  its two neighbours held and the other taps leaking slowly toward their
+  loaded values.
 - 16-state PDNP SOVA: eight pattern classes with two-tap predictors, 12-bit
   modulo path metrics, register-exchange survivors, Hagenauer reliability
-  update, overlapped sliding-window blocks on N_E engines.
+  update on a 7-bit reliability scaled by REL_SHIFT, overlapped
+  sliding-window blocks on N_E engines. The PDNP metric is 20 units per
+  nat, and an LLR LSB is 1.28 nats at the reset scale.
 - Sync-mark search with up to 2 bit errors, sector framing across fragments
   (split sectors), optional LLR erasure under a thermal asperity.
 - Elastic output buffer of two 40,960-bit sectors in single-port macros, an
@@ -73,7 +81,7 @@ which runs the following targets.
 | Target | What it runs |
 |--------|--------------|
 | `make lint` | Verilator `-Wall` and slang on the default top and on every parameter build, and Verible's format of every SystemVerilog file |
-| `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA and output-buffer unit testbenches, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
+| `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA and output-buffer unit testbenches, the SOVA model's LLR calibration, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
 | `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the output buffer, and the same properties as SVA in Verilator |
 | `make coverage` | the line, branch and cover points of the top-level case runs of `make test`, against 90 % of the RTL's lines and branches and the test plan's cover points |
@@ -105,6 +113,7 @@ The following targets run outside `make ci`.
 | Target | What it runs | Why outside `make ci` |
 |--------|--------------|-----------------------|
 | `make test-targets-long` | the lock cases on the 4-lane build | about 4 minutes of simulation on two cores |
+| `make test-maxrun`, `make test-maxrun-300` | 200 reads of alternating 16-bit runs at each of ±1,000 ppm, at 23.6 and at 30 dB, listing every slip with its read, bit and preset error | 400 reads each, a measurement |
 | `make ber-detector` | the BER of the fixed-point detector against the floating-point detector on the same FIR outputs, quantization step by step | about 25 minutes, a measurement that fails only when a curve misses BER 1e-3 |
 | `make test-lock-snr` | lock_plus and lock_minus at 24.5, 25 and 26 dB, failing if no SNR locks 99 of 100 reads at both offsets | 600 reads, a measurement |
 | `make sync-mark` | the sync mark's least distance to the windows before it, and the reads lost or misframed at each SYNC_TOL | needs the BER case folders of `make test-targets` |
