@@ -1082,57 +1082,42 @@ acquisition note, or LMS_MU = 15 changed the count by at most two reads.
 8.4 Maximum-run reads and preamble asperities
 ---------------------------------------------
 
-The maximum-run sets were run on the default build with ``make test-maxrun
-JOBS=3`` and ``make test-maxrun-300 JOBS=3``. The figures are given in the
-following table, next to those of the floating-point model for 200 reads at
-each offset (timing acquisition note, section 8.2).
+The maximum-run sets were run on the default build at the reset loop
+normalization with ``make test-maxrun JOBS=3`` and ``make test-maxrun-300
+JOBS=3``. The figures are given in the following table, next to those of the
+floating-point model for 200 reads at each offset with the 17-clock loop
+(``acquisition.py --data maxrun --trials 200 --latency 17``).
 
 ======  ==========  ========  ========  =============  ===========  ===========
 SNR     Offset      Slipped   Locked    Preset error   Marks found  Model
 (dB)    (ppm)                           RMS (ppm)                   slipped,
                                                                     locked
 ======  ==========  ========  ========  =============  ===========  ===========
-23.6    +1,000      8         141       215            196          9, 160
-23.6    -1,000      12        134       241            195          5, 172
-30.0    +1,000      0         197       128            200          0, 191
-30.0    -1,000      0         193       126            200          0, 196
+23.6    +1,000      0         100       215            196          2, 84
+23.6    -1,000      5         104       241            195          3, 92
+30.0    +1,000      0         167       128            200          0, 180
+30.0    -1,000      0         194       127            200          0, 195
 ======  ==========  ========  ========  =============  ===========  ===========
 
-At 23.6 dB, 20 of the 400 reads slip, against 14 in the model, so the target
-of no slip is missed. At 30 dB no read slips, every mark is found and the
-819,200 data bits of each offset have no error, so it is met there. The
-slipped reads are listed below. The read is counted from 0 within its case.
+At 23.6 dB, 5 of the 400 reads slip (20 before the normalization), so the
+target of no slip is still missed. At 30 dB no read slips, every mark is
+found and the 819,200 data bits of each offset have no error. The slipped
+reads are listed below. The read is counted from 0 within its case.
 
 ==================  ======  ==========  ==========  ==============
 Case                Read    Offset      Slip bit    Preset error
                             (ppm)                   (ppm)
 ==================  ======  ==========  ==========  ==============
-maxrun_plus_236_1   27      +1,000      3,452       -410
-maxrun_plus_236_1   32      +1,000      3,782       -452
-maxrun_plus_236_3   4       +1,000      3,258       +447
-maxrun_plus_236_3   20      +1,000      3,448       -430
-maxrun_plus_236_3   43      +1,000      2,839       -331
-maxrun_plus_236_3   47      +1,000      2,115       +331
-maxrun_plus_236_4   19      +1,000      2,101       -301
-maxrun_plus_236_4   23      +1,000      4,043       -344
-maxrun_minus_236_1  9       -1,000      1,919       -584
-maxrun_minus_236_1  23      -1,000      3,049       +452
-maxrun_minus_236_1  36      -1,000      3,479       +458
-maxrun_minus_236_1  39      -1,000      1,470       -601
-maxrun_minus_236_1  47      -1,000      1,753       +508
-maxrun_minus_236_2  8       -1,000      1,108       -728
-maxrun_minus_236_2  42      -1,000      3,584       -427
-maxrun_minus_236_3  14      -1,000      2,885       -491
-maxrun_minus_236_4  6       -1,000      1,707       +502
-maxrun_minus_236_4  8       -1,000      1,773       -384
-maxrun_minus_236_4  38      -1,000      1,229       -589
-maxrun_minus_236_4  40      -1,000      3,967       -199
+maxrun_minus_236_1  39      -1,000      2,217       -601
+maxrun_minus_236_2  8       -1,000      1,091       -728
+maxrun_minus_236_4  8       -1,000      2,327       -384
+maxrun_minus_236_4  38      -1,000      1,139       -589
+maxrun_minus_236_4  40      -1,000      2,898       -199
 ==================  ======  ==========  ==========  ==============
 
-The slips lie between bits 1,108 and 4,043 after preset errors of -728 to
-+508 ppm, 14 of the 20 below the true ω. The sets took 129 s and 219 s of wall time,
-the second including the testbench build, on the shared machine at a load
-average near 30.
+Every slip follows a preset below the true ω. Before the normalization the
+same reads gave 20 slips, 8 at +1,000 ppm and 12 at -1,000 ppm, between bits
+1,108 and 4,043.
 
 In ta_preamble_236 and ta_preamble_300 every read showed a preset error of
 -996 to -1,002 ppm, so the NCO stayed at ω_nom after ``ta`` in the DFT span, as
