@@ -157,14 +157,18 @@ or hold slack is negative at the WC or the BC corner. Every run uses 40 %
 core utilization and a placement density of 0.55 unless section 4.3 says
 otherwise.
 
-A unit too large for the machine is laid out at a reduced size or by its
-submodules. For the equalizer ``make pnr`` accepts the shell
+A unit too large for the machine is laid out by its submodules. The
+equalizer is taken as its window, one FIR lane, slicer, LMS and DC trim
+(``rfl_eq_*``), and the timing unit as its zero-phase start and
+least-squares solve, sub-filters, Horner stages, NCO, repacker, phase
+detector, normalization (SNR, pattern and scaling) and loop filter
+(``rfl_tim_*``). ``make pnr`` also accepts the shell
 ``rfl_equalizer_4lanes``, which sets the configuration to the four-lane
-parameter build (4 lanes, 12 taps, SOVA depth 32), but it has not been run.
-A shell under ``syn/`` named after the unit is added to the file list of that
-run only. The timing unit is taken by its submodules, of which only the loop
-filter (``rfl_tim_loop``) has been run (section 4.4). The SOVA is taken as
-one engine and its three shared parts, because its engines are identical.
+parameter build, and a shell under ``syn/`` named after the unit is added to
+the file list of that run only. The SOVA is taken as one engine and its
+three shared parts, because its engines are identical. A submodule laid out
+alone takes the port budget of section 4.2 on inputs that come straight from
+a register of the next submodule, so its figures are pessimistic there.
 
 4.2 Interface budgets
 ---------------------

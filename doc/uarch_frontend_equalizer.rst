@@ -332,7 +332,7 @@ AGC loop delay, in words                    7
 
 The equalizer (``rfl_equalizer``) filters the timing unit's words with an
 N-tap FIR (N = ``Cfg.fir_taps``), slices the result to the nearest noiseless
-target level and adapts the taps by LMS on four lanes per word. It also removes
+target level and adapts the taps by LMS on one lane per word. It also removes
 a DC trim from y, adapted from the word mean of e. Every output is
 registered 5 clocks after its input word, and ``valid_o`` and ``side_o`` are
 ``valid_i`` and ``side_i`` delayed by 5 clocks.
@@ -382,26 +382,22 @@ nearest level, and the saturation on ``err_o`` never acts.
 2.3 LMS
 -------
 
-Four lanes of every valid word are adapted, lanes p, p + 2, p + 4 and p + 6,
-where the phase p counts valid words modulo 2 from reset. A four-lane build
-adapts all of its lanes. Every tap other than the held taps C - 1, C and
-C + 1 (C = N/2 - 1) updates as
+One lane is adapted per valid word, in turn 0, 1, ..., P - 1, counted over
+valid words from reset. For that lane every tap other than the held taps
+C - 1, C and C + 1 (C = N/2 - 1) updates as
 
-  acc_i ← sat(acc_i - ((Σ_j e_j·x[n_j-i] << 12) >>> (LMS_MU + 2)) - ((acc_i - 4096·v_i) >>> 15))
+  acc_i ← sat(acc_i - ((e·x[n-i] << 12) >>> LMS_MU) - ((acc_i - 4096·v_i) >>> 15))
 
-where n_j is the sample of adapted lane j, acc_i is the signed tap with 12
-more fraction bits (22 bits, saturating at the 2.8 range), w_i =
-floor(acc_i / 4096) and v_i is the tap's loaded value. The step is the mean of
-the four lanes' gradients. It is subtracted because e is defined as y - ŷ. The
-four products of a tap are added in pairs in the clock after the products,
-and the pair sums are added and shifted in the next. The last term
+where acc_i is the signed tap with 12 more fraction bits (22 bits, saturating
+at the 2.8 range), w_i = floor(acc_i / 4096) and v_i is the tap's loaded
+value. The step is subtracted because e is defined as y - ŷ. The last term
 leaks 2^-15 of the tap's distance from its loaded value per update, and it is
 formed from the accumulator of the clock before. The shift rounds towards
 minus infinity, so a tap below its loaded value is pulled up by at least one
 accumulator LSB per update, while one less than 8 LSB above it is not pulled. The held taps keep their loaded values. A word
 adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``ta``
-clear. Its update is written 8 clocks after the word was sampled at the
-input, so the first input word to see it is sampled 9 clocks after.
+clear. Its update is written 7 clocks after the word was sampled at the
+input, so the first input word to see it is sampled 8 clocks after.
 
 The trained equalizer is symmetric about C. The three held taps fix the
 amplitude of the equalized response at the target's main cursor and its
@@ -425,13 +421,11 @@ of 2^-10 and 2^-13 were scratch builds.
 2.4 Step size
 -------------
 
-The step is μ = 2^-(LMS_MU + 8) per update on the mean gradient, with taps
-counted in units of 1.0. Eight words are filtered before an update reaches
-the taps, so a mode of the input correlation matrix R with eigenvalue λ is
-stable only while μλ < 2·sin(π/34) = 0.184. The slowest mode settles in about
-1/(μ·λmin) updates, as with one lane per word. The excess squared error is
-about μ·tr(R)/2 for one lane and falls towards a quarter of that with four,
-less than a quarter because neighbouring samples are correlated.
+The step is μ = 2^-(LMS_MU + 8) per update, with taps counted in units of 1.0.
+Seven words are filtered before an update reaches the taps, so a mode of the
+input correlation matrix R with eigenvalue λ is stable only while
+μλ < 2·sin(π/30) = 0.209. The excess squared error is about μ·tr(R)/2, and the
+slowest mode settles in about 1/(μ·λmin) updates.
 
 The figures below hold for the default build at PW50/T = 2 with an AGC_TARGET
 of 1024. R is taken over the nine adapted taps of the equalizer trained by
@@ -441,9 +435,7 @@ gain. Note that the data carries about four times the preamble power there
 The eigenvalues are λmax = 15,001 and λmin = 173, and tr(R) is 38,304. The
 following table gives the bounds for several values of LMS_MU, with the bit
 errors of the scenarios of cases main_4k (six 4,096-bit sectors) and main_32k
-(two 32,768-bit sectors) at 30 dB, run with ``+lms_mu``. The excess error and
-the bit errors are those of the design with one lane per word and an update
-delay of 7 words.
+(two 32,768-bit sectors) at 30 dB, run with ``+lms_mu``.
 
 ======  ========  ============  =============  ==============  ==============
 LMS_MU  μ·λmax    μ·tr(R)/2     slowest mode   bit errors,     bit errors,
@@ -457,9 +449,7 @@ LMS_MU  μ·λmax    μ·tr(R)/2     slowest mode   bit errors,     bit errors,
 15      0.0018    0.0023        48,000         0               0
 ======  ========  ============  =============  ==============  ==============
 
-LMS_MU must be 9 or more for stability and 10 or more in closed loop, and
-at 9 the longer update delay of four lanes leaves μ·λmax within 0.07 of the
-bound. A fast
+LMS_MU must be 9 or more for stability and 10 or more in closed loop. A fast
 LMS still absorbs part of a phase error through the taps outside the held
 ones before the MM loop corrects it. Cases main_4k_lms10 and main_32k_lms10
 of make test-top run at 10. A read of 64 sectors of 32,768 bits at 10 showed
@@ -473,7 +463,7 @@ All taps load ``cfg_i.fir_tap`` with zero fraction bits on ``reload_i`` and
 when a valid word with ``rise`` and ``first`` enters. The entering word is
 already filtered with the loaded taps. After reset the taps hold the reset
 values of FIR_TAP. LMS updates are dropped in the clock of a load and for the
-7 clocks after it, because they come from words filtered with the old taps.
+6 clocks after it, because they come from words filtered with the old taps.
 ``taps_o`` shows the current taps and is zero above N.
 
 2.6 DC trim
@@ -612,7 +602,7 @@ Submodule            Instances  Contents                                     Cel
                                 to 3)
 ``rfl_eq_slicer``    1          levels from the target, stages 4 and 5, and  3,668
                                 the delay of ``valid_i`` and ``side_i``
-``rfl_eq_lms``       1          tap accumulators, tap loads, the taps used   21,234
+``rfl_eq_lms``       1          tap accumulators, tap loads, the taps used   9,214
                                 by the lanes, and the LMS update
 ``rfl_eq_trim``      1          DC trim loop and ``trim_o``                  569
 ===================  =========  ===========================================  =======
@@ -620,9 +610,7 @@ Submodule            Instances  Contents                                     Cel
 The cell counts come from Yosys alone (generic synthesis, then ABC on the
 ASAP7 RVT slow-corner cells), run on each submodule outside the make targets.
 They are lower than the flow's counts, which put the eight-lane equalizer of
-one LMS lane per word at about 77,000 cells. On the same Yosys run that LMS
-took 9,214 cells, so the four LMS lanes of section 2.3 add about 12,000 cells,
-about a fifth of the equalizer.
+one LMS lane per word at about 77,000 cells.
 
 The split itself moved no register and changed no function. Cases main_4k and
 bl_225 (of make ber-loss) gave byte-identical sector dumps and equalizer
@@ -657,7 +645,8 @@ model reproduced the RTL's taps in every case.
 
 The following table gives the share of each row in the crossing at BER 1e-3
 (interpolated, with the 90 % interval of the bootstrap over sectors), for the
-design with one lane per word and for the present one.
+present design with one lane per word and for a four-lane LMS that was
+built, measured and taken out again.
 
 ===========  ==========================================  ========================  ========================
 Row          Aspect added                                One lane (dB)             Four lanes (dB)
@@ -682,11 +671,16 @@ not have, so rows lms_acc and lms are best read together. Row lms_held also carr
 difference between the least-squares scale that the ideal rows choose and the
 level scale that the zero-forcing AGC holds (section 1.3).
 
-The whole gap between the floating-point model and the RTL was 0.333 dB
-(90 % interval 0.301 to 0.363 dB) with one lane per word. With four lanes it
-is 0.224 dB (0.183 to 0.254 dB) against the limit of 0.25 dB, and 0.133 to
-0.287 dB when whole reads are drawn in place of sectors. The leak is the
-largest aspect left in the LMS. In model runs outside the make targets on
-cases bl_240, bl_240c and bl_245, a leak of 2^-17 took about 1.5 % off the
-bit errors of the four-lane LMS and no leak about 6 %, but the leak bounds the
-tap drift over long reads (section 2.3).
+The four-lane LMS adapted lanes p, p + 2, p + 4 and p + 6 of every valid
+word on the mean of their gradients, with one more clock in the update. It
+took the whole gap of make ber-loss from 0.333 dB to 0.224 dB (90 % interval
+0.183 to 0.254 dB) with the PDNP metric scale of that time, and to 0.263 dB
+with the metric fixed at 20 units per nat. At P = 4, however, it gave 2 bit
+errors in sector 23 of throughput_p4 (64 sectors of 32,768 bits at 30 dB),
+which the one-lane LMS reads without error, and no cause was found. A bit
+error at 30 dB is data corruption, so the one-lane LMS stays, and the LMS
+share of the gap stays as in the one-lane column. The leak is the next
+largest aspect. In model runs outside the make targets on cases bl_240,
+bl_240c and bl_245, a leak of 2^-17 took about 1.5 % off the bit errors of
+the four-lane LMS and no leak about 6 %, but the leak bounds the tap drift
+over long reads (section 2.3).

@@ -31,6 +31,7 @@ module rfl_eq_lms
   // ===========================================================================
 
   // verilog_format: off
+  localparam int unsigned LaneBits  = $clog2(Lanes);
   localparam int unsigned Cursor    = Taps / 2 - 1;
   localparam int unsigned HeldFirst = Cursor - 1;
   localparam int unsigned HeldLast  = Cursor + 1;
@@ -40,24 +41,14 @@ module rfl_eq_lms
   localparam int unsigned TapFracWidth = 12;
   localparam int unsigned TapAccWidth  = TapWidth + TapFracWidth;
   localparam int unsigned LmsProdWidth = YWidth + SampleWidth;
-  localparam int unsigned LmsPairWidth = LmsProdWidth + 1;
-  localparam int unsigned LmsSumWidth  = LmsProdWidth + 2;
-  localparam int unsigned LmsStepWidth = LmsSumWidth + TapFracWidth;
+  localparam int unsigned LmsStepWidth = LmsProdWidth + TapFracWidth;
   localparam int unsigned TapSumWidth  = LmsStepWidth + 1;
   localparam int unsigned LmsDelay     = 5;
 
-  // four lanes per word, every lane of a four-lane build
-  localparam int unsigned LmsLanes   = (Lanes < 4) ? Lanes : 4;
-  localparam int unsigned LmsPairs   = LmsLanes / 2;
-  localparam int unsigned Stride     = Lanes / LmsLanes;
-  localparam int unsigned PhaseBits  = (Stride > 1) ? $clog2(Stride) : 1;
-  localparam int unsigned MeanShift  = $clog2(LmsLanes);
-  localparam int unsigned SpanLen    = Stride * (LmsLanes - 1) + Taps;
-
-  localparam logic [PhaseBits-1:0] PhaseLast = PhaseBits'(Stride - 1);
+  localparam logic [LaneBits-1:0] LaneStep = LaneBits'(1'b1);
 
   localparam int unsigned          HoldWidth     = 3;
-  localparam logic [HoldWidth-1:0] LmsHoldClocks = 3'd7;
+  localparam logic [HoldWidth-1:0] LmsHoldClocks = 3'd6;
 
   localparam rfl_run_cfg_t CfgReset = rfl_reg_pkg::run_cfg_reset(Taps);
 
@@ -66,20 +57,11 @@ module rfl_eq_lms
   // verilog_format: on
 
   typedef logic signed [SampleWidth-1:0] sample_t;
+  typedef logic signed [TapWidth-1:0] tap_t;
   typedef logic signed [YWidth-1:0] y_t;
   typedef logic signed [TapAccWidth-1:0] tap_acc_t;
   typedef logic signed [LmsProdWidth-1:0] lms_prod_t;
-  typedef logic signed [LmsPairWidth-1:0] lms_pair_t;
   typedef logic signed [LmsStepWidth-1:0] lms_step_t;
-
-  function automatic logic signed [LmsSumWidth-1:0] lms_pair_sum(lms_pair_t [LmsPairs-1:0] pairs);
-    logic signed [LmsSumWidth-1:0] sum;
-    sum = '0;
-    for (int unsigned h = 0; h < LmsPairs; h++) begin
-      sum += LmsSumWidth'(pairs[h]);
-    end
-    return sum;
-  endfunction
 
   // ===========================================================================
   // Tap state
@@ -105,20 +87,18 @@ module rfl_eq_lms
   // Sample selection
   // ===========================================================================
 
-  // Lanes phase, phase + Stride, ... of each valid word are adapted, with the phase counting
-  // valid words modulo Stride from reset. Their samples overlap, so only the span of the window
-  // that they cover is delayed, and lane j reads tap i from span[Stride * j + HistLen - i].
-  logic [PhaseBits-1:0] phase_q;
-  logic [PhaseBits-1:0] phase_pipe_q[LmsDelay];
-  sample_t [SpanLen-1:0] span_pipe_q[LmsDelay];
-  sample_t [SpanLen-1:0] span;
+  // One lane per valid word is adapted, in turn from lane 0 upwards.
+  logic [LaneBits-1:0] lms_lane_q;
+  logic [LaneBits-1:0] lms_lane_pipe_q[LmsDelay];
+  sample_t [Taps-1:0] lms_x_pipe_q[LmsDelay];
+  sample_t [Taps-1:0] lms_x;
 
   always_comb begin
-    for (int unsigned m = 0; m < SpanLen; m++) begin
-      span[m] = '0;
-      for (int unsigned p = 0; p < Stride; p++) begin
-        if (phase_q == PhaseBits'(p)) begin
-          span[m] = window_i[p+m];
+    for (int unsigned i = 0; i < Taps; i++) begin
+      lms_x[i] = '0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (lms_lane_q == LaneBits'(l)) begin
+          lms_x[i] = window_i[HistLen+l-i];
         end
       end
     end
@@ -126,18 +106,18 @@ module rfl_eq_lms
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= '0;
+      lms_lane_q <= '0;
     end else if (valid_i) begin
-      phase_q <= (phase_q == PhaseLast) ? '0 : phase_q + PhaseBits'(1);
+      lms_lane_q <= lms_lane_q + LaneStep;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    span_pipe_q[0]  <= span;
-    phase_pipe_q[0] <= phase_q;
+    lms_x_pipe_q[0]    <= lms_x;
+    lms_lane_pipe_q[0] <= lms_lane_q;
     for (int unsigned s = 1; s < LmsDelay; s++) begin
-      span_pipe_q[s]  <= span_pipe_q[s-1];
-      phase_pipe_q[s] <= phase_pipe_q[s-1];
+      lms_x_pipe_q[s]    <= lms_x_pipe_q[s-1];
+      lms_lane_pipe_q[s] <= lms_lane_pipe_q[s-1];
     end
   end
 
@@ -152,24 +132,14 @@ module rfl_eq_lms
   localparam int unsigned LeakShift = 15;
   localparam int unsigned LeakWidth = TapAccWidth + 1;
 
-  y_t [LmsLanes-1:0] lms_err;
+  y_t lms_err;
   logic lms_adapt;
   logic lms_valid_s1_q;
   logic lms_valid_s2_q;
-  logic lms_valid_s3_q;
   logic [HoldWidth-1:0] lms_hold_q;
   logic lms_update;
 
-  always_comb begin
-    for (int unsigned j = 0; j < LmsLanes; j++) begin
-      lms_err[j] = '0;
-      for (int unsigned p = 0; p < Stride; p++) begin
-        if (phase_pipe_q[LmsDelay-1] == PhaseBits'(p)) begin
-          lms_err[j] = $signed(err_i[p+Stride*j]);
-        end
-      end
-    end
-  end
+  assign lms_err = $signed(err_i[lms_lane_pipe_q[LmsDelay-1]]);
   assign lms_adapt = out_valid_i & out_side_i.rg & out_side_i.lms & ~out_side_i.pre
                    & ~out_side_i.ta;
 
@@ -177,12 +147,10 @@ module rfl_eq_lms
     if (!rst_ni) begin
       lms_valid_s1_q <= 1'b0;
       lms_valid_s2_q <= 1'b0;
-      lms_valid_s3_q <= 1'b0;
       lms_hold_q     <= '0;
     end else begin
       lms_valid_s1_q <= lms_adapt & ~load_i;
       lms_valid_s2_q <= lms_valid_s1_q & ~load_i;
-      lms_valid_s3_q <= lms_valid_s2_q & ~load_i;
       if (load_i) begin
         lms_hold_q <= LmsHoldClocks;
       end else if (lms_hold_q != '0) begin
@@ -192,7 +160,7 @@ module rfl_eq_lms
   end
 
   // Updates of words filtered with the taps from before a load are dropped.
-  assign lms_update = lms_valid_s3_q & (lms_hold_q == '0) & ~load_i;
+  assign lms_update = lms_valid_s2_q & (lms_hold_q == '0) & ~load_i;
 
   // The cursor and both its neighbours are held. With only one neighbour held, the other one
   // trades the main-cursor amplitude against the AGC and the response symmetry against the
@@ -207,10 +175,7 @@ module rfl_eq_lms
         end
       end
     end else begin : g_adapted
-      lms_prod_t [LmsLanes-1:0] lms_prod_q;
-      lms_pair_t [LmsPairs-1:0] lms_pair_q;
-      sample_t [LmsLanes-1:0] lms_x;
-      logic signed [LmsSumWidth-1:0] lms_sum;
+      lms_prod_t lms_prod_q;
       lms_step_t lms_step_q;
       tap_acc_t tap_loaded;
       logic signed [LeakWidth-1:0] leak_q;
@@ -218,23 +183,11 @@ module rfl_eq_lms
 
       assign tap_loaded = $signed({fir_tap_i[i], TapFracWidth'(0)});
 
-      for (genvar j = 0; j < LmsLanes; j++) begin : g_lane
-        assign lms_x[j] = span_pipe_q[LmsDelay-1][Stride*j+HistLen-i];
-      end
-
-      assign lms_sum = lms_pair_sum(lms_pair_q);
-
-      // The step is the mean of the lanes' products. The leak is taken from the accumulator one
-      // clock late, which is harmless at its rate.
+      // The leak is taken from the accumulator one clock late, which is harmless at its rate.
       always_ff @(posedge clk_i) begin
-        for (int unsigned j = 0; j < LmsLanes; j++) begin
-          lms_prod_q[j] <= LmsProdWidth'(lms_err[j]) * LmsProdWidth'(lms_x[j]);
-        end
-        for (int unsigned h = 0; h < LmsPairs; h++) begin
-          lms_pair_q[h] <= LmsPairWidth'(lms_prod_q[2*h]) + LmsPairWidth'(lms_prod_q[2*h+1]);
-        end
-        lms_step_q <= (LmsStepWidth'(lms_sum) <<< TapFracWidth) >>> (5'(lms_mu_i) + 5'(MeanShift));
-        leak_q <= (LeakWidth'(tap_acc_q[i]) - LeakWidth'(tap_loaded)) >>> LeakShift;
+        lms_prod_q <= LmsProdWidth'(lms_err) * LmsProdWidth'(lms_x_pipe_q[LmsDelay-1][i]);
+        lms_step_q <= (LmsStepWidth'(lms_prod_q) <<< TapFracWidth) >>> lms_mu_i;
+        leak_q     <= (LeakWidth'(tap_acc_q[i]) - LeakWidth'(tap_loaded)) >>> LeakShift;
       end
 
       // e = y - yhat, so the descent step is subtracted

@@ -76,7 +76,7 @@ ROWS = (
     ("lms_ideal", "float LMS of every lane from the fitted taps, 2.8 taps used"),
     ("lms_start", "LMS from the loaded taps at ACQ_LMS"),
     ("lms_held",  "held taps at their loaded values (no common scale)"),
-    ("lms_lane",  "four lanes per word in turn"),
+    ("lms_lane",  "one lane per word in turn"),
     ("lms_leak",  "leak of 2^-15 towards the loaded taps"),
     ("lms_acc",   "22-bit accumulators, taps floor(acc / 4096)"),
     ("lms",       "e of the 8-bit y: RTL taps of each word"),

@@ -132,8 +132,8 @@ def bit_errors(decided, start, data):
 TAP_FRACTION = 12       # accumulator bits below the 2.8 tap LSB
 TAP_RANGE    = 1 << 21  # accumulator saturates at +-2^21
 LEAK_SHIFT   = 15
-UPDATE_DELAY = 9        # words from the adapted word to the first word that sees its update
-LMS_LANES    = 4        # lanes adapted per word
+UPDATE_DELAY = 8        # words from the adapted word to the first word that sees its update
+LMS_LANES    = 1        # lanes adapted per word
 
 
 @dataclass

@@ -45,10 +45,9 @@ operating point (see the known issues).
   lowers the loop gain above the operating point, and a pattern code from
   the slope that the decided levels predict raises it on low-density data,
   both in quarter octaves through small register tables.
-- Adaptive FIR of 8 to 16 taps (12 by default), P-parallel, LMS on four
-  lanes per word toward a programmable three-tap target with the cursor and
-  its two neighbours held and the other taps leaking slowly toward their
-  loaded values.
+- Adaptive FIR of 8 to 16 taps (12 by default), P-parallel, LMS toward a
+  programmable three-tap target with the cursor and its two neighbours held
+  and the other taps leaking slowly toward their loaded values.
 - 16-state PDNP SOVA: eight pattern classes with two-tap predictors, 12-bit
   modulo path metrics, register-exchange survivors, Hagenauer reliability
   update on a 7-bit reliability scaled by REL_SHIFT, overlapped
