@@ -859,48 +859,47 @@ reset LLR_SCALE. At 23.6 dB, where the floating-point model reaches BER
   1 / (1 + exp(m·u)) over its bits. In every bin with at least 20 expected
   errors, the measured count lies within a factor of 2 of the expected one.
 
-An erased data bit (LLR 0) counts as an error. The unit u is not stated yet.
-The figures below use u = 0.047 nat per LSB, which takes one LSB at
-LLR_SCALE 4 as one unit of the path metric of the floating-point training at
-23.6 dB (1/(2K) with the metric scale K = 10.65).
+An erased data bit (LLR 0) counts as an error. The unit u is 1.28 nats per
+LSB at the reset REL_SHIFT and LLR_SCALE (section 10.3).
 
 The figures were measured on the present RTL by ``make test-targets`` (cases
 llr_236 and llr) over one read of 16 sectors of 40,960 bits at ω = 1, which
-holds 655,360 data bits and 1,177 errors (BER 1.8e-3). The histogram of the
-magnitudes is given in the following table.
+holds 655,360 data bits and 1,148 errors (BER 1.75e-3). No data bit was
+erased. The histogram of the magnitudes is given in the following table.
+Magnitudes 2, 7, 12, 17, 22 and 27 do not occur at LLR_SCALE 1.25.
 
 ==========  ==========  ========  ========
 \|LLR|      Bits        Share     Errors
                         (%)
 ==========  ==========  ========  ========
-0           0           0         0
-1 to 4      171         0.026     90
-5 to 8      183         0.028     88
-9 to 12     159         0.024     80
-13 to 16    178         0.027     68
-17 to 20    207         0.032     88
-21 to 24    168         0.026     61
-25 to 28    179         0.027     54
-29 to 30    77          0.012     27
-31          654,038     99.798    621
+1 to 4      10,483      1.600     1,078
+5 to 8      31,308      4.777     66
+9 to 12     77,927      11.891    4
+13 to 16    171,371     26.149    0
+17 to 20    119,461     18.228    0
+21 to 24    79,299      12.100    0
+25 to 28    50,811      7.753     0
+29 to 30    30,295      4.623     0
+31          84,405      12.879    0
 ==========  ==========  ========  ========
 
 The bins with at least 20 expected errors are given in the following table.
-The other 27 bins hold 27 to 63 bits each, and their measured counts lie
-between 0.66 and 2.63 times the expected ones.
 
 ======  ==========  ========  ==========  =======
 \|LLR|  Bits        Errors    Expected    Ratio
 ======  ==========  ========  ==========  =======
-1       62          42        30.3        1.39
-5       65          36        28.7        1.25
-9       54          32        21.4        1.50
-31      654,038     621       123,565     0.005
+1       3,342       859       727.1       1.18
+3       2,724       143       57.3        2.50
+4       4,417       76        26.2        2.90
 ======  ==========  ========  ==========  =======
 
-Both limits are missed. The bits at 31 are far more reliable than 31 LSB
-implies, because the five-bit reliability saturates long before the
-path-metric difference does.
+The share at 31 (12.9 %) meets its limit, and bins 3 and 4 miss theirs.
+The measured rate falls with the magnitude as about 1 / (1 + exp(0.9 m)),
+so the RTL's LLRs overstate their confidence by about 40 %. The PDNP tables
+are trained on a record with less noise than the RTL's equalizer output,
+so the metric differences overstate the nats. On the SOVA model's own
+decisions the calibration holds (``make unit-sova-llr``: 11.0 % at 31, every
+checked bin within a factor of 1.55).
 
 10.8 Timing loop normalization
 ------------------------------

@@ -1083,20 +1083,21 @@ acquisition note, or LMS_MU = 15 changed the count by at most two reads.
 ---------------------------------------------
 
 The maximum-run sets were run on the default build at the reset loop
-normalization with ``make test-maxrun JOBS=3`` and ``make test-maxrun-300
-JOBS=3``. The figures are given in the following table, next to those of the
+normalization with ``make test-maxrun`` and ``make test-maxrun-300``. The
+figures are given in the following table, next to those of the
 floating-point model for 200 reads at each offset with the 17-clock loop
-(``acquisition.py --data maxrun --trials 200 --latency 17``).
+(``acquisition.py --data maxrun --trials 200 --latency 17``). The locked
+and preset columns of the 30 dB run were not kept.
 
 ======  ==========  ========  ========  =============  ===========  ===========
 SNR     Offset      Slipped   Locked    Preset error   Marks found  Model
 (dB)    (ppm)                           RMS (ppm)                   slipped,
                                                                     locked
 ======  ==========  ========  ========  =============  ===========  ===========
-23.6    +1,000      0         100       215            196          2, 84
-23.6    -1,000      5         104       241            195          3, 92
-30.0    +1,000      0         167       128            200          0, 180
-30.0    -1,000      0         194       127            200          0, 195
+23.6    +1,000      0         78        215            196          2, 84
+23.6    -1,000      5         82        241            195          3, 92
+30.0    +1,000      0         not kept  not kept       200          0, 180
+30.0    -1,000      0         not kept  not kept       200          0, 195
 ======  ==========  ========  ========  =============  ===========  ===========
 
 At 23.6 dB, 5 of the 400 reads slip (20 before the normalization), so the
@@ -1108,16 +1109,21 @@ reads are listed below. The read is counted from 0 within its case.
 Case                Read    Offset      Slip bit    Preset error
                             (ppm)                   (ppm)
 ==================  ======  ==========  ==========  ==============
-maxrun_minus_236_1  39      -1,000      2,217       -601
-maxrun_minus_236_2  8       -1,000      1,091       -728
-maxrun_minus_236_4  8       -1,000      2,327       -384
-maxrun_minus_236_4  38      -1,000      1,139       -589
-maxrun_minus_236_4  40      -1,000      2,898       -199
+maxrun_minus_236_1  39      -1,000      1,871       -601
+maxrun_minus_236_2  5       -1,000      2,391       -45
+maxrun_minus_236_2  8       -1,000      1,360       -728
+maxrun_minus_236_4  8       -1,000      1,597       -384
+maxrun_minus_236_4  38      -1,000      1,108       -589
 ==================  ======  ==========  ==========  ==============
 
-Every slip follows a preset below the true ω. Before the normalization the
-same reads gave 20 slips, 8 at +1,000 ppm and 12 at -1,000 ppm, between bits
-1,108 and 4,043.
+Four of the five slips follow a preset below the true ω by 384 ppm or more.
+Before the normalization the same reads gave 20 slips, 8 at +1,000 ppm and
+12 at -1,000 ppm, between bits 1,108 and 4,043.
+
+The paragraphs below were written before the zero-phase start fitted its
+line over the sub-windows clean of ``ta``. With that fit the jump and the
+preset are taken, and the reads still slip: 20 of 20 in ta_preamble_300 and
+18 of 19 measured in ta_preamble_236.
 
 In ta_preamble_236 and ta_preamble_300 every read showed a preset error of
 -996 to -1,002 ppm, so the NCO stayed at ω_nom after ``ta`` in the DFT span, as
