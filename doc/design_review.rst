@@ -228,6 +228,104 @@ CR-26  36 reads of 40,960-bit sectors at 22.5 to     missed       None yet. The 
        the same waveforms (90 % interval 0.301 to                 where the free taps walk with the data-mode
        0.363 dB), against 0.25 dB                                 gain. LMS_MU from 10 to 15 and a slower
                                                                   data-mode gain do not close it. Open
+CR-27  Maximum-run data (alternating 16-bit runs)    data         SNR and pattern normalization of the loop     not met: make test-maxrun (5 of 400 reads
+       at 23.6 dB and ±1,000 ppm: 20 of 400 RTL      corruption   (DR-19 to DR-21) at the reset TIM_NORM        slip, all at -1,000 ppm, xfail), make
+       reads slipped, after bits 1,108 to 4,043 and               0x06005803                                    test-maxrun-300 (no slip in 400),
+       preset errors of -728 to +508 ppm (the float                                                             acquisition.py --data maxrun --latency 17
+       model 14)                                                                                                (5 of 400)
+CR-28  A 64-bit asperity at preamble bit 160,        data         The zero-phase start fits its line over the   make unit-timing (ta in the window at P 8
+       inside the DFT span: no jump and no preset,   corruption   longest run of at least 6 sub-windows that    and 4, fails on the former RTL); not met:
+       and the loop does not acquire on the 2T                    ta did not touch. The reads still slip, for   make test-targets (ta_preamble_236,
+       preamble (30 dB: 9 of 20 reads slip, every                 a cause outside the zero-phase start that     ta_preamble_300, xfail)
+       mark lost; 23.6 dB: 16 of 18 slip)                         was not found
+CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model piece starts with the block ahead  make ber-loss (0 of 18,022,400 differ),
+       87 (in a rerun 102) of 18,022,400 bits                     of it, the block phase comes from the         make unit-sova-ref (model run in pieces,
+       apart: the model ran in pieces that                        record, and any difference or missing model   fails with the former script)
+       restarted from zero samples, and the block                 LLR fails
+       phase was guessed from the RTL
+CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, @BERLINE@)
+       0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors
+       0.333 dB                                                   is within 0.25 dB. The README states the
+                                                                  target from make ber-loss alone
+CR-31  An LLR of 0 on a data bit stopped the BER     test defect  An erased data bit counts as an error         make test-targets (ber, llr)
+       check on a count mismatch instead of
+       counting an error
+CR-32  The LMS adapted one lane per word, and the    missed       A four-lane LMS on the mean of the lanes'     not met: make ber-loss (0.346 dB, 90 %
+       loss table put 0.170 dB of the 0.333 dB gap   target       gradients took the gap to 0.224 dB, but gave  interval 0.314 to 0.379 dB)
+       on the LMS (lanes 0.079, held taps 0.045,                  bit errors at P = 4 (CR-41) and was taken
+       leak 0.044, start 0.029 dB)                                out. The one-lane LMS stays
+CR-41  throughput_p4 (64 sectors of 32,768 bits at   data         The four-lane LMS was taken out               make test-targets (throughput_p4)
+       P = 4, 30 dB) with the four-lane LMS: 2 bit   corruption
+       errors in sector 23, none with the one-lane
+       LMS or with the former PDNP metric scale
+       alone
+CR-33  The output buffer's tready reached            lesser       The read end fires from the registered count  make formal-outbuf, make unit-outbuf, make
+       read_end_o and the sector statistics without               of sent sectors, one clock after the tlast    test-top (36 cases of read ends and
+       a register (+59.2 ps at WC in its layout)                  handshake, and the statistics are registered  backpressure); layout not rerun
+CR-34  rd_gate_i reached the descriptor FIFO's read  lesser       The pop is registered, and a rise or an       make test-top (36 cases), three
+       pointer in the register block through the                  abort in the clock after a pop is judged one  assertions; no directed case
+       sequencer's pop within one clock                           clock later
+CR-35  Unit layouts took their port delays from the  lesser       A virtual port clock per unit with the        make pnr UNIT=rfl_framer (0 hold buffers);
+       clock at the port, so hold repair added                    unit's tree latency as source latency, from   the other units have no table entry yet
+       2,136 buffers at the output buffer's inputs                a table in the constraints
+       and 135 at the framer's
+CR-36  The mantissa of the normalization does not    missed       None yet. The stage is bypassed with both     make unit-timing (latency 16 and 17); not
+       fit the detector or loop-filter stages, and   target       factors off, which gives the former loop bit  met: make test-targets (jitter_zero,
+       its stage adds a loop clock (17 with a                     for bit                                       xfail)
+       factor on). jitter_zero rises from 0.0291 to
+       0.0303 T with the SNR factor alone
+CR-37  A fragment's SNR code was written while the   data         Two code slots chosen by fragment parity      make unit-timing (two-fragment runs)
+       previous fragment's words were still in the   corruption
+       loop
+CR-38  The coherent SNR measure loses tone power to  lesser       None yet. A sum of sub-window powers reads    acquisition.py --codes
+       the frequency offset, so at +1,000 ppm and                 72 to 87 at 30 dB at every offset in the
+       30 dB it reads 48 to 57 and the factor is                  model
+       only 0 or -1
+CR-39  With the PDNP metric fixed at 20 units per    lesser       The training caps the weight at 1.5, and the  make test-py (PDNP weights)
+       nat, classes with a variance below 6.7 LSB²                self-check expects the cap
+       need a weight above the format's 1.5
+CR-40  The RTL's LLRs at 23.6 dB overstate their     missed       None yet                                      not met: make test-targets (llr, xfail)
+       confidence: |LLR| 3 and 4 carry 2.5 and 2.9   target
+       times the errors that 1.28 nats per LSB
+       implies, because the PDNP tables are trained
+       on a record with less noise than the RTL's
+       equalizer output
+=====  ============================================  ===========  ============================================  ==========================================
+
+1.4 Review of the loop normalization and the reliability scale
+-------------------------------------------------------------
+
+A later reading of the plan's two new decisions, the timing loop normalized
+by a measured detector slope and the SOVA reliability brought to LLR units
+before its saturation, gave the following cases. The fix is in the plan and
+the datasheet, and the last column names the test or run that covers it.
+
+=====  ============================================  ===========  ============================================  ==========================================
+Id     Failing case                                  Severity     Fix                                           Covered by
+=====  ============================================  ===========  ============================================  ==========================================
+DR-18  Reliability shifted by REL_SHIFT 5 at 23.6    missed       Output magnitude max(1, min(31,               make unit-sova-ref (small_delta, which
+       dB: every final reliability under 32 metric   target       round(LLR_SCALE·rel))), so 0 stays the        fails on the former RTL), make
+       units truncates to 0, the erasure code, so                 erasure code of ta alone. The BER check       test-targets (ber, llr)
+       the weakest detected bits lose their                       counts an LLR of 0 as an error
+       decision
+DR-19  A normalization that reads 1.5 times high at  missed       The SNR factor is 0 at 23.6 dB on random      not met: make test-targets (jitter_zero
+       the operating point adds about 0.0017 T of    target       data at every offset (thresholds from 56,     0.0311 T, jitter_minus 0.0317 T, both
+       jitter, past 0.03 T at 0 and -1,000 ppm                    highest measure 51) and only lowers the gain  xfail; the added loop clock costs 0.0012 T
+                                                                  above it                                      at 0 ppm), CR-36
+DR-20  Transition density taken as the slope: a      data         The slope that the decided levels predict,    not met: make test-maxrun (5 of 400 reads
+       transition between long runs gives about 3.4  corruption   from a 64-entry table per lane, summed over   slip, 20 before), make test-maxrun-300 (no
+       times the detector sum of a random-data                    blocks of 32 words outside the recursion,     slip in 400), make unit-timing (codes
+       transition, so a density gain over-drives                  within PAT_MIN 0 and PAT_MAX 6. Maximum runs  bit-exact)
+       maximum-run data                                           keep 0.49 of random data's slope at 23.6 dB
+DR-21  Slicer error power as the SNR proxy: at 30    data         SNR measured on the preamble before the jump  make unit-timing (SNR code per fragment
+       dB a phase swing after the jump reads as a    corruption   from the DFT tone and the power over the      bit-exact, ta in the window), make
+       low SNR, and before the jump the power means               same samples, held for the fragment, 0 when   test-maxrun-300; ta_preamble_236 and
+       nothing                                                    ta was seen in the window                     ta_preamble_300 still fail (CR-28)
+DR-22  LLR calibration had no unit, a 1e6-bit run    lesser       20 metric units per nat in the PDNP format,   make unit-sova-llr (model, 11.0 % at 31,
+       could check only the lowest bins, and a fine               1.28 nats per LSB at the reset REL_SHIFT 5    within 1.55), not met: make test-targets
+       scale after the 5-bit saturation caps the                  and LLR_SCALE 1.25, a 7-bit reliability, and  (llr: 12.9 % at 31, |LLR| 3 and 4 at 2.5
+       output                                                     a calibration check of bins with at least 20  and 2.9 times their implied errors, xfail)
+                                                                  expected errors
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold
