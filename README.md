@@ -214,7 +214,7 @@ reaches BER 1e-3 with ideal timing.
 | Whole netlist from X in Icarus, 541,798 cells and 50 macros, netlist of the RTL before the loop normalization and the soft output | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with eight units as gates (123,881 cells and 9 macros), netlist of the RTL before the loop normalization and the soft output | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
 | main_4k on the whole netlist (541,798 cells and 50 macros), the timing, gain and sync-mark probes not bound, netlist of the RTL before the loop normalization and the soft output | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
-| Mutants drawn across the units (deliberate test bugs) | @MUTANTS@ | every row killed, equivalent or waived | `make mutants` |
+| Mutants drawn across the units (deliberate test bugs) | 30 rows: 25 killed, 3 proved equivalent (m03, m04, m08), 2 waived (m32, m33). m35 left the table when the equalizer split removed its line, and m36 was drawn in its place | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
 
