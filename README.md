@@ -104,7 +104,10 @@ with line and branch coverage, so `make coverage` reads the case runs of
 `.ci/run` on a clean clone with an empty HOME, pinned to two cores
 (`taskset -c 0,1`), took 46.5 minutes of wall-clock time on an intermediate
 state of this tree, while layout, synthesis and simulation jobs ran on the
-other cores. @CI2@
+other cores. The final tree took 30.5 minutes pinned to six cores
+(`taskset -c 0-5`, `make ci` passing with 12 expected failures) while a layout
+and the BER loss run used the other two. It was not run alone on all eight
+cores of the build machine.
 
 The following targets run outside `make ci`.
 
@@ -161,7 +164,7 @@ reaches BER 1e-3 with ideal timing.
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 63 and 59 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
 | The same at P = 4 | 82 and 83 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0311 T, 0.0270 T and 0.0317 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
-| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | @BERLINE@ | 0.25 dB | `make test-targets` (ber) |
+| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.231 dB in the RTL and 23.944 dB in the model, 0.286 dB apart, 90 % interval 0.233 to 0.332 dB over sectors | 0.25 dB | `make test-targets` (ber) |
 | The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors | 0.346 dB, 0.314 to 0.379 dB | 0.25 dB | `make ber-loss` |
 | SOVA model against the RTL's LLRs on the recorded equalizer output of the same 36 reads | 0 of 18,022,400 LLRs differ | 0 | `make ber-loss` |
 | LLR magnitudes against the written bits, 655,360 data bits at 23.6 dB, 1.28 nats per LSB | 12.9 % at 31, but \|LLR\| 3 and 4 carry 2.5 and 2.9 times the errors their magnitude implies | at most 20 % at 31, bins of 20 expected errors within a factor of 2 | `make test-targets` (llr) |
@@ -187,7 +190,7 @@ reaches BER 1e-3 with ideal timing.
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 71 and 62 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.42 % and 2.40 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | @COVERAGE@ | 90 % | `make coverage` |
+| RTL line and branch coverage over the top-level cases | 96.3 % (727 of 755) and 95.2 % (792 of 832), all 15 cover points of the test plan hit | 90 % | `make coverage` |
 | ASAP7 cells after synthesis, default build, macros not counted, RTL before the loop normalization and the soft output | 541,798 (SOVA 340,689, equalizer 77,209, timing 75,887, frontend 17,361) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
 | Memories, RTL before the loop normalization and the soft output | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, 2,500 ps, RTL before the loop normalization and the soft output | +845.7 ps at the slow corner (SOVA branch metrics), +1,377.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
@@ -261,7 +264,7 @@ same reasons.
   units per nat) but gave 2 bit errors at P = 4 in throughput_p4, so it was
   taken out again (equalizer note, section 2.9). The `ber` line of `make
   test-targets` is xfail for as long as `make ber-loss` misses the target.
-  On its 13 reads it gives @BERLINE@.
+  On its 13 reads it gives 0.286 dB, 90 % interval 0.233 to 0.332 dB.
 - The RTL's LLRs overstate their confidence at 23.6 dB. At most 20 % sit at
   31 (12.9 % measured), but |LLR| 3 and 4 carry 2.5 and 2.9 times the errors
   that the datasheet's 1.28 nats per LSB implies (`make test-targets`, llr,
