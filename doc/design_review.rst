@@ -243,8 +243,8 @@ CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model pie
        apart: the model ran in pieces that                        record, and any difference or missing model   fails with the former script)
        restarted from zero samples, and the block                 LLR fails
        phase was guessed from the RTL
-CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, xfail, 0.286 dB with its interval up to 0.332 dB)
-       0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors
+CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, xfail, 0.286 dB,
+       0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors  interval up to 0.332 dB)
        0.333 dB                                                   is within 0.25 dB. The README states the
                                                                   target from make ber-loss alone
 CR-31  An LLR of 0 on a data bit stopped the BER     test defect  An erased data bit counts as an error         make test-targets (ber, llr)
