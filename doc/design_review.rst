@@ -285,15 +285,15 @@ CR-39  With the PDNP metric fixed at 20 units per    lesser       The training c
        nat, classes with a variance below 6.7 LSB²                self-check expects the cap
        need a weight above the format's 1.5
 CR-40  The RTL's LLRs at 23.6 dB overstate their     missed       None yet                                      not met: make test-targets (llr, xfail)
-       confidence: |LLR| 3 and 4 carry 2.5 and 2.9   target
-       times the errors that 1.28 nats per LSB
+       confidence: magnitudes 3 and 4 carry 2.5 and  target
+       2.9 times the errors that 1.28 nats per LSB
        implies, because the PDNP tables are trained
        on a record with less noise than the RTL's
        equalizer output
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
--------------------------------------------------------------
+--------------------------------------------------------------
 
 A later reading of the plan's two new decisions, the timing loop normalized
 by a measured detector slope and the SOVA reliability brought to LLR units
@@ -323,9 +323,9 @@ DR-21  Slicer error power as the SNR proxy: at 30    data         SNR measured o
        nothing                                                    ta was seen in the window                     ta_preamble_300 still fail (CR-28)
 DR-22  LLR calibration had no unit, a 1e6-bit run    lesser       20 metric units per nat in the PDNP format,   make unit-sova-llr (model, 11.0 % at 31,
        could check only the lowest bins, and a fine               1.28 nats per LSB at the reset REL_SHIFT 5    within 1.55), not met: make test-targets
-       scale after the 5-bit saturation caps the                  and LLR_SCALE 1.25, a 7-bit reliability, and  (llr: 12.9 % at 31, |LLR| 3 and 4 at 2.5
-       output                                                     a calibration check of bins with at least 20  and 2.9 times their implied errors, xfail)
-                                                                  expected errors
+       scale after the 5-bit saturation caps the                  and LLR_SCALE 1.25, a 7-bit reliability, and  (llr: 12.9 % at 31, magnitudes 3 and 4 at
+       output                                                     a calibration check of bins with at least 20  2.5 and 2.9 times their implied errors,
+                                                                  expected errors                               xfail)
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold
