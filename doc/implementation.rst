@@ -257,6 +257,13 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    passes
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    passes
 ``rfl_tim_loop``             1,930    42 %   +388.8    +63.7    +1,151.6  +59.3    passes
+``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    passes
+``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    passes
+``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    passes
+``rfl_tim_pd``               12,141   41 %   +201.6    +45.0    +718.6    +30.7    passes
+``rfl_tim_pattern``          5,399    41 %   +463.4    +11.8    +1,136.2  +28.9    passes
+``rfl_tim_snr``              6,855    41 %   +832.7    +22.0    +929.8    +30.6    passes
+``rfl_tim_norm``             923      42 %   +639.1    +28.7    +838.1    +51.2    passes
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
 The run time and peak memory of each run are given below. The build machine
@@ -277,11 +284,18 @@ Unit (``UNIT``)           Run time    Peak memory  Threads
 ``rfl_tim_loop``          4 min       1.6 GB       3
 ========================  ==========  ===========  ========
 
-The frontend and the SOVA engine were laid out from earlier RTL, before the
-equalizer's DC trim and the phase detector's tie rule, neither of which
-touches them. The output buffer and the sequencer were laid out before the
-read end and the descriptor pop were registered. The other units were laid
-out from the present RTL.
+The frontend was laid out from earlier RTL, before the equalizer's DC trim
+and the phase detector's tie rule, neither of which touches it. The SOVA
+engine was laid out before its reliability grew to 7 bits, and the register
+block before the reliability shift and the loop normalization registers.
+The output buffer and the sequencer were laid out before the read end and
+the descriptor pop were registered. The framer, the SOVA's three shared
+parts and the timing submodules in the table were laid out from the present
+RTL. The timing sub-filters, Horner stages and NCO ran before the port
+clocks of section 4.2 and the others after, but only the framer has a
+latency entry, so every unit but the framer times its ports from the port
+edge. Hold repair added 196, 356 and 321 buffers to the sub-filters, the
+Horner stages and the dispatcher.
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of
@@ -346,19 +360,20 @@ block, is accepted by ``make pnr``.
 Unit                           Reason
 =============================  ==================================================
 whole block (``rfl_rdc``)      beyond the build machine's memory
-``rfl_tim_zps``,               the timing unit by submodules, not run in the
-``rfl_tim_subfilt``,           time given to layout
-``rfl_tim_horner``,
-``rfl_tim_nco``,
-``rfl_tim_pd``
-``rfl_equalizer_4lanes``       the equalizer in its four-lane build, not run in
-                               the time given to layout
+``rfl_tim_zps``,               not run in the time given to layout
+``rfl_tim_lsq``,
+``rfl_tim_repack``
+``rfl_eq_window``,             not run in the time given to layout
+``rfl_eq_fir_lane``,
+``rfl_eq_slicer``,
+``rfl_eq_lms``,
+``rfl_eq_trim``
+``rfl_equalizer_4lanes``       not run, the submodules take its place
 =============================  ==================================================
 
-The timing unit's submodules leave out its lock detector (``rfl_tim_lock``),
-its output repacker (``rfl_tim_repack``) and its own glue logic, including the
-delay line. The equalizer at eight lanes and the timing unit whole are not
-laid out at all.
+The timing unit's submodules leave out its lock detector (``rfl_tim_lock``)
+and its own glue logic, including the delay line. The equalizer at eight
+lanes and the timing unit whole are not laid out at all.
 
 5. Gate-level simulation
 ========================
