@@ -162,7 +162,7 @@ reaches BER 1e-3 with ideal timing.
 | Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | 5 of 400 reads slip, all at -1,000 ppm (20 of 400 before the loop normalization) | no slip | `make test-maxrun` |
 | The same at 30 dB | no slip in 400 reads, every mark found, 0 bit errors | no slip | `make test-maxrun-300` |
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 63 and 59 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
-| The same at P = 4 | 82 and 83 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
+| The same at P = 4, on a build with the four-lane LMS that was taken out again | 82 and 83 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0311 T, 0.0270 T and 0.0317 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
 | Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.231 dB in the RTL and 23.944 dB in the model, 0.286 dB apart, 90 % interval 0.233 to 0.332 dB over sectors | 0.25 dB | `make test-targets` (ber) |
 | The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors | 0.346 dB, 0.314 to 0.379 dB | 0.25 dB | `make ber-loss` |
@@ -245,7 +245,8 @@ same reasons.
   4 words when it marks the sub-windows ahead of `ta`.
 - Timing lock within 256 preamble bits is missed at 23.6 dB: 63 and 59 of 100
   RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`), 82
-  and 83 at P = 4 (`make test-targets-long`), and 71 and 62 in the
+  and 83 at P = 4 on a build with the four-lane LMS (`make
+  test-targets-long`), and 71 and 62 in the
   floating-point model (`make test-acq`). The frequency estimate from a
   256-bit preamble has about 225 ppm RMS error at this SNR. `make test-lock-snr` was run only on a build with the four-lane LMS that was taken out again, where no SNR of 24.5, 25 and 26 dB locked 99 of 100 reads at both offsets (at most 80).
 - RMS timing jitter at 23.6 dB is 0.0311 T, 0.0270 T and 0.0317 T at 0, +1,000 and -1,000 ppm
