@@ -252,7 +252,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    passes
 ``rfl_sequencer``            5,616    34 %   +450.7    +17.1    +762.9    +35.9    passes
 ``rfl_outbuf``               8,113    51 %   +59.2     +83.1    +562.0    +8.4     passes
-``rfl_regs``                 11,850   45 %   +807.1    +34.0    +1,335.8  +19.7    passes
+``rfl_regs``                 13,701   46 %   +824.4    +24.8    +1,343.0  +23.7    passes
 ``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     passes
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    passes
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    passes
@@ -286,12 +286,11 @@ Unit (``UNIT``)           Run time    Peak memory  Threads
 
 The frontend was laid out from earlier RTL, before the equalizer's DC trim
 and the phase detector's tie rule, neither of which touches it. The SOVA
-engine was laid out before its reliability grew to 7 bits, and the register
-block before the reliability shift and the loop normalization registers.
+engine was laid out before its reliability grew to 7 bits.
 The output buffer and the sequencer were laid out before the read end and
-the descriptor pop were registered. The framer, the SOVA's three shared
-parts and the timing submodules in the table were laid out from the present
-RTL. The timing sub-filters, Horner stages and NCO ran before the port
+the descriptor pop were registered. The framer, the register block, the
+SOVA's three shared parts and the timing submodules in the table were laid
+out from the present RTL. The timing sub-filters, Horner stages and NCO ran before the port
 clocks of section 4.2 and the others after, but only the framer has a
 latency entry, so every unit but the framer times its ports from the port
 edge. Hold repair added 196, 356 and 321 buffers to the sub-filters, the

@@ -202,7 +202,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), no hold buffer | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
 | Layout of the sequencer (5,616 cells), 34 % utilization, RTL before the registered read end and pop | every net routed, 0 DRC violations, setup +450.7 ps (WC), +762.9 ps (BC), hold +17.1 ps (WC), +35.9 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
 | Layout of the output buffer (8,113 cells and 9 macros), 51 % utilization, RTL before the registered read end and pop | every net routed, 0 DRC violations, setup +59.2 ps (WC), +562.0 ps (BC), hold +83.1 ps (WC), +8.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
-| Layout of the register block on pclk (11,850 cells), 45 % utilization, RTL before the registered read end and pop | every net routed, 0 DRC violations, setup +807.1 ps (WC), +1,335.8 ps (BC), hold +34.0 ps (WC), +19.7 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
+| Layout of the register block on pclk (13,701 cells), 46 % utilization | every net routed, 0 DRC violations, setup +824.4 ps (WC), +1,343.0 ps (BC), hold +24.8 ps (WC), +23.7 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Layout of the SOVA sideband FIFO (352 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
 | Layout of the SOVA collector (510 cells), 24 % utilization | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
 | Layout of the SOVA dispatcher (746 cells), 45 % utilization | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
@@ -330,9 +330,9 @@ same reasons.
 - Layout: `make pnr` passes on the present RTL for the SOVA sideband FIFO,
   collector and dispatcher, the framer, and the timing unit's sub-filters,
   Horner stages, NCO, phase detector, pattern, SNR and normalization
-  modules and loop filter (implementation note, section 4.3). The frontend,
-  the SOVA engine, the sequencer, the output buffer and the register block
-  were laid out from earlier RTL. The zero-phase start, its least-squares
+  modules and loop filter, and the register block (implementation note,
+  section 4.3). The frontend, the SOVA engine, the sequencer and the output
+  buffer were laid out from earlier RTL. The zero-phase start, its least-squares
   solve, the repacker, the lock detector and the equalizer's submodules
   were not run, and the whole block is beyond the build machine's memory.
   Only the framer has its clock-tree latency in the table of port clocks,
