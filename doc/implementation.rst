@@ -277,7 +277,7 @@ Unit (``UNIT``)           Run time    Peak memory  Threads
 ``rfl_framer``            13 min      2.2 GB       2
 ``rfl_sequencer``         24 min      3.5 GB       3
 ``rfl_outbuf``            43 min      12.8 GB      3
-``rfl_regs``              28 min      4.9 GB       3
+``rfl_regs``              31 min      not kept     4
 ``rfl_sova_side_fifo``    2 min       1.3 GB       3
 ``rfl_sova_collect``      4 min       2.0 GB       3
 ``rfl_sova_dispatch``     4 min       1.9 GB       3
