@@ -490,6 +490,17 @@ module tb_timing;
     end
   endfunction
 
+  // Oldest phase detector reference, every field at once
+  function automatic void pd_ref_drop();
+    void'(pd_ref_cycle.pop_front());
+    void'(pd_ref_value.pop_front());
+    void'(pd_ref_tie.pop_front());
+    void'(pd_ref_bit.pop_front());
+    void'(pd_ref_weight.pop_front());
+    void'(pd_ref_rise.pop_front());
+    void'(pd_ref_taken.pop_front());
+  endfunction
+
   function automatic void norm_rise();
     frag_index++;
     pat_code_ref    = 0;
@@ -555,13 +566,7 @@ module tb_timing;
       // Phase detector word sums against the reference
       while (pd_ref_cycle.size() > 0 && pd_ref_cycle[0] < cycle - PdLatency) begin
         if (pd_ref_rise[0]) norm_rise();
-        void'(pd_ref_cycle.pop_front());
-        void'(pd_ref_value.pop_front());
-        void'(pd_ref_tie.pop_front());
-        void'(pd_ref_bit.pop_front());
-        void'(pd_ref_weight.pop_front());
-        void'(pd_ref_rise.pop_front());
-        void'(pd_ref_taken.pop_front());
+        pd_ref_drop();
       end
       if (u_dut.u_pd.err_valid_o) begin
         if (pd_ref_cycle.size() == 0 || pd_ref_cycle[0] != cycle - PdLatency) begin
@@ -580,13 +585,7 @@ module tb_timing;
             end
           end
           if (norm_check) norm_word(pd_ref_value[0], pd_ref_weight[0]);
-          void'(pd_ref_cycle.pop_front());
-          void'(pd_ref_value.pop_front());
-          void'(pd_ref_tie.pop_front());
-          void'(pd_ref_bit.pop_front());
-          void'(pd_ref_weight.pop_front());
-          void'(pd_ref_rise.pop_front());
-          void'(pd_ref_taken.pop_front());
+          pd_ref_drop();
         end
       end
 
