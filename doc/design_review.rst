@@ -9,7 +9,9 @@ Before design work, concrete cases were worked through the architecture plan
 and its budgets were recomputed. Each finding below is a case that failed on
 the plan, with its severity, the change made and the test or run that covers
 it. A finding whose test does not exist or does not pass yet is marked so in
-the last column, and it stands in the known-issues list of the README.
+the last column, and it stands in the known-issues list of the README. A case
+marked xfail in its case list covers a finding only as a known failure, and
+the row says xfail wherever it names one.
 
 1.1 First review
 ----------------
@@ -20,9 +22,9 @@ The first review produced the following findings.
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
 DR-1   At +1,000 ppm with a 256-bit preamble, a      missed       DFT on the unequalized samples with the       not met: make test-acq (float model, 50
-       phase measured after the equalizer and a      target       expected phase rotated by the FIR's own       and 48 of 100 locked), make test-targets
-       frequency preset applied late left about 0.2               phase, frequency from a least-squares phase   (lock_plus, lock_minus, xfail)
-       T of phase error at bit 256                                slope over every sub-window of the span, one
+       phase measured after the equalizer and a      target       expected phase rotated by the FIR's own       and 48 of 100 locked, an expected
+       frequency preset applied late left about 0.2               phase, frequency from a least-squares phase   failure), make test-targets (lock_plus,
+       T of phase error at bit 256                                slope over every sub-window of the span, one  lock_minus, both xfail)
                                                                   combined correction
 DR-2   The loop, closed right after the phase jump,  missed       Phase-detector outputs of words interpolated  make unit-timing: jump with the loop
        received detector outputs of words            target       before the jump are blanked                   closed at once, noiseless 2T preamble at
@@ -83,9 +85,9 @@ DR-13  A 4 KiB sector with LDPC parity does not fit  missing      Sector maximum
 DR-14  A DC offset above the TA threshold asserts    hang         TA detection starts at ACQ_TA in the          make test-top (dc_offset)
        ``ta`` before the DC loop settles, which                   preamble, ``ta`` is limited to TA_MAX words
        then freezes every loop for good                           and the DC estimate reloads at the limit
-DR-15  The single correction measured after the      missed       The timing unit measures at its input over    not met: make test-acq, make test-targets
-       Farrow leaves too little span before bit 256  target       the whole preamble and delays the samples     (lock_plus, lock_minus)
-       for the frequency estimate                                 into the interpolator
+DR-15  The single correction measured after the      missed       The timing unit measures at its input over    not met: make test-acq (an expected
+       Farrow leaves too little span before bit 256  target       the whole preamble and delays the samples     failure), make test-targets (lock_plus,
+       for the frequency estimate                                 into the interpolator                         lock_minus, both xfail)
 DR-16  The configuration lock stays closed after a   hang or      Flushed and discarded ``first`` descriptors   make test-top (lock_flush, abort_early,
        flush, and opens early after ``presetn_ni``   corruption   count as finished, both counts reset with     rst_drain)
        alone                                                      the FIFO, reads begun before that reset are
@@ -117,14 +119,14 @@ CR-1   Read B of rst_chan and no_desc at P = 4, 30   data         The fit had us
                                                                   the last word of the span and the gains step
                                                                   down every 256 bits
 CR-2   23.6 dB, ±1,000 ppm, 4,096-bit reads: reads   data         Acquisition gains raised to KP 5 and KI 6     not met: make test-targets (lock_plus,
-       slip in the data field, and a preset error    corruption   (LOOP_GAINS 0x9765). In the float model       lock_minus, jitter cases, xfail), make
-       of 900 ppm is not pulled in                                max-run slips fell from 45 to 6 of 400 reads  test-acq
-                                                                  and 900 ppm pull-in slips from 40 to 15 of
+       slip in the data field, and a preset error    corruption   (LOOP_GAINS 0x9765). In the float model       lock_minus, jitter_zero and jitter_minus,
+       of 900 ppm is not pulled in                                max-run slips fell from 45 to 6 of 400 reads  all xfail), make test-acq (an expected
+                                                                  and 900 ppm pull-in slips from 40 to 15 of    failure)
                                                                   40. The rest needs a shorter loop path; open
-CR-3   At P = 4 the loop's proportional shift was    data         The proportional shift is 14 - log2(P), so P  make test-targets-long (lock_plus_p4,
-       the same as at P = 8, which halved the phase  corruption   = 8 is unchanged                              lock_minus_p4), make unit-timing
-       correction per bit: 70 of 100 reads locked
-       and 9 slipped at 23.6 dB
+CR-3   At P = 4 the loop's proportional shift was    data         The proportional shift is 14 - log2(P), so P  make unit-timing. Not met: make
+       the same as at P = 8, which halved the phase  corruption   = 8 is unchanged                              test-targets-long (lock_plus_p4 and
+       correction per bit: 70 of 100 reads locked                                                               lock_minus_p4, both xfail, 82 and 83 of
+       and 9 slipped at 23.6 dB                                                                                 100 locked, none slipped)
 CR-4   The data-mode AGC was held once the LMS ran,  missed       The decision-directed AGC runs through the    make test-targets (agc_ramp_up,
        so an amplitude change in a long read was     target       data field, and the LMS holds C - 1 as well   agc_ramp_down, agc_step: 0 errors, tap
        never corrected. With the gain free, the                   as the cursor pair C and C + 1                drift at most 6 LSB, phase drift at most
@@ -165,31 +167,32 @@ CR-13  A read aborted while its first fragment was   hang         Case only, the
        still queued ahead of the framer must count
        as finished, or CFG_LOCKED stays set (mutant
        m22 passed lock_flush)
-CR-14  DC of 3 LSB plus a 3 LSB baseline drift over  missed       None yet. The data DC loop's round trip is    not met: make test-top (wander_fast,
-       4,096 T: 158 bit errors in a 32,768-bit       target       about 33 words, 11 of them the zero-phase     xfail)
-       sector                                                     start delay line, and a faster loop is worse
+CR-14  DC of 3 LSB plus a 3 LSB baseline drift over  missed       The DC trim of the equalizer, see CR-21       make test-top (wander_fast,
+       4,096 T: 158 bit errors in a 32,768-bit       target                                                     wander_fast_neg, wander_3k, wander_6lsb).
+       sector                                                                                                   wander_2k, at a period of 2,048 T, still
+                                                                                                                fails (xfail)
 CR-15  At P = 4 the reset TA_ASSERT of 4 words       lesser       None yet. Firmware must program TA_ASSERT to  make test-targets (throughput_p4 programs
        spans only 16 bits, so runs in random data                 8 or more at P = 4                            TA_THRESH 24)
        can raise ta on plain data
 CR-16  lock_minus_p4 at P = 4: random backpressure   testbench    Sectors are taken in order and never before   make test-top (reads_held), make
        held a sector past the next gate rise, and    defect       their fragment's data has arrived, and a      test-targets-long (lock_minus_p4, 937 bit
-       the scoreboard, which tied sectors to                      sector whose mark outcome is open is tied to  errors in 389,120)
-       fragments by time, counted 4,169 wrong bits                the candidate fragment whose written bits it
+       the scoreboard, which tied sectors to                      sector whose mark outcome is open is tied to  errors in 389,120, xfail on its lock
+       fragments by time, counted 4,169 wrong bits                the candidate fragment whose written bits it  count)
        of 8,192                                                   matches
 CR-17  The PDNP metric scale 1.5 x the smallest      lesser       The training searches the scale over one      make ber-detector, loss 0.083 dB mean over
        class variance rounded classes whose                       octave for the rounded weights that best      22.5 to 25 dB
        variances differ by 10 % to shift-add                      keep the class ratios
        weights 1.5 apart, a detector loss of 0.134
        dB at 24.0 dB
-CR-18  The BER check ran the floating-point chain    missed       The floating-point chain with the             make test-targets (ber)
-       on its own records at ideal timing, not on    target       acquisition model's timing loop is replayed
+CR-18  The BER check ran the floating-point chain    missed       The floating-point chain with the             make test-targets (ber, xfail against the
+       on its own records at ideal timing, not on    target       acquisition model's timing loop is replayed   0.25 dB target)
        the RTL's waveforms                                        on each BER case's own waveform, and three
                                                                   waveforms are pooled at the points next to
                                                                   1e-3
 CR-19  ber_230 at 23.0 dB, ω = 1: an integer y       data         A tie takes y itself as the phase detector's  make unit-timing (every used word sum
        exactly between two level magnitudes went to  corruption   decision, the mean of its two levels          bit-exact against a reference with the tie
-       the smaller level, which cut the detector's                                                              rule), make test-targets (ber_230,
-       restoring force by about a fifth, and a 287                                                              jitter_minus)
+       the smaller level, which cut the detector's                                                              rule), make test-targets (ber_230, and
+       restoring force by about a fifth, and a 287                                                              jitter_minus, xfail)
        ppm preset error walked the phase into a
        slip at bit 4,297
 CR-20  The frontend's data-mode gain loop settles    lesser       Zero forcing on the decisions, see CR-23      make test-targets (agc_level_236,
@@ -200,8 +203,8 @@ CR-21  wander_fast: a baseline drift of 3 LSB over   data         A DC trim of y
        4,096 T gave 213 bit errors, because the      corruption   8-word loop, half of it added back to the     wander_fast_neg, wander_3k, wander_6lsb,
        data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta, events_ta, ta_erase, also on 4 lanes);
        of the zero-phase start's delay line                       preamble and for 255 words after an asperity  wander_2k still fails (xfail)
-CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL 2, see CR-25                   make test-targets (ber_240b, ber)
-       fell in the 16-bit mark, which the reset      target
+CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL 2, see CR-25                   make test-targets (ber_240b, and ber,
+       fell in the 16-bit mark, which the reset      target                                                     xfail)
        SYNC_TOL of 1 refuses, so the read was lost
        and the BER check formed no curve
 CR-23  The data-mode gain loop descended the         lesser       Zero forcing on the decisions (-Σ e·ŷ) holds  make test-targets (agc_level_236,
@@ -210,14 +213,15 @@ CR-23  The data-mode gain loop descended the         lesser       Zero forcing o
        30 dB, read against the target levels of the               their loaded values, which bounds their       did not remove the slips of lock_plus read
        written bits                                               drift over a long read and costs no bit       19 and lock_minus read 68, CR-24 did
                                                                   errors
-CR-24  lock_plus read 19 and lock_minus read 68      data         The gear counts the words at the phase        make unit-timing (gains of every used
-       slipped at ±1,000 ppm and 23.6 dB. The gear   corruption   detector. Reset ACQ_GEAR 640 and tracking     word against the rule of the
-       was counted at the timing unit's input, 32                 KP 7, KI 10 (LOOP_GAINS 0xA765), chosen by    specification), make test-targets
-       words ahead of the word whose detector sum                 slips, then by lock count. The float model    (lock_plus, lock_minus, slip_plus_236,
-       the loop takes, so ACQ_GEAR 768 acted as 512               still slips 14 of 400 maximum-run reads       slip_minus_236 without slip)
+CR-24  lock_plus read 19 and lock_minus read 68      data         The gear counts the words at the phase        make unit-timing (gains of every used word
+       slipped at ±1,000 ppm and 23.6 dB. The gear   corruption   detector. Reset ACQ_GEAR 640 and tracking     against the rule of the specification),
+       was counted at the timing unit's input, 32                 KP 7, KI 10 (LOOP_GAINS 0xA765), chosen by    make test-targets (slip_plus_236 and
+       words ahead of the word whose detector sum                 slips, then by lock count. The float model    slip_minus_236 without slip, lock_plus and
+       the loop takes, so ACQ_GEAR 768 acted as 512               still slips 14 of 400 maximum-run reads       lock_minus without slip but xfail on their
+                                                                                                                lock count)
 CR-25  A case that counted bit errors still          missed       Reset SYNC_TOL 2, which the mark's least      make test-targets (ber_240b finds its mark
-       expected STATUS.SYNC_ERRS 0, so a read whose  target       distance of 5 to the preamble allows. A       with 2 detector errors, ber), make test-top
-       mark held detector errors failed. At the                   probe at the framer's input gives the         (regs), make sync-mark
+       expected STATUS.SYNC_ERRS 0, so a read whose  target       distance of 5 to the preamble allows. A       with 2 detector errors, and ber, xfail),
+       mark held detector errors failed. At the                   probe at the framer's input gives the         make test-top (regs), make sync-mark
        reset SYNC_TOL of 1, 7.1e-3 of reads at                    decisions in the mark, and such a case
        23.6 dB lose their mark, because the                       expects the distance of the specified
        detector's errors come mostly in pairs                     search on them. The BER cases program
@@ -247,8 +251,8 @@ CR-30  The ber line of make test-targets passed at   missed       The line passe
        0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors  interval up to 0.332 dB)
        0.333 dB                                                   is within 0.25 dB. The README states the
                                                                   target from make ber-loss alone
-CR-31  An LLR of 0 on a data bit stopped the BER     test defect  An erased data bit counts as an error         make test-targets (ber, llr)
-       check on a count mismatch instead of
+CR-31  An LLR of 0 on a data bit stopped the BER     test defect  An erased data bit counts as an error         make test-targets (ber and llr, both
+       check on a count mismatch instead of                                                                     xfail)
        counting an error
 CR-32  The LMS adapted one lane per word, and the    missed       A four-lane LMS on the mean of the lanes'     not met: make ber-loss (0.346 dB, 90 %
        loss table put 0.170 dB of the 0.333 dB gap   target       gradients took the gap to 0.224 dB, but gave  interval 0.314 to 0.379 dB)
@@ -304,23 +308,23 @@ the datasheet, and the last column names the test or run that covers it.
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
 DR-18  Reliability shifted by REL_SHIFT 5 at 23.6    missed       Output magnitude max(1, min(31,               make unit-sova-ref (small_delta, which
-       dB: every final reliability under 32 metric   target       round(LLR_SCALE·rel))), so 0 stays the        fails on the former RTL), make
-       units truncates to 0, the erasure code, so                 erasure code of ta alone. The BER check       test-targets (ber, llr)
-       the weakest detected bits lose their                       counts an LLR of 0 as an error
-       decision
+       dB: every final reliability under 32 metric   target       (LLR_SCALE·rel + 2) >> 2)) with LLR_SCALE     fails on the former RTL), make
+       units truncates to 0, the erasure code, so                 unsigned 2.2, so 0 stays the erasure code of  test-targets (ber and llr, both xfail)
+       the weakest detected bits lose their                       ta alone. The BER check counts an LLR of 0
+       decision                                                   as an error
 DR-19  A normalization that reads 1.5 times high at  missed       The SNR factor is 0 at 23.6 dB on random      not met: make test-targets (jitter_zero
        the operating point adds about 0.0017 T of    target       data at every offset (thresholds from 56,     0.0311 T, jitter_minus 0.0317 T, both
        jitter, past 0.03 T at 0 and -1,000 ppm                    highest measure 51) and only lowers the gain  xfail; the added loop clock costs 0.0012 T
                                                                   above it                                      at 0 ppm), CR-36
 DR-20  Transition density taken as the slope: a      data         The slope that the decided levels predict,    not met: make test-maxrun (5 of 400 reads
-       transition between long runs gives about 3.4  corruption   from a 64-entry table per lane, summed over   slip, 20 before), make test-maxrun-300 (no
-       times the detector sum of a random-data                    blocks of 32 words outside the recursion,     slip in 400), make unit-timing (codes
-       transition, so a density gain over-drives                  within PAT_MIN 0 and PAT_MAX 6. Maximum runs  bit-exact)
-       maximum-run data                                           keep 0.49 of random data's slope at 23.6 dB
+       transition between long runs gives about 3.4  corruption   from a 64-entry table per lane, summed over   slip, 20 before, maxrun_minus_236_1, _2
+       times the detector sum of a random-data                    blocks of 32 words outside the recursion,     and _4 xfail), make test-maxrun-300 (no
+       transition, so a density gain over-drives                  within PAT_MIN 0 and PAT_MAX 6. Maximum runs  slip in 400), make unit-timing (codes
+       maximum-run data                                           keep 0.49 of random data's slope at 23.6 dB   bit-exact)
 DR-21  Slicer error power as the SNR proxy: at 30    data         SNR measured on the preamble before the jump  make unit-timing (SNR code per fragment
        dB a phase swing after the jump reads as a    corruption   from the DFT tone and the power over the      bit-exact, ta in the window), make
-       low SNR, and before the jump the power means               same samples, held for the fragment, 0 when   test-maxrun-300; ta_preamble_236 and
-       nothing                                                    ta was seen in the window                     ta_preamble_300 still fail (CR-28)
+       low SNR, and before the jump the power means               same samples, held for the fragment, 0 when   test-maxrun-300. ta_preamble_236 and
+       nothing                                                    ta was seen in the window                     ta_preamble_300 still fail (xfail, CR-28)
 DR-22  LLR calibration had no unit, a 1e6-bit run    lesser       20 metric units per nat in the PDNP format,   make unit-sova-llr (model, 11.0 % at 31,
        could check only the lowest bins, and a fine               1.28 nats per LSB at the reset REL_SHIFT 5    within 1.55), not met: make test-targets
        scale after the 5-bit saturation caps the                  and LLR_SCALE 1.25, a 7-bit reliability, and  (llr: 12.9 % at 31, magnitudes 3 and 4 at
