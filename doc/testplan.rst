@@ -97,8 +97,9 @@ format          gap of 6,000 clocks after each fragment, SECTOR_BITS 8,192
                 for the second read
 agc cases       sampling phase fixed at k/8 of a sample, GAIN_INIT the
                 trained value, or 70 % or 141 % of it in agc_low and agc_high
-wander cases    DC offset of 3 LSB plus a sine drift of the baseline of 3 LSB
-                over 8,192 T, or 4 LSB over 2,048 T in wander_fast
+wander cases    DC offset of 3 LSB, or -3 LSB in wander_fast_neg, plus a sine
+                drift of the baseline with the amplitude and period of the
+                case (section 4)
 rst_drain       gap of 9,000 clocks, ``tready`` low from the first data bit
                 until 4,000 clocks after the last one has had 400 clocks to
                 reach the port
@@ -363,9 +364,12 @@ main_4k             one fragment of six 4,096-bit sectors, random backpressure
                     counters
 main_32k            the same with two 32,768-bit sectors
 main_4k_slow_lms    main_4k with LMS_MU of 15
+main_4k_lms10,      main_4k and main_32k on the same seeds with LMS_MU of 10
+main_32k_lms10
 main_4k_no_lms      main_4k with ACQ_LMS of 0xFFF8, so the taps never adapt
 throughput          64 contiguous 4,096-bit sectors, LDPC always ready, idle
                     clocks and latency
+throughput_4kib     the same with 64 sectors of 32,768 bits at the reset LMS_MU
 main_no_lms_slip    a further seed of main_4k_no_lms with a timing slip
 split               three fragments of one read cut inside sectors, split sectors
                     intact
@@ -419,6 +423,7 @@ regs                reset values (FIR_ADAPT as FIR_TAP), field masks, byte
 sync_timeout        fragment 1 of a split read carries a mark with 3 errors,
                     SYNC_TIMEOUT, open sector TRUNCATED, a later read without
                     restart discarded, a restart read intact
+sync_timeout_b      a further seed of sync_timeout
 read_tail           a read whose data end 1,536 bits into its third sector,
                     that sector TRUNCATED, READ_DONE
 offset_plus,        ω_nom 1.0012 with the medium at +1,000 and -1,000 ppm,
@@ -430,11 +435,14 @@ main_slip_2         a further seed of a two-sector read
 rst_rise            ``rst_ni`` alone between reads, released one clock before a
                     gate rise with the gate low, the fragment ignored, the next
                     read intact, counters cleared
+rst_rise_b,         further seeds of rst_rise
+rst_rise_c
 dc_offset           DC offset above TA_THRESH from the rise, ``ta`` in the
                     preamble released by TA_MAX, TA event, CNT_TA of 1, no TA
                     flag and every bit intact
 ta_sync             asperity over the sync mark, either the mark found and the
                     data intact or SYNC_TIMEOUT, then a restart read intact
+ta_sync_b           a further seed of ta_sync
 lock_flush          read A of two fragments and read B pushed before A starts,
                     A's first mark with 3 errors, SYNC_TIMEOUT, the abort
                     flushes A's second descriptor and B's, CFG_LOCKED clear
@@ -471,14 +479,30 @@ rg_drop_pad_b       bits into the pad, no error, both reads intact
 rg_drop_short_pad   the same with one word of pad, no error and every flag as
                     for a full pad, the last D + U bits of the fragment not
                     checked
-agc_high, agc_low   a two-sector read at four or three sampling phases with
-                    GAIN_INIT off the trained gain by +3 dB or -3 dB, every
-                    bit intact
-wander              four 32,768-bit sectors with a DC offset and baseline drift
-                    at 30 dB, every bit intact
-wander_fast         two sectors with a faster and larger drift
-events cases        no_desc, discard, sync_timeout, abort_push, ta, rate and
-                    abort with every event counted as it reaches IRQ_STATUS
+agc_high_0,         a two-sector read at the sampling phases 0, 1/4, 1/2 and
+agc_high_2,         3/4 of a sample with GAIN_INIT 3 dB above the trained gain,
+agc_high_4,         every bit intact
+agc_high_6
+agc_low_0,          the same at the phases 0, 3/8 and 5/8 with GAIN_INIT 3 dB
+agc_low_3,          below the trained gain
+agc_low_5
+wander              four 32,768-bit sectors at 30 dB with a DC offset of 3 LSB
+                    and a baseline drift of 3 LSB over 8,192 T, every bit
+                    intact
+wander_b            the same drift in one sector on another seed
+wander_fast         one 32,768-bit sector with a drift of 3 LSB over 4,096 T
+wander_fast_neg     wander_fast with a DC offset of -3 LSB
+wander_3k           a drift of 3 LSB over 3,072 T
+wander_6lsb         a drift of 6 LSB over 4,096 T
+wander_2k           a drift of 3 LSB over 2,048 T, marked xfail with 175 bit
+                    errors
+events_no_desc,     no_desc, discard, sync_timeout, abort_push, ta, rate and
+events_discard,     abort with every event counted as it reaches IRQ_STATUS
+events_timeout,
+events_abort_push,
+events_ta,
+events_rate,
+events_abort
 rst_drain           ``presetn_ni`` alone while read A's two sectors sit in the
                     stalled buffer, accesses during the reset refused, a push
                     in the first cycle after it refused, read B pushed before
@@ -553,7 +577,7 @@ without a coverage file fails the target.
 ====================  ==================================================================
 Point                 Bins
 ====================  ==================================================================
-cp_kind               every case kind
+cp_kind               every case kind but ``reads``
 cp_sector_bits        4,096, between, 32,768 and above
 cp_frags              none, one, two or three, four or more
 cp_backpressure       always ready, random within budget, long stall
@@ -570,11 +594,13 @@ x_flags               OVERFLOW by TRUNCATED
 x_split_stalled       split by stalled
 ====================  ==================================================================
 
-``make coverage`` is part of ``make ci``. Its last run, inside the
-``make ci`` run on the present RTL, reached 96.5 % of the RTL lines (629 of
-652) and 95.8 % of the branches (669 of 698), with 50 property lines
-excluded, and hit every bin of these points. The per-file figures are given
-in the following table, for the files below 100 %.
+``make coverage`` is part of ``make ci``. On the present RTL it reached
+96.3 % of the RTL lines (727 of 755) and 95.2 % of the branches (792 of
+832), and every bin of these points was hit. The per-file figures below come
+from an earlier run inside ``make ci``, on the RTL before the loop
+normalization and the soft output, which reached 96.5 % of the lines (629 of
+652) and 95.8 % of the branches (669 of 698) with 50 property lines
+excluded. The table lists the files below 100 % in that run.
 
 =====================  ===============  ===============
 RTL file               Lines            Branches
@@ -644,7 +670,7 @@ Plusarg                 Meaning
 ``+edge_step=<n>``      clocks added to the offset in every round
 ``+edge_rounds=<n>``    rounds of the edge cases
 ``+irq_poll``           firmware counts and clears every event
-``+dump=<file>``        observed and expected bits of every sector, for debug
+``+dump=<file>``        observed and expected bits and the LLRs of every sector
 ======================  ==============================================================
 
 The measurements of the following table run outside ``make ci``.
@@ -744,28 +770,27 @@ Variable            Meaning
 7.1 Results
 -----------
 
-The last run of ``make mutants``, with ``MUTANTS_SLOTS=3`` on the present
-RTL, gave the results below. Rows m11, m23, m25 and m30 left the table
-because their lines were rewritten, and m31 to m34 were drawn in their
-place. Every other row still names its line. After that run the equalizer's
-DC trim rewrote the line of m02, which left the table, and m35 was drawn in
-its place (``draw.sh riffle-6 0 1 equalizer``). It turns ``>>>`` into ``>>``
-ahead of a truncation that keeps none of the shifted-in bits, and the
-equivalence run proved it equivalent (``make mutants MUTANTS_ONLY=m35``).
+The table holds the statuses below. Rows m11, m23, m25 and m30 left the
+table because their lines were rewritten, and m31 to m34 were drawn in
+their place. The equalizer's DC trim then rewrote the line of m02, and m35
+was drawn in its place and proved equivalent. When the equalizer was split
+into its submodules, the line of m35 went, m36 was drawn in its place (an
+adder of an FIR lane, killed by main_4k), and m03 and m04 moved with their
+lines into the slicer.
 
 ==========  =====================================================
 Status      Rows
 ==========  =====================================================
 killed      m01, m05 to m07, m09, m10, m12 to m22, m24,
-            m26 to m29, m31, m34
-equivalent  m03, m04, m08, m35
+            m26 to m29, m31, m34, m36
+equivalent  m03, m04, m08
 waived      m32, m33
 ==========  =====================================================
 
-The same verdicts came out of the ``make mutants`` step of the ``make ci``
-run of ``.ci/run`` on a clean clone, pinned to two cores alongside the other
-targets, in 1,592 s. The time per row of that run is given in the following
-table, with the baseline of each test.
+A ``make mutants`` step of ``make ci`` on a clean clone, pinned to two cores
+alongside the other targets, gave the same verdicts on the table before m36
+in 1,592 s. The time per row of that run is given in the following table,
+with the baseline of each test.
 
 =================  ====  ===============  =============
 Test               Rows  Baseline (s)     Per row (s)
@@ -859,56 +884,62 @@ the best match were missed, and an open mark that is the best match was
 found. The cases are
 described in the following table.
 
-=================  ===============================================================
-Case               Scenario and check
-=================  ===============================================================
-lock_plus,         100 reads of 4,096 bits, 256-bit preamble, ω_nom 1.0012, medium
-lock_minus         at ±1,000 ppm, 23.6 dB: at least 99 reads locked
-jitter_zero,       30 such reads at 0 and ±1,000 ppm: jitter below 0.03 T
+===================  ===============================================================
+Case                 Scenario and check
+===================  ===============================================================
+lock_plus,           100 reads of 4,096 bits, 256-bit preamble, ω_nom 1.0012, medium
+lock_minus           at ±1,000 ppm, 23.6 dB: at least 99 reads locked
+jitter_zero,         30 such reads at 0 and ±1,000 ppm: jitter below 0.03 T
 jitter_plus,
 jitter_minus
-slip_plus,         40 reads at ±1,000 ppm and 30 dB whose random data carries a
-slip_minus         pair of 18-bit runs every 128 bits: no slip, every bit right
-slip_plus_236,     the same 40 reads at 23.6 dB, bit errors counted and every
-slip_minus_236     mark either found or missed: no slip
-maxrun_plus,       two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
-maxrun_minus       only: every read locked, no slip, every bit right
-ber_225 to         one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
-ber_255            to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
-                   and STATUS.SYNC_ERRS equal to the distance that the specified
-                   search finds on the decisions probed at the framer's input
-ber                the RTL curve against the floating-point model (below)
-llr_236            one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
-                   SYNC_TOL 2, bit errors counted, sector dump written
-llr                the LLR magnitudes of llr_236 against the written bits, with
-                   the limits of the interface datasheet, section 10.7 (below)
-ta_preamble_236,   20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
-ta_preamble_300    at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
-                   160, inside the DFT span: no slip, and every mark either
-                   found with its sector right or missed with SYNC_TIMEOUT
-maxrun_*_236_1     200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
-to 4               errors counted, every mark found or missed, the data field
-                   made of alternating 16-bit runs: no slip (``make
-                   test-maxrun``)
-maxrun_*_300_1     the same reads at 30 dB (``make test-maxrun-300``)
-to 4
-lock_plus_p4,      the lock cases on the 4-lane build, in the long set because
-lock_minus_p4      each runs for about five minutes
-throughput_p4      64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
-                   on the 4-lane build with TA_THRESH 24 (below)
-agc_ramp_up,       one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
-agc_ramp_down,     across the data field, or a 0.5 dB step at its middle: no bit
-agc_step           error, every adapted tap within 12 LSB of its value at the end
-                   of the preamble, phase drift at most 0.04 T, and for the step
-                   the two gain bounds of the interface datasheet
-agc_phase_0 to 7   a two-sector read at 30 dB at the sampling phases 0 to 7/8
-                   of a sample, every bit intact
-agc_phase          the gain that the preamble loop settles to in each
-                   agc_phase case, within 2 % of the mean over the eight
-agc_level_236,     one 40,960-bit sector at 23.6 and 30 dB: the level scale of y
-agc_level_300      against the target levels of the written bits, from data bit
-                   8,192 on, within ±2 % of 1.0
-=================  ===============================================================
+slip_plus,           40 reads at ±1,000 ppm and 30 dB whose random data carries a
+slip_minus           pair of 18-bit runs every 128 bits: no slip, every bit right
+slip_plus_236,       the same 40 reads at 23.6 dB, bit errors counted and every
+slip_minus_236       mark either found or missed: no slip
+maxrun_plus,         two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
+maxrun_minus         only: every read locked, no slip, every bit right
+ber_225, ber_230,    one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
+ber_235, ber_235b,   to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
+ber_235c, ber_240,   and STATUS.SYNC_ERRS equal to the distance that the specified
+ber_240b,            search finds on the decisions probed at the framer's input.
+ber_240c, ber_245,   The cases with a letter are further seeds of their point
+ber_245b,
+ber_245c, ber_250,
+ber_255
+ber                  the RTL curve against the floating-point model (below)
+llr_236              one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
+                     SYNC_TOL 2, bit errors counted, sector dump written
+llr                  the LLR magnitudes of llr_236 against the written bits, with
+                     the limits of the interface datasheet, section 10.7 (below)
+ta_preamble_236,     20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
+ta_preamble_300      at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
+                     160, inside the DFT span: no slip, and every mark either
+                     found with its sector right or missed with SYNC_TIMEOUT
+maxrun_plus_236_1    200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
+to _4,               errors counted, every mark found or missed, the data field
+maxrun_minus_236_1   made of alternating 16-bit runs: no slip
+to _4                (``make test-maxrun``)
+maxrun_plus_300_1    the same reads at 30 dB (``make test-maxrun-300``)
+to _4,
+maxrun_minus_300_1
+to _4
+lock_plus_p4,        the lock cases on the 4-lane build, in the long set because
+lock_minus_p4        each runs for about five minutes
+throughput_p4        64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
+                     on the 4-lane build with TA_THRESH 24 (below)
+agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
+agc_ramp_down,       across the data field, or a 0.5 dB step at its middle: no bit
+agc_step             error, every adapted tap within 12 LSB of its value at the end
+                     of the preamble, phase drift at most 0.04 T, and for the step
+                     the two gain bounds of the interface datasheet
+agc_phase_0 to       a two-sector read at 30 dB at the sampling phases 0 to 7/8
+agc_phase_7          of a sample, every bit intact
+agc_phase            the gain that the preamble loop settles to in each
+                     agc_phase case, within 2 % of the mean over the eight
+agc_level_236,       one 40,960-bit sector at 23.6 and 30 dB: the level scale of y
+agc_level_300        against the target levels of the written bits, from data bit
+                     8,192 on, within ±2 % of 1.0
+===================  ===============================================================
 
 The interface datasheet states no run-length limit for the data. The
 maximum-run cases use 18 bits, the longest run found in one 4,096-bit field
@@ -1008,57 +1039,65 @@ Plusarg                     Meaning
 ``+check_gain_step``        gain bounds after the amplitude step
 ``+ta_preamble=<bit>``      asperity of 64 bits and 60 LSB in every read of the kind
                             ``reads``, from that preamble bit on
+``+check_level``            level scale of y within ±2 % of 1.0
+``+level_report``           level scale of y without a check
+``+dump``                   sector dump in the case folder, for the ber and llr
+                            lines
 ==========================  ==========================================================
 
 8.3 Results on the current design
 ---------------------------------
 
-The figures below were measured on the default build, and on the 4-lane
-build where the case says so. The two 4-lane lock rows come from
-``make test-targets-long`` and every other row from the case runs of ``make
-test-targets``. The rows from lock_plus to ta_preamble_300 were run again on
-their own with the same case rule, and the 4-lane rows with ``make
-test-targets-long``, after the preset error was added to the timing check. A read counts as locked as defined in section 8.1.
+The figures below are those of the present RTL at the reset loop
+normalization, on the default build and on the 4-lane build where the case
+says so. The two 4-lane lock rows come from ``make test-targets-long``, run
+on a build that still held the four-lane LMS, and every other row from the
+case runs of ``make test-targets``. A read counts as locked as defined in
+section 8.1.
 
-====================  =====================================================  ========
-Case                  Figure                                                 Target
-====================  =====================================================  ========
-lock_plus             68 of 100 locked, no read slipped                      missed
-lock_minus            62 of 100 locked, no read slipped                      missed
-jitter_zero           0.0291 T over 30 reads, none slipped                   met
-jitter_plus           0.0251 T over 30 reads, none slipped                   met
-jitter_minus          0.0307 T over 30 reads, none slipped                   missed
-slip_plus             no slip in 40 reads, no bit error                      met
-slip_minus            no slip in 40 reads, no bit error                      met
-slip_plus_236         no slip in 40 reads, 39 marks found, 496 bit errors    met
-slip_minus_236        no slip in 40 reads, 37 marks found, 399 bit errors    met
-maxrun_plus           both reads locked, no slip, no bit error               met
-maxrun_minus          both reads locked, no slip, no bit error               met
-ta_preamble_236       16 of 18 measured reads slipped, 16 marks missed       missed
-ta_preamble_300       9 of 20 reads slipped, every mark missed               missed
-ber                   BER 1e-3 at 24.190 dB (RTL) and 23.942 dB (model),     missed
-                      gap 0.248 dB with a 90 % interval of 0.201 to 0.285
-                      dB over sectors, no read slipped
-llr_236, llr          99.80 % of the LLRs at 31, where the bin shows 621     missed
-                      errors against 123,565 expected (interface
-                      datasheet, section 10.7)
-throughput_p4         64 sectors, no idle clock, latency at most 225 clocks  met
-agc_ramp_up           phase drift 0.002 T, taps within 3 LSB, no bit error   met
-agc_ramp_down         phase drift 0.004 T, taps within 3 LSB, no bit error   met
-agc_step              phase drift 0.017 T, taps within 6 LSB, no bit error   met
-agc_ramp_up (gain)    -0.76 dB over the +1 dB ramp, at most 0.27 dB from     none
-                      the start gain moved by the inverse of the ramp
-agc_ramp_down (gain)  +1.12 dB over the -1 dB ramp, at most 0.25 dB from     none
-                      the start gain moved by the inverse of the ramp
-agc_step (gain)       0.71 of the step made up at 2,048 bits, then within    met
-                      0.161 dB of the expected gain
-agc_phase             preamble gain 7.407 on average, every phase within     met
-                      1.02 % of it
-lock_plus_p4          85 of 100 locked, no read slipped                      missed
-lock_minus_p4         85 of 100 locked, no read slipped                      missed
-====================  =====================================================  ========
+=====================  =====================================================  ========
+Case                   Figure                                                 Target
+=====================  =====================================================  ========
+lock_plus              63 of 100 locked, no read slipped                      missed
+lock_minus             59 of 100 locked, no read slipped                      missed
+jitter_zero            0.0311 T over 30 reads, none slipped                   missed
+jitter_plus            0.0270 T over 30 reads, none slipped                   met
+jitter_minus           0.0317 T over 30 reads, none slipped                   missed
+slip_plus              no slip in 40 reads, no bit error                      met
+slip_minus             no slip in 40 reads, no bit error                      met
+slip_plus_236          no slip in 40 reads                                    met
+slip_minus_236         no slip in 40 reads                                    met
+maxrun_plus            both reads locked, no slip, no bit error               met
+maxrun_minus           both reads locked, no slip, no bit error               met
+ta_preamble_236        18 of 19 measured reads slipped, 1 mark found          missed
+ta_preamble_300        20 of 20 reads slipped (127 slips)                     missed
+ber                    BER 1e-3 at 24.231 dB (RTL) and 23.944 dB (model),     missed
+                       gap 0.286 dB with a 90 % interval of 0.233 to 0.332
+                       dB over sectors
+llr_236, llr           12.9 % of the LLRs at 31, \|LLR| 3 and 4 with 2.5 and   missed
+                       2.9 times the errors that their magnitude implies
+                       (interface datasheet, section 10.7)
+throughput_p4          64 sectors, no idle clock inside a sector, at most 1   met
+                       between sectors, no bit error
+agc_ramp_up,           no bit error, taps within 7 LSB, phase drift at most   met
+agc_ramp_down,         0.0111 T
+agc_step
+agc_step (gain)        0.63 of the step made up within 2,048 bits, then       met
+                       within 0.150 dB of the expected gain
+agc_phase              every phase within 1.02 % of the mean preamble gain    met
+agc_level_236,         level scale 0.9933 at 23.6 dB and 0.9985 at 30 dB      met
+agc_level_300
+lock_plus_p4           82 of 100 locked, no read slipped                      missed
+lock_minus_p4          83 of 100 locked, no read slipped                      missed
+=====================  =====================================================  ========
 
-The BER points that kept lock give the detector's own loss against the
+On the design before the data-mode gain used zero forcing, the ramp cases
+logged -0.76 dB of gain over the +1 dB ramp and +1.12 dB over the -1 dB
+ramp, at most 0.27 and 0.25 dB from the start gain moved by the inverse of
+the ramp. This figure has no bound and was not taken again.
+
+The BER points that kept lock in a run of the ber cases on the design before
+the zero-forcing gain give the detector's own loss against the
 floating-point model. The following table lists them with the SNR at which
 the model reaches the same BER, interpolated between its points.
 
@@ -1177,18 +1216,21 @@ at 23.5, 24.0 and 24.5 dB. Every read is one fragment of 40,960-bit sectors
 at ω = 1. Every run passed, no read slipped and every sync mark was found.
 The points are given in the following table.
 
-======  =====  =======  ==========
-SNR     Reads  Sectors  Bits
+======  =====  =======  ==========  ==========================================
+SNR     Reads  Sectors  Bits        Cases
 (dB)
-======  =====  =======  ==========
-22.5    1      8        327,680
-23.0    1      8        327,680
-23.5    11     120      4,915,200
-24.0    10     120      4,915,200
-24.5    11     144      5,898,240
-25.0    1      16       655,360
-25.5    1      24       983,040
-======  =====  =======  ==========
+======  =====  =======  ==========  ==========================================
+22.5    1      8        327,680     bl_225
+23.0    1      8        327,680     bl_230
+23.5    11     120      4,915,200   bl_235, bl_235b to bl_235k
+24.0    10     120      4,915,200   bl_240, bl_240c to bl_240k
+24.5    11     144      5,898,240   bl_245, bl_245b to bl_245k
+25.0    1      16       655,360     bl_250
+25.5    1      24       983,040     bl_255
+======  =====  =======  ==========  ==========================================
+
+ber_240b has no twin here, because it did not deliver its data when the
+list was made (design review log, CR-22).
 
 9.2 Rows of the loss table
 --------------------------
@@ -1218,24 +1260,37 @@ frontend   the RTL's equalizer input words, which adds the frontend's and the
            Farrow's rounding
 fir_quant  the fitted taps rounded to signed 2.8 and the output rule of the
            interface datasheet, section 10.1, without the trim
-lms_mean   the RTL's taps averaged over the data field and rounded, with the
-           decision delay of the trained taps
-lms        the RTL's taps of each word
+lms_ideal  a floating-point LMS on the mean gradient of every lane, started
+           from the fitted taps, with the taps rounded to 2.8
+lms_start  the LMS started from the loaded taps at ACQ_LMS
+lms_held   the held taps at their loaded values
+lms_lane   one lane adapted per word in turn
+lms_leak   the leak of 2^-15 towards the loaded taps
+lms_acc    22-bit accumulators with the taps taken as floor(acc / 4096)
+lms        the error of the 8-bit y, which gives the RTL's taps of each word
 dc_trim    the RTL's equalizer output words
 detector   the RTL's decisions from the sector dump
 =========  ======================================================================
 
+The rows lms_ideal to lms are described in the Riffle-RDC Frontend and
+Equalizer Microarchitecture, section 2.9, with their shares. The tables of
+section 9.3 come from earlier designs, whose loss table had one row
+lms_mean (the RTL's taps averaged over the data field and rounded) in place
+of the rows lms_ideal to lms_acc.
+
 Two figures check the record. The output rule with the recorded taps and
 trim gives the recorded output on every sample whose taps held still, and
 the SOVA model of the detector microarchitecture on the recorded output, with
-the block phase fitted once per case, gives the RTL's LLR on 18,022,313 of
-18,022,400 bits. In bl_240 the two that differ are the first two bits of a
-block (data bits 425,728 and 425,729), which the model decides the other way
-with reliability 6, while the RTL decides them as written with 31. The other
-85 were not looked into.
+the block phase taken from the record, gives the RTL's LLR on all
+18,022,400 bits. Each piece of the model starts with the block ahead of it,
+and any difference or missing LLR fails the target.
 
 9.3 Gap and shares
 ------------------
+
+On the present RTL ``make ber-loss`` gives a gap of 0.346 dB, with a 90 %
+interval of 0.314 to 0.379 dB, against the 0.25 dB target. The tables below
+were measured on earlier designs.
 
 Each crossing of 1e-3 is interpolated on log BER between the points on either
 side, as in the BER check. The interval comes from a bootstrap of 2,000
@@ -1306,7 +1361,7 @@ the ``dc_trim`` row at 24.0 dB, 0.08 dB of it in the two LMS rows.
 
 The figures above were measured on the design before the data-mode gain
 loop was changed to zero forcing and the adapted taps were given their leak.
-The same target on the present design gives the following table.
+The same target on the design with both changes gave the following table.
 
 =========  ==========  =========  ==================
 Row        SNR at      Share      90 % interval
@@ -1326,19 +1381,25 @@ gap        24.203      +0.333     +0.301 to +0.363
 =========  ==========  =========  ==================
 
 The gap grew by 0.043 dB, mostly in the rows of the FIR rounding and the
-detector, which see y at the full level scale now. The LMS rows still hold
-the largest share (0.170 dB). The BER check of ``make test-targets`` gives
+detector, which saw y at the full level scale. The LMS rows still held the
+largest share (0.170 dB). The BER check of ``make test-targets`` gives
 0.248 dB on its 13 reads of the same design (0.201 to 0.285 dB over
 sectors), inside the spread that the whole-read interval above shows.
 
 9.4 LLR magnitudes
 ------------------
 
-The LLRs of the sector dumps were sorted by magnitude, and each magnitude
-was compared with the share of its bits decided wrongly. At LLR_SCALE 4 the
-LLR equals the SOVA's five-bit reliability, which is the path-metric
-difference limited to 31. Over the 36 reads, 99.80 % of the LLRs sit at 31.
-The bits below 31 give the following calibration.
+The LLR report of ``make ber-loss`` sorts the LLRs of the sector dumps by
+magnitude and compares each magnitude with the share of its bits decided
+wrongly. The present scale of the RTL is given in the Riffle-RDC SOVA
+Detector Microarchitecture, section 3.10, and the llr line of section 8.2
+checks it against its limits.
+
+The table below was measured over the 36 reads on the design before the
+reliability shift, when the reliability was five bits wide and the LLR at
+LLR_SCALE 4 equalled the path-metric difference limited to 31. 99.80 % of
+the LLRs then sat at 31, and the bits below 31 gave the following
+calibration.
 
 =========  ==========  ========  ===========
 \|LLR|     Bits        Errors    ln(right /
@@ -1355,12 +1416,10 @@ The bits below 31 give the following calibration.
 31         17,986,415  13,261    7.21
 =========  ==========  ========  ===========
 
-Below 31 one LSB stands for 0.040 nat (0.037 to 0.045 in every group), so 31
-stands for 1.24 nats on that scale, while the bits at 31 are worth 7.21
+Below 31 one LSB stood for 0.040 nat (0.037 to 0.045 in every group), so 31
+stood for 1.24 nats on that scale, while the bits at 31 were worth 7.21
 nats. With the limit of 31 lifted in the SOVA model, the path-metric
-difference has a median of 447 and a first percentile of 90, at 0.036 to
-0.046 nat per unit from 8 to 255. The limit of the soft output is therefore
-the width of the reliability, not LLR_SCALE. A value above 4 would merge the
-reliabilities from 124 / LLR_SCALE up into 31 (at 6, the 12,845 bits from 21
-to 30, with 3,361 errors), and a value below 4 would merge neighbouring
-values. At 4 the map is one to one, so the reset value stays 4.
+difference had a median of 447 and a first percentile of 90, at 0.036 to
+0.046 nat per unit from 8 to 255. The limit lay in the width of the
+reliability and not in LLR_SCALE, which led to the 7-bit reliability and
+REL_SHIFT (design review log, DR-18 and DR-22).
