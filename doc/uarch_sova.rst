@@ -283,7 +283,7 @@ not occur.
 The reset values were chosen on the model of section 3 at 23.6 dB
 (``make unit-sova-llr``: the trained channel of the reference testbench,
 1,999,360 bits in 10 records, hard-decision BER 1.05e-3). An error
-probability of 1 / (1 + exp(1.28 |LLR|)) is implied by each magnitude. The following table
+probability of 1 / (1 + exp(1.28 \|LLR|)) is implied by each magnitude. The following table
 gives the measured and the implied error counts.
 
 =======  =========  =======  ========  =========
@@ -308,13 +308,16 @@ there, because the update sees only competitors that merge within U bits,
 but these bins hold too few errors to count.
 
 On the RTL the scale is less accurate. In the ber-loss cases bl_240 and
-bl_240c at 24.0 dB (983,040 bits, the LLR report of the BER loss script),
+bl_240c at 24.0 dB (983,040 bits, the LLR report of ``make ber-loss``),
 14.1 % of the LLRs sit at 31, but the magnitudes 3 and 4 carry 1.7 and 3.1
 times the implied errors (120 against 69, and 97 against 32). The detector
 input of the RTL, behind the adaptive equalizer and the DC trim, is noisier
 than the record the tables were trained on, so its metric differences
 overstate the nats. A line through the origin over the magnitudes below 31
-gives 0.82 nats per LSB against the stated 1.28.
+gives 0.82 nats per LSB against the stated 1.28. The llr line of ``make
+test-targets`` finds the same on the 655,360 data bits of llr_236 at
+23.6 dB: 12.9 % of the LLRs sit at 31, but the magnitudes 3 and 4 carry 2.5
+and 2.9 times the implied errors, so the case is marked xfail.
 
 4. Microarchitecture
 ====================
@@ -437,7 +440,7 @@ takes 2,460 ps before placement at the slow corner, which leaves the ring read
 address 1,178 ps short of the clock. Each counter steps from its own value,
 so synthesis cannot merge the copies, and assertion ``a_delay_addr`` checks
 every copy against the tick. With the copies, the worst SOVA path before
-placement has +868.4 ps of slack at the slow corner, in the branch metrics
+placement has +845.7 ps of slack at the slow corner, in the branch metrics
 (``make synth``).
 
 4.5 Collector
@@ -508,24 +511,23 @@ P     D     W     N_E   T_W   Latency  Limit
 The cell counts below and the slack of section 4.4 were taken before the
 reliability grew from 5 to 7 bits, which widens the delay RAM word from
 96 to 128 bits (no more macros), adds a shifter and widens 16 registers from
-5 to 12 bits in every engine. Synthesis has not been run since. The default build
-synthesizes to about 255,000 ASAP7 cells with Yosys and
-ABC (hierarchical synthesis, slow-corner RVT libraries), plus 41 register-file
-macros. This is about 1.8 times the area budget of 140,000 cells. No layout has
-been run. The cells of each module are listed below.
+5 to 12 bits in every engine. ``make synth`` counts 340,689 ASAP7 cells for
+the detector at the default build, against its budget of 343,925 cells
+(interface datasheet, section 9), plus 41 register-file macros. The main
+items are given in the following table.
 
-===========================  =========  =======  ============================================
-Module                       Instances  Cells    Main items
-===========================  =========  =======  ============================================
-``rfl_sova_bm``              N_E        12,500   class errors 4,400, 32 branch paths 8,000
-``rfl_sova_surv``            N_E        4,300    R and C registers, best-state tree, rho
-``rfl_sova_acs``             N_E        3,400    16 ACS with 12-bit metrics
-``rfl_sova_engine``          N_E        1,000    prefetch banks, step counter, LLR words
-``rfl_sova_collect``         1          500      write arbitration, read schedule
-``rfl_sova_dispatch``        1          400      tick counter, starts, history
-``rfl_sova_side_fifo``       1          400      gather register, read select
-``rfl_sova``                 1          500      input and output registers, tables
-===========================  =========  =======  ============================================
+============================  =========  ===========
+Item                          Instances  Cells each
+============================  =========  ===========
+branch metrics                N_E        16.6k
+ACS                           N_E        5.7k
+register exchange, rho, eta   N_E        5.0k
+============================  =========  ===========
+
+One engine and the three shared parts were also laid out alone with ``make
+pnr`` (Riffle-RDC Synthesis and Layout, section 4.3). The engine, laid out
+before the 7-bit reliability, holds 26,491 cells, and the dispatcher, the
+collector and the sideband FIFO of the present RTL hold 746, 510 and 352.
 
 5.1 Detection loss
 ------------------
