@@ -128,9 +128,9 @@ last sector's tlast beat is first presented on the port.
 Read ends are kept apart from the entries, in a FIFO of
 ``sector_queue_depth`` records. A record is written for a closing operation
 with ``read_end``, for ``ObEnd``, and for a run sector closed with ``trunc``.
-It holds the number of sectors opened before the end (a 20-bit tag that
-wraps), ``aborted``, and whether the sector just before it is a truncated run
-sector. Because a record is tied to a sector count and not to an entry, a run
+It holds the number of sectors opened before the end (a tag that wraps, 20
+bits at the default queue depth of 8), ``aborted``, and whether the sector
+just before it is a truncated run sector. Because a record is tied to a sector count and not to an entry, a run
 of zero sectors can continue across a read end.
 
 5. Admission
@@ -245,8 +245,14 @@ RAM read to the beat in prefetch            1 clock
 
 The RAM enables and address depend on registers only. ``tready`` reaches the
 prefetch FIFO, the port register and the queue head within the clock, and no
-output. The
-unit synthesizes to about 5,900 ASAP7 cells plus the macros.
+output.
+
+``make synth`` counts 7,917 ASAP7 cells for the unit at the default build,
+plus the nine macros, on the RTL before the read end and the sector
+statistics were taken from registers. The layout of that RTL (``make pnr
+UNIT=rfl_outbuf``) holds 8,113 cells, and its worst setup path, +59.2 ps at
+the WC corner, ran from ``tready`` to ``read_end_o``. The registers now end
+that path inside the unit. The unit has not been laid out since.
 
 9. Verification
 ===============
@@ -258,3 +264,11 @@ assertions of the unit cover the AXI4-Stream rules, the framer protocol, the
 beat accounting (occupancy equals the beats held in the beat FIFO) and the
 limits of section 5.4. Each assertion is one expression over registers, so
 that the same properties can be proved.
+
+``make formal-outbuf`` proves them on a reduced build (P = 4, 16-bit
+sectors, two queue entries). The AXI4-Stream rules, the refusals, the
+overflow pulse, the sector statistics and the unit's own assertions are
+proved unbounded, as is the beat FIFO, which keeps every stored beat in
+order and with its data. Trackers of every beat, sector and read end, which
+must leave once and in order, are proved to a depth of 15 clocks, and every
+tracked case is covered within 14.
