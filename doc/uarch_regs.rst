@@ -83,6 +83,11 @@ The Gray pointers pass one flop more than the reset request, so a side sees
 its combined reset no later than the pointer change that the other side's
 reset caused.
 
+The read side steps its pointer on ``desc_pop_i``, which the sequencer
+drives from a register one clock after the gate rise (Riffle-RDC Framer and
+Sequencer Datasheet, section 1.1). No channel input therefore reaches the
+read pointer or its synchronizer within the clock.
+
 4. Combined reset of the descriptor FIFO
 ========================================
 
@@ -176,14 +181,8 @@ read is aborted.
 8. Reset values
 ===============
 
-The register reset values come from ``run_cfg_reset`` in the register
-package. Two of them differ from the hexadecimal value of the interface
-datasheet, which does not match its own field list. The values are listed
-below.
-
-=============  ==============  ==============  ==========================================
-Register       Datasheet       Implemented     Reason
-=============  ==============  ==============  ==========================================
-AGC_CTRL       0x44200         0x440200        MU_DD is 4 and sits at bits 23:20
-TA_CTRL        0x08040410      0x00040410      bit 27 is not a field, so it reads 0
-=============  ==============  ==============  ==========================================
+The register reset values come from ``run_cfg_reset`` and the reset
+constants of the register package, and they equal the values of the
+interface datasheet, section 6.2. The regs case of ``make test-top`` reads
+every mapped register after reset and compares it with these values, apart
+from STATUS and BRANCH_M, whose fields it checks on their own.
