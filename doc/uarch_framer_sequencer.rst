@@ -27,7 +27,7 @@ reset in cycle *t* + 1 drops the pop.
 Condition at the rise                                  Pop    Fragment  Event
 =====================================================  =====  ========  =========================
 an abort is taken in the same cycle                    no     ignored
-flush in progress, descriptor present                  yes    ignored   DISCARD
+flush in progress, descriptor present                  yes    ignored
 flush in progress, no descriptor                       no     ignored   NO_DESC
 no descriptor, no read active                          no     ignored   NO_DESC
 no descriptor, read active                             no     ignored   NO_DESC, read aborted
@@ -38,8 +38,10 @@ in-flight queue full, read active                      no     ignored   NO_DESC,
 otherwise                                              yes    accepted
 =====================================================  =====  ========  =========================
 
-With a full queue the descriptor stays in the FIFO. An accepted descriptor with ``first`` or ``restart`` starts a read and
-leaves the discard state. A read stays active at the front half until a
+With a full queue the descriptor stays in the FIFO. A descriptor popped by a
+flush raises no DISCARD, because the abort that started the flush has been
+reported. An accepted descriptor with ``first`` or ``restart`` starts a read
+and leaves the discard state. A read stays active at the front half until a
 descriptor with ``last`` is accepted. A ``first`` descriptor accepted while a
 read is active starts the new read, and the framer then ends the old one as
 aborted (section 2.5). No event is raised for this case.
@@ -176,7 +178,7 @@ Bit               Cause
 ================  ================================================================
 ``read_done``     ``read_end_i`` without ``read_end_aborted_i``
 ``no_desc``       a rise found no descriptor or a full queue
-``discard``       a descriptor was popped and discarded (rise or flush)
+``discard``       a descriptor was popped and discarded at a rise
 ``sync_timeout``  ``frag_done_i`` with SYNC_TIMEOUT
 ``rg_drop``       ``frag_done_i`` with RG_DROP
 ``rate_err``      ``rate_err_i``, whether or not a read was aborted
@@ -185,9 +187,9 @@ Bit               Cause
 
 Each bit stands for at most one occurrence. This holds because there is one
 rise, one descriptor pop, one framer report and one ``read_end_i`` per clock
-at most. The same bit can pulse in consecutive clocks (DISCARD during a
-flush, for example), so the event logic downstream must register every
-pulse.
+at most. The same bit can pulse in consecutive clocks (READ_DONE of two
+reads whose ends fall in consecutive clocks, for example), so the event
+logic downstream must register every pulse.
 
 2. Framer
 =========
@@ -329,14 +331,21 @@ The design relies on the following, which register checks do not enforce.
 4. Area
 =======
 
-Generic Yosys synthesis (flattened, before technology mapping) gives the
-figures in the following table at the default build. The captured
+Neither unit holds a macro. The cell counts of the following table come
+from ``make synth``, which synthesizes the whole block at the default build,
+and from ``make pnr``, which lays each unit out on its own (Riffle-RDC
+Synthesis and Layout, sections 3 and 4.3). The sequencer's counts are those
+of the RTL before its descriptor pop was registered. The captured
 configuration is about 1,000 flops with load enables, which cost a
 multiplexer each on ASAP7.
 
-===============  ==============  ======================
-Unit             Generic cells   Of which flops
-===============  ==============  ======================
-rfl_sequencer    2,196           1,173
-rfl_framer       4,014           438
-===============  ==============  ======================
+===============  ========  ===============  ==============  ============
+Unit             Budget    ``make synth``   ``make pnr``    Utilization
+                                                            after layout
+===============  ========  ===============  ==============  ============
+rfl_sequencer    5,700     5,624            5,616           34 %
+rfl_framer       4,300     4,248            4,390           43 %
+===============  ========  ===============  ==============  ============
+
+The sequencer has 2,100 port bits, more than the die edge holds at 40 %
+core utilization, so it is laid out at 25 %.
