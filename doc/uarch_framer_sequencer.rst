@@ -39,8 +39,8 @@ otherwise                                              yes    accepted
 =====================================================  =====  ========  =========================
 
 With a full queue the descriptor stays in the FIFO. A descriptor popped by a
-flush raises no DISCARD, because the abort that started the flush has been
-reported. An accepted descriptor with ``first`` or ``restart`` starts a read
+flush raises no DISCARD and is not counted in CNT_DISCARD (interface
+datasheet, section 4.5). An accepted descriptor with ``first`` or ``restart`` starts a read
 and leaves the discard state. A read stays active at the front half until a
 descriptor with ``last`` is accepted. A ``first`` descriptor accepted while a
 read is active starts the new read, and the framer then ends the old one as
