@@ -9,7 +9,7 @@ Before design work, concrete cases were worked through the architecture plan
 and its budgets were recomputed. Each finding below is a case that failed on
 the plan, with its severity, the change made and the test or run that covers
 it. A finding whose test does not exist or does not pass yet is marked so in
-the last column, and it stands in the known-issues list of the README. A case
+the last column, and it stands in the project's list of known issues. A case
 marked xfail in its case list covers a finding only as a known failure, and
 the row says xfail wherever it names one.
 
@@ -249,8 +249,8 @@ CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model pie
        phase was guessed from the RTL
 CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, xfail, 0.286 dB,
        0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors  interval up to 0.332 dB)
-       0.333 dB                                                   is within 0.25 dB. The README states the
-                                                                  target from make ber-loss alone
+       0.333 dB                                                   is within 0.25 dB. The known issues state
+                                                                  the target from make ber-loss alone
 CR-31  An LLR of 0 on a data bit stopped the BER     test defect  An erased data bit counts as an error         make test-targets (ber and llr, both
        check on a count mismatch instead of                                                                     xfail)
        counting an error
