@@ -1092,14 +1092,16 @@ lock_minus_p4          83 of 100 locked, no read slipped                      mi
 =====================  =====================================================  ========
 
 On the design before the data-mode gain used zero forcing, the ramp cases
-logged -0.76 dB of gain over the +1 dB ramp and +1.12 dB over the -1 dB
-ramp, at most 0.27 and 0.25 dB from the start gain moved by the inverse of
-the ramp. This figure has no bound and was not taken again.
+of ``make test-targets`` logged -0.76 dB of gain over the +1 dB ramp and
++1.12 dB over the -1 dB ramp, at most 0.27 and 0.25 dB from the start gain
+moved by the inverse of the ramp. This figure has no bound and was not
+taken again.
 
-The BER points that kept lock in a run of the ber cases on the design before
-the zero-forcing gain give the detector's own loss against the
-floating-point model. The following table lists them with the SNR at which
-the model reaches the same BER, interpolated between its points.
+The BER points that kept lock in a run of the ber cases of ``make
+test-targets`` on the design before the zero-forcing gain give the
+detector's own loss against the floating-point model. The following table
+lists them with the SNR at which the model reaches the same BER,
+interpolated between its points.
 
 ======  ==========  ==========  ==========  ============
 SNR     RTL bits    RTL BER     Model BER   Loss (dB)
