@@ -130,8 +130,9 @@ Read ends are kept apart from the entries, in a FIFO of
 with ``read_end``, for ``ObEnd``, and for a run sector closed with ``trunc``.
 It holds the number of sectors opened before the end (a tag that wraps, 20
 bits at the default queue depth of 8), ``aborted``, and whether the sector
-just before it is a truncated run sector. Because a record is tied to a sector count and not to an entry, a run
-of zero sectors can continue across a read end.
+just before it is a truncated run sector. Because a record is tied to a
+sector count and not to an entry, a run of zero sectors can continue across
+a read end.
 
 5. Admission
 ============
