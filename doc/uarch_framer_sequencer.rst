@@ -40,11 +40,12 @@ otherwise                                              yes    accepted
 
 With a full queue the descriptor stays in the FIFO. A descriptor popped by a
 flush raises no DISCARD and is not counted in CNT_DISCARD (interface
-datasheet, section 4.5). An accepted descriptor with ``first`` or ``restart`` starts a read
-and leaves the discard state. A read stays active at the front half until a
-descriptor with ``last`` is accepted. A ``first`` descriptor accepted while a
-read is active starts the new read, and the framer then ends the old one as
-aborted (section 2.5). No event is raised for this case.
+datasheet, section 4.5). An accepted descriptor with ``first`` or
+``restart`` starts a read and leaves the discard state. A read stays active
+at the front half until a descriptor with ``last`` is accepted. A ``first``
+descriptor accepted while a read is active starts the new read, and the
+framer then ends the old one as aborted (section 2.5). No event is raised
+for this case.
 
 With ``enable_i`` low a rise does nothing.
 

@@ -280,10 +280,10 @@ this is 1.28 nats per LSB, and 31 stands for 39.7 nats. Because one step of
 rel is 1.6 nats at this setting, the magnitudes 2, 7, 12, 17, 22 and 27 do
 not occur.
 
-The reset values were chosen on the model of section 3 at 23.6 dB
-(``make unit-sova-llr``: the trained channel of the reference testbench,
-1,999,360 bits in 10 records, hard-decision BER 1.05e-3). An error
-probability of 1 / (1 + exp(1.28 \|LLR|)) is implied by each magnitude. The following table
+The reset values were chosen on the model of section 3 at 23.6 dB (``make
+unit-sova-llr``: the trained channel of the reference testbench, 1,999,360
+bits in 10 records, hard-decision BER 1.05e-3). An error probability of
+1 / (1 + exp(1.28 \|LLR|)) is implied by each magnitude. The following table
 gives the measured and the implied error counts.
 
 =======  =========  =======  ========  =========
