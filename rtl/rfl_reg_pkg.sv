@@ -227,10 +227,8 @@ package rfl_reg_pkg;
       32'h0000_0000, 32'h0000_0000, 32'h00F0_007E, 32'h0000_00F0
   };
   localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0200;
-  // The package holds MU_DD 4, so the word is 0x440200 and not 0x44200
   localparam logic [ApbDataWidth-1:0] AgcCtrlReset = 32'h0044_0200;
   localparam logic [ApbDataWidth-1:0] DcCtrlReset  = 32'h0000_0064;
-  // Bit 27 of the datasheet value 0x08040410 is not a field, so it reads 0
   localparam logic [ApbDataWidth-1:0] TaCtrlReset       = 32'h0004_0410;
   localparam logic [ApbDataWidth-1:0] TaMaxReset        = 32'h0000_0400;
   localparam logic [ApbDataWidth-1:0] LmsMuReset        = 32'h0000_000C;
