@@ -32,9 +32,11 @@ module rfl_tim_loop
   // which moves the phase by err * 2^-(10 + Kp) samples over a word of P bits.
   // A word sum over P lanes then corrects the phase by the same amount per bit
   // at every P. The integrator keeps 8 bits below the omega LSB and steps by
-  // err * 2^(14 - Ki), which is already the same per bit at every P.
-  localparam int unsigned PropShift = 14 - $clog2(Lanes);
-  localparam int unsigned IntShift = 14;
+  // err * 2^(14 - Ki), which is already the same per bit at every P. The sum
+  // arrives with MantBits LSBs below the word sum, which both shifts drop.
+  localparam int unsigned MantBits = 2;
+  localparam int unsigned PropShift = 14 - $clog2(Lanes) - MantBits;
+  localparam int unsigned IntShift = 14 - MantBits;
   localparam int unsigned IntFrac = 8;
   localparam int unsigned WideWidth = 48;
   localparam longint PropLimit = 64'sd1 <<< 17;

@@ -25,8 +25,10 @@ module rfl_tim_pd
     // Only rg, rise and ta matter here
     input  rfl_side_t                                                eq_side_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic        [                           1:0]             frac_i,
     output logic                                                     err_valid_o,
     output logic signed [2*YWidth+$clog2(Cfg.lanes)+1:0]             err_o,
+    output logic signed [2*YWidth+$clog2(Cfg.lanes)+4:0]             scaled_o,
     output logic                                                     frag_rise_o,
     output logic                                                     use_o
 );
@@ -40,6 +42,7 @@ module rfl_tim_pd
   localparam int unsigned ProdWidth = 2 * YWidth;
   localparam int unsigned PairWidth = ProdWidth + 2;
   localparam int unsigned ErrWidth = ProdWidth + $clog2(Lanes) + 2;
+  localparam int unsigned ScaledWidth = ErrWidth + 3;
   localparam int unsigned IndexWidth = 12;
   localparam int unsigned IndexMax = 2 ** IndexWidth - 1;
   localparam int unsigned Levels = 4;
@@ -218,17 +221,42 @@ module rfl_tim_pd
   // Stage 3: word sum
   // ===========================================================================
 
+  // The scaled sum carries the mantissa of the loop normalization as
+  // (4 + frac) times the word sum, two LSBs below it. Each pair enters as
+  // two operands, 4p plus 0, p or 2p, or 8p minus p, so the stage sums P
+  // operands in one carry-save tree with a single carry-propagate add. The
+  // plain word sum is kept for the lock detector.
+  typedef logic signed [ScaledWidth-1:0] scaled_t;
+
   logic signed [ErrWidth-1:0] word_sum;
+  scaled_t [Pairs-1:0] high;
+  scaled_t [Pairs-1:0] low;
+  scaled_t scaled_sum;
 
   always_comb begin
-    word_sum = '0;
     for (int p = 0; p < Pairs; p++) begin
-      word_sum = word_sum + ErrWidth'(pair_q[p]);
+      high[p] = frac_i == 2'd3 ? scaled_t'(pair_q[p]) <<< 3 : scaled_t'(pair_q[p]) <<< 2;
+      unique case (frac_i)
+        2'd0: low[p] = '0;
+        2'd1: low[p] = scaled_t'(pair_q[p]);
+        2'd2: low[p] = scaled_t'(pair_q[p]) <<< 1;
+        default: low[p] = -scaled_t'(pair_q[p]);
+      endcase
+    end
+  end
+
+  always_comb begin
+    word_sum   = '0;
+    scaled_sum = '0;
+    for (int p = 0; p < Pairs; p++) begin
+      word_sum   = word_sum + ErrWidth'(pair_q[p]);
+      scaled_sum = scaled_sum + high[p] + low[p];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    err_o <= word_sum;
+    err_o    <= word_sum;
+    scaled_o <= scaled_sum;
   end
 
   // ===========================================================================
@@ -271,6 +299,16 @@ module rfl_tim_pd
   endproperty
   a_settle_order :
   assert property (p_settle_order);
+
+  // The scaled sum is the word sum times 4 + frac
+  property p_scaled;
+    @(posedge clk_i) disable iff (!rst_ni)
+    err_valid_o |-> longint'(scaled_o) == longint'(err_o) * (4 + longint'($past(
+        frac_i
+    )));
+  endproperty
+  a_scaled :
+  assert property (p_scaled);
 `endif
 
 endmodule

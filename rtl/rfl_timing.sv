@@ -39,6 +39,7 @@ module rfl_timing
   localparam int unsigned Outs = Lanes + 1;
   localparam int unsigned BaseWidth = $clog2(Lanes + 1);
   localparam int unsigned ErrWidth = 2 * YWidth + $clog2(Lanes) + 2;
+  localparam int unsigned ScaledWidth = ErrWidth + 3;
 
   // A word on data_i reaches the NCO NcoDelay cycles later. The ZPS needs
   // 20 cycles from the last word of its window to the jump, so the jump
@@ -301,10 +302,12 @@ module rfl_timing
   // Phase detector
   // ===========================================================================
 
-  logic                       err_valid;
-  logic signed [ErrWidth-1:0] err;
-  logic                       eq_rise;
-  logic                       eq_use;
+  logic                          err_valid;
+  logic signed [   ErrWidth-1:0] err;
+  logic signed [ScaledWidth-1:0] scaled;
+  logic        [            1:0] norm_frac;
+  logic                          eq_rise;
+  logic                          eq_use;
 
   rfl_tim_pd #(
       .Cfg(Cfg)
@@ -321,8 +324,10 @@ module rfl_timing
       .g1_i         (cfg_i.g1),
       .g2_i         (cfg_i.g2),
       .eq_side_i    (eq_side_i),
+      .frac_i       (norm_frac),
       .err_valid_o  (err_valid),
       .err_o        (err),
+      .scaled_o     (scaled),
       .frag_rise_o  (eq_rise),
       .use_o        (eq_use)
   );
@@ -381,6 +386,9 @@ module rfl_timing
   logic [  GearWidth-1:0] gear_ki_sum;
   logic [ ShiftWidth-1:0] gear_kp;
   logic [ ShiftWidth-1:0] gear_ki;
+  logic                   gear_load;
+  logic [ ShiftWidth-1:0] gear_kp_next;
+  logic [ ShiftWidth-1:0] gear_ki_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,6 +419,12 @@ module rfl_timing
     end
   end
 
+  // The normalization folds its shift into the gains the registers below
+  // will hold
+  assign gear_load    = gear_word && (gear_rise || !gear_track_q);
+  assign gear_kp_next = gear_load ? gear_kp : gear_kp_q;
+  assign gear_ki_next = gear_load ? gear_ki : gear_ki_q;
+
   // The gear is held from reset to the first rise
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -420,7 +434,7 @@ module rfl_timing
       gear_track_q <= 1'b1;
       gear_kp_q    <= '0;
       gear_ki_q    <= '0;
-    end else if (gear_word && (gear_rise || !gear_track_q)) begin
+    end else if (gear_load) begin
       gear_bits_q  <= gear_bits + (BitCountWidth + 1)'(Lanes);
       gear_next_q  <= gear_next + (gear_due ? (BitCountWidth + 1)'(GearStepBits) : '0);
       gear_step_q  <= gear_step_next;
@@ -434,30 +448,25 @@ module rfl_timing
   // Normalization
   // ===========================================================================
 
-  logic                         norm_valid;
-  logic signed [    ErrWidth:0] norm_err;
-  logic        [ShiftWidth-1:0] norm_kp;
-  logic        [ShiftWidth-1:0] norm_ki;
+  // The code is applied in the detector's last stage, so the loop keeps its
+  // latency of 16 clocks with either factor on
+  logic [ShiftWidth-1:0] norm_kp;
+  logic [ShiftWidth-1:0] norm_ki;
 
-  rfl_tim_norm #(
-      .ErrWidth(ErrWidth)
-  ) u_norm (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .snr_en_i   (cfg_i.snr_norm_en),
-      .pat_en_i   (cfg_i.pat_norm_en),
-      .snr_code_i (snr_code),
-      .pat_code_i (pat_code),
-      .rise_i     (gear_word && gear_rise),
-      .err_valid_i(err_valid),
-      .err_i      (err),
-      .kp_i       (gear_kp_q),
-      .ki_i       (gear_ki_q),
-      .frag_o     (norm_frag),
-      .err_valid_o(norm_valid),
-      .err_o      (norm_err),
-      .kp_o       (norm_kp),
-      .ki_o       (norm_ki)
+  rfl_tim_norm u_norm (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .snr_en_i  (cfg_i.snr_norm_en),
+      .pat_en_i  (cfg_i.pat_norm_en),
+      .snr_code_i(snr_code),
+      .pat_code_i(pat_code),
+      .rise_i    (gear_word && gear_rise),
+      .kp_i      (gear_kp_next),
+      .ki_i      (gear_ki_next),
+      .frag_o    (norm_frag),
+      .frac_o    (norm_frac),
+      .kp_o      (norm_kp),
+      .ki_o      (norm_ki)
   );
 
   // ===========================================================================
@@ -466,12 +475,12 @@ module rfl_timing
 
   rfl_tim_loop #(
       .Lanes   (Lanes),
-      .ErrWidth(ErrWidth + 1)
+      .ErrWidth(ScaledWidth)
   ) u_loop (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .err_valid_i  (norm_valid),
-      .err_i        (norm_err),
+      .err_valid_i  (err_valid),
+      .err_i        (scaled),
       .kp_i         (norm_kp),
       .ki_i         (norm_ki),
       .omega_nom_i  (cfg_i.omega_nom),

@@ -58,6 +58,7 @@ CODE_MIN       = -32      # combined code, quarter octaves
 CODE_MAX       = 31
 MANTISSA       = (1.0, 1.25, 1.5, 1.75)
 BLOCK_WORDS    = 32       # pattern block at PAT_WINDOW = 0
+CODE_LAG       = 2        # words, block end to the first word with its code
 
 SNR_NORM       = True
 SNR_THRESH     = (56, 62, 68, 74)
@@ -436,6 +437,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
     # normalization state
     factor = 0
     pat = 0
+    pat_used = [0] * CODE_LAG
     block_total = 0
     block_words = 0
     block_size = BLOCK_WORDS << setup.pat_window
@@ -541,12 +543,17 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 if closed and not word_blank and not ta[w]:
                     if sums is not None:
                         sums.append((bit_count, word_sum))
-                    mantissa, kp, ki = scaled_shifts(factor + pat, *word_gains)
-                    error = word_sum * mantissa
+                    # The detector's last stage adds (4 + frac) copies of the word sum, and the
+                    # loop filter takes the two extra bits back with its shifts. The code is
+                    # registered ahead of that stage, so a block's code reaches the word sums
+                    # CODE_LAG words after the block.
+                    pat_used.append(pat)
+                    mantissa, kp, ki = scaled_shifts(factor + pat_used.pop(0), *word_gains)
+                    error = word_sum * round(4 * mantissa)
                     due = clock + setup.latency
                     old = pending.get(due, (0.0, 0.0, clock))
-                    pending[due] = (old[0] + error * 2.0 ** -(KP_POINT + kp),
-                                    old[1] + error * 2.0 ** -(KI_POINT + ki), old[2])
+                    pending[due] = (old[0] + error * 2.0 ** -(KP_POINT + 2 + kp),
+                                    old[1] + error * 2.0 ** -(KI_POINT + 2 + ki), old[2])
 
                     # pattern block, its code serves the next block
                     block_total += word_slope

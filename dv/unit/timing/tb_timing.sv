@@ -18,6 +18,10 @@ module tb_timing;
   localparam int LatencyBudget = 18;
   localparam int LoopLatency = 16;
   localparam int PdLatency = 3;
+
+  // Clocks from the last word of a pattern block at the detector output to
+  // the first word sum there that takes the block's code
+  localparam int CodeLag = 3;
   localparam longint One = 64'sd1 <<< 24;
 
   // Sampling phase limits in bit periods
@@ -373,7 +377,8 @@ module tb_timing;
   int loop_mismatches = 0;
   int loop_shifted = 0;
   int snr_checked = 0;
-  int norm_lag = 0;
+  int pat_next_code[$];
+  int pat_next_cycle[$];
   int frag_snr_value[$];
   int slips_first = -1;
   int norm_low = 0;
@@ -461,20 +466,23 @@ module tb_timing;
     loop_ref_t r;
     int snr_term = cfg.snr_norm_en && frag_index >= 0 && frag_index < frag_snr_code.size() ?
         frag_snr_code[frag_index] : 0;
-    int pat_term = cfg.pat_norm_en ? pat_code_ref : 0;
-    int code = clamp_int(snr_term + pat_term, -32, 31);
-    int shift = code >= 0 ? code / 4 : -((3 - code) / 4);
-    int frac = code - 4 * shift;
+    int pat_term;
+    int code;
+    int shift;
+    int frac;
     int words = 32 << cfg.pat_window;
-    case (frac)
-      0: r.err = err;
-      1: r.err = err + floor_div(err, 4);
-      2: r.err = err + floor_div(err, 2);
-      default: r.err = 2 * err - floor_div(err, 4);
-    endcase
-    r.kp    = clamp_int(gear_want_kp - shift, 0, 15);
-    r.ki    = clamp_int(gear_want_ki - shift, 0, 15);
-    r.cycle = cycle;
+    while (pat_next_cycle.size() > 0 && cycle >= pat_next_cycle[0]) begin
+      void'(pat_next_cycle.pop_front());
+      pat_code_ref = pat_next_code.pop_front();
+    end
+    pat_term = cfg.pat_norm_en ? pat_code_ref : 0;
+    code     = clamp_int(snr_term + pat_term, -32, 31);
+    shift    = code >= 0 ? code / 4 : -((3 - code) / 4);
+    frac     = code - 4 * shift;
+    r.err    = (4 + frac) * err;
+    r.kp     = clamp_int(gear_want_kp - shift, 0, 15);
+    r.ki     = clamp_int(gear_want_ki - shift, 0, 15);
+    r.cycle  = cycle;
     if (code != 0) loop_shifted++;
     if (snr_term + pat_term < -32) norm_low++;
     if (snr_term + pat_term > 31) norm_high++;
@@ -483,8 +491,9 @@ module tb_timing;
     pat_block_words++;
     if (pat_block_words == words) begin
       if (pat_block_sum == 0) norm_empty++;
-      pat_code_ref = pattern_reference(pat_block_sum, words);
-      pat_block_ref.push_back(pat_code_ref);
+      pat_next_code.push_back(pattern_reference(pat_block_sum, words));
+      pat_next_cycle.push_back(cycle + CodeLag);
+      pat_block_ref.push_back(pat_next_code[$]);
       pat_block_words = 0;
       pat_block_sum   = 0;
     end
@@ -503,7 +512,9 @@ module tb_timing;
 
   function automatic void norm_rise();
     frag_index++;
-    pat_code_ref    = 0;
+    pat_code_ref = 0;
+    pat_next_code.delete();
+    pat_next_cycle.delete();
     pat_block_words = 0;
     pat_block_sum   = 0;
   endfunction
@@ -534,15 +545,14 @@ module tb_timing;
     end
     gear_want_kp = want_kp;
     gear_want_ki = want_ki;
-    if (!u_dut.u_norm.err_valid_i) fail("phase detector sum not at the normalization stage");
-    if (int'(u_dut.u_norm.kp_i) != want_kp || int'(u_dut.u_norm.ki_i) != want_ki) begin
+    if (int'(u_dut.gear_kp_q) != want_kp || int'(u_dut.gear_ki_q) != want_ki) begin
       gear_errors++;
       if (gear_errors < 4) begin
         fail($sformatf(
              "bit %0d: gains KP %0d KI %0d, expected %0d %0d",
              bit_count,
-             u_dut.u_norm.kp_i,
-             u_dut.u_norm.ki_i,
+             u_dut.gear_kp_q,
+             u_dut.gear_ki_q,
              want_kp,
              want_ki
              ));
@@ -609,7 +619,7 @@ module tb_timing;
         end else begin
           automatic loop_ref_t r = loop_ref.pop_front();
           loop_checked++;
-          if (cycle != r.cycle + norm_lag) begin
+          if (cycle != r.cycle) begin
             fail($sformatf("loop filter input %0d clocks after the detector sum", cycle - r.cycle));
           end
           if (longint'(u_dut.u_loop.err_i) != r.err || int'(u_dut.u_loop.kp_i) != r.kp ||
@@ -908,10 +918,11 @@ module tb_timing;
     loop_shifted       = 0;
     snr_checked        = 0;
     frag_snr_value.delete();
-    slips_first      = -1;
-    noise_sigma      = 0.0;
-    norm_check       = 0;
-    norm_lag         = cfg.snr_norm_en || cfg.pat_norm_en ? 1 : 0;
+    slips_first = -1;
+    noise_sigma = 0.0;
+    norm_check  = 0;
+    pat_next_code.delete();
+    pat_next_cycle.delete();
     pd_last_y        = 0;
     pd_last_decision = 0;
     cycle            = 0;
@@ -1135,8 +1146,8 @@ module tb_timing;
                LatencyBudget);
       if (latency < 0) fail("no correction seen for the marked word");
       else if (latency > LatencyBudget) fail("loop latency over budget");
-      else if (latency != LoopLatency + norm_lag)
-        fail("bypassed normalization changed the latency");
+      else if (latency != LoopLatency)
+        fail($sformatf("loop latency of %0d clocks, expected %0d", latency, LoopLatency));
     end
     zps_run_check(rise_word);
   endtask
@@ -1489,11 +1500,14 @@ module tb_timing;
     set_norm(1, 1, 0, 1);
     test_norm(0.4, 0.4, 0.999, DataMaxRun, 2048, 0, 0);
 
-    // Latency with the stage in use and a combined code of 0
+    // Latency with both factors on, at a combined code of 0 and of 3
     set_norm(1, 1, 0, 0);
     cfg.snr_gain = '0;
     cfg.pat_min  = '0;
     cfg.pat_max  = '0;
+    test_zps(0.0, 1.0, 320, 4000, 1);
+    cfg.snr_thresh = '0;
+    cfg.snr_gain   = {4{8'sd3}};
     test_zps(0.0, 1.0, 320, 4000, 1);
     set_norm(0, 0, 0, 0);
 
