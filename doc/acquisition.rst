@@ -781,10 +781,12 @@ code c is a gain of 2^(c/4). The SNR code is measured once per fragment on
 the preamble, and the pattern code once per block of data words. Their sum,
 limited to -32 .. 31, is applied as a mantissa of 1, 1.25, 1.5 or 1.75 on
 the word error (code & 3) and a shift of code >>> 2 that is subtracted from
-the geared KP and KI, each limited to 0 .. 15. The model applies the
-mantissa exactly, because its word error is not an integer. Random data at
-23.6 dB gets the SNR code 0 in every read and the pattern code 0 in most
-blocks, so the shifts of section 1.6 apply there.
+the geared KP and KI, each limited to 0 .. 15. The timing unit forms
+(4 + (code & 3)) times the word error exactly, with two more fraction bits
+that the loop shifts drop, and the model does the same, so the mantissa is
+rounded nowhere but in the loop filter's shifts. Random data at 23.6 dB
+gets the SNR code 0 in every read and the pattern code 0 in most blocks, so
+the shifts of section 1.6 apply there.
 
 9.1 Detector slope of long runs
 -------------------------------
@@ -861,7 +863,10 @@ decides as y still uses its slicer level. Words that the loop takes are
 counted, and a block holds 32 << PAT_WINDOW of them from the first word
 after the jump. At the end of a block the code is (L(R) - L(S) + 2) >>> 2,
 limited to PAT_MIN .. PAT_MAX, with R = PAT_REF·8·words/16 and PAT_MAX when
-S = 0. It serves the words of the next block, and it is 0 in the first.
+S = 0. It serves the words of the next block from the third one on, and
+it is 0 in the first block. The timing unit registers the combined code
+ahead of the detector's last stage, so the first two words of a block keep
+the code before (``CODE_LAG``).
 
 The weights come from the mean detector output of every decision pair at
 ±0.05 T with the loop open on random data at 23.6 dB, 20 reads
@@ -967,13 +972,13 @@ the RMS over the data field of every read that did not slip (column
 Data           SNR     Offset       Slipped      Locked       Jitter
                (dB)    (ppm)        (of 200)     (of 200)     (T RMS)
 =============  ======  ===========  ===========  ===========  ===========
-maximum run    23.6    +1,000       1            85           0.0368
-maximum run    23.6    -1,000       0            93           0.0382
-maximum run    30.0    +1,000       0            183          0.0198
+maximum run    23.6    +1,000       1            95           0.0366
+maximum run    23.6    -1,000       0            89           0.0372
+maximum run    30.0    +1,000       0            184          0.0195
 maximum run    30.0    -1,000       0            197          0.0155
-random         23.6    +1,000       0            126          0.0285
-random         23.6    0            0            127          0.0281
-random         23.6    -1,000       0            127          0.0281
+random         23.6    +1,000       0            125          0.0284
+random         23.6    0            0            129          0.0280
+random         23.6    -1,000       0            126          0.0281
 random         30.0    +1,000       0            166          0.0216
 random         30.0    -1,000       0            200          0.0114
 =============  ======  ===========  ===========  ===========  ===========
@@ -981,16 +986,20 @@ random         30.0    -1,000       0            200          0.0114
 The slip requirement is missed by maximum runs at 23.6 dB. Read 64 at
 +1,000 ppm slips at bit 3,080 after a preset error of -204 ppm. The setting
 was chosen on seeds 1 to 200, so the same runs on seeds 201 to 400
-(``--seed 201``) measure it without that bias. There it slips in 2 of 400
-maximum-run reads (read 308 at bit 1,585 after +305 ppm and read 312 at bit
-893 after +814 ppm), against 19 without the normalization. The jitter
-requirement is met at all three offsets. Lock on the check seeds, 100 reads
-per offset with random data, is 71 and 62 at ±1,000 ppm and 23.6 dB
-(``make test-acq``), and 83 and 100 at 30 dB (``acquisition.py --seed 5001
---trials 100 --ppm 1000,-1000 --snr 30``), against 99 of 100. Without the
-SNR code (``--snr-norm 0``), random data at 30 dB locks 162 and 165 of 200
-at ±1,000 ppm and does not slip, so the SNR code raises the lock count at
--1,000 ppm, where it measures the SNR well.
+(``--seed 201``) measure it without that bias. There it slips in 3 of 400
+maximum-run reads, reads 308 (bit 1,603 after +305 ppm) and 312 (bit 893
+after +814 ppm) at +1,000 ppm and read 269 (bit 1,342 after +551 ppm) at
+-1,000 ppm, against 19 without the normalization. The lag of the pattern
+code (section 9.3) accounts for read 269. With ``CODE_LAG`` set to 0 the
+check seeds slip only reads 308 and 312, and seeds 1 to 200 slip the same
+read as with the lag and lock 85 and 93 maximum-run reads at ±1,000 ppm.
+The jitter requirement is met at all three offsets. Lock on the check seeds,
+100 reads per offset with random data, is 71 and 62 at ±1,000 ppm and 23.6
+dB (``make test-acq``), and 83 and 100 at 30 dB (``acquisition.py --seed
+5001 --trials 100 --ppm 1000,-1000 --snr 30``), against 99 of 100. Without
+the SNR code (``--snr-norm 0``), random data at 30 dB locks 162 and 165 of
+200 at ±1,000 ppm and does not slip, so the SNR code raises the lock count
+at -1,000 ppm, where it measures the SNR well.
 
 9.6 Settings tried
 ------------------

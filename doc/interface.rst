@@ -567,7 +567,7 @@ Path                                        Budget    Figure
 ADC word to frontend output                 4         4 by design, registered input plus 3
 frontend to timing output                   8         26 by design, 16 of them the delay line
 timing to equalizer output                  5         5 by design
-timing loop, NCO decision to correction     18        16, 17 normalized (make unit-timing)
+timing loop, NCO decision to correction     18        16 (make unit-timing)
 SOVA input to output                        256       217 (make unit-sova-ref)
 SOVA output to output buffer                3         3 by design
 output buffer, cut-through                  2         2 (make unit-outbuf)
@@ -909,8 +909,8 @@ SNR factor taken once per fragment on the preamble and a pattern factor
 taken over blocks of data words. Each is a signed code c in quarter octaves,
 which stands for a gain of 2^(c/4). TIM_NORM.SNR_EN and TIM_NORM.PAT_EN
 enable them. A disabled factor has the code 0. With both disabled the loop
-and its latency are exactly those without the normalization, and with either
-enabled the loop latency grows by one clock.
+is exactly the loop without the normalization. The normalization adds no
+clock to the loop latency.
 
 Both factors use the log code L(v) = 16·floor(log2 v) plus the four bits
 below the leading one of v, a piecewise-linear log2 in 1/16 octave. L(0) is
@@ -941,17 +941,20 @@ block, with R = PAT_REF·P·(words in the block)/16, the code is
   ``pat = min(max(floor((L(R) - L(S) + 2) / 4), PAT_MIN), PAT_MAX)``
 
 and PAT_MAX when S is 0. PAT_MIN must not exceed PAT_MAX. The code applies
-to every word of the next block.
-It is 0 from the ``rise`` until the first block of the fragment ends, and a
-block left open at the end of a fragment is dropped.
+to the words of the next block whose sums leave the phase detector at least
+three clocks after the sum of the block's last word. With a counted word in
+every clock, the first two words of the next block therefore keep the code
+before. The code is 0 from the ``rise`` until the first block of the
+fragment ends, and a block left open at the end of a fragment is dropped.
 
 For each counted word the codes are added and limited, code =
 min(max(snr + pat, -32), 31), and split into shift = floor(code/4) and
-frac = code - 4·shift. The word sum err of the detector is replaced by err,
-err + floor(err/4), err + floor(err/2) or 2·err - floor(err/4) for frac 0 to
-3, and the geared shifts of section 4.3 become min(max(Kp - shift, 0), 15)
-and min(max(Ki - shift, 0), 15). Both paths of the loop filter then see
-err·m·2^shift with m = 1, 1.25, 1.5 or 1.75.
+frac = code - 4·shift. The loop filter takes (4 + frac)·err in place of the
+word sum err of the detector, exactly and with two more fraction bits, which
+its shifts drop. The geared shifts of section 4.3 become
+min(max(Kp - shift, 0), 15) and min(max(Ki - shift, 0), 15). Both paths of
+the loop filter then see err·m·2^shift with m = 1, 1.25, 1.5 or 1.75, rounded
+only by the shifts. The lock detector takes err itself.
 
 The following cases need care.
 

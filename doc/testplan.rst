@@ -1085,22 +1085,22 @@ acquisition note, or LMS_MU = 15 changed the count by at most two reads.
 The maximum-run sets were run on the default build at the reset loop
 normalization with ``make test-maxrun`` and ``make test-maxrun-300``. The
 figures are given in the following table, next to those of the
-floating-point model for 200 reads at each offset with the 17-clock loop
-(``acquisition.py --data maxrun --trials 200 --latency 17``). The locked
-and preset columns of the 30 dB run were not kept.
+floating-point model for 200 reads at each offset with the 16-clock loop
+(``acquisition.py --data maxrun --trials 200 --ppm 1000,-1000 --snr S``).
 
 ======  ==========  ========  ========  =============  ===========  ===========
 SNR     Offset      Slipped   Locked    Preset error   Marks found  Model
 (dB)    (ppm)                           RMS (ppm)                   slipped,
                                                                     locked
 ======  ==========  ========  ========  =============  ===========  ===========
-23.6    +1,000      0         78        215            196          2, 84
-23.6    -1,000      5         82        241            195          3, 92
-30.0    +1,000      0         not kept  not kept       200          0, 180
-30.0    -1,000      0         not kept  not kept       200          0, 195
+23.6    +1,000      1         82        215            196          1, 95
+23.6    -1,000      3         92        241            195          0, 89
+30.0    +1,000      0         144       128            200          0, 184
+30.0    -1,000      0         191       126            200          0, 197
 ======  ==========  ========  ========  =============  ===========  ===========
 
-At 23.6 dB, 5 of the 400 reads slip (20 before the normalization), so the
+At 23.6 dB, 4 of the 400 reads slip, against 5 with the 17-clock loop of
+the former normalization stage and 20 before the normalization, so the
 target of no slip is still missed. At 30 dB no read slips, every mark is
 found and the 819,200 data bits of each offset have no error. The slipped
 reads are listed below. The read is counted from 0 within its case.
@@ -1109,14 +1109,16 @@ reads are listed below. The read is counted from 0 within its case.
 Case                Read    Offset      Slip bit    Preset error
                             (ppm)                   (ppm)
 ==================  ======  ==========  ==========  ==============
-maxrun_minus_236_1  39      -1,000      1,871       -601
-maxrun_minus_236_2  5       -1,000      2,391       -45
-maxrun_minus_236_2  8       -1,000      1,360       -728
-maxrun_minus_236_4  8       -1,000      1,597       -384
-maxrun_minus_236_4  38      -1,000      1,108       -589
+maxrun_plus_236_3   47      +1,000      2,577       +331
+maxrun_minus_236_1  39      -1,000      1,265       -601
+maxrun_minus_236_2  8       -1,000      1,082       -728
+maxrun_minus_236_4  38      -1,000      1,202       -589
 ==================  ======  ==========  ==========  ==============
 
-Four of the five slips follow a preset below the true ω by 384 ppm or more.
+Three of the four slips follow a preset below the true ω by 589 ppm or more.
+These three reads slipped with the 17-clock loop as well, later in their
+data field, and reads 5 and 8 of maxrun_minus_236_2 and maxrun_minus_236_4
+no longer slip. Read 47 of maxrun_plus_236_3 did not slip before.
 Before the normalization the same reads gave 20 slips, 8 at +1,000 ppm and
 12 at -1,000 ppm, between bits 1,108 and 4,043.
 

@@ -28,12 +28,12 @@ Module                Function
 ``rfl_tim_nco``       instant recursion over P + 2 candidates
 ``rfl_tim_horner``    lane select and three Horner multiply-add stages
 ``rfl_tim_repack``    3P-sample repacker, rate error
-``rfl_tim_pd``        MM phase detector, blanking
+``rfl_tim_pd``        MM phase detector, blanking, normalization mantissa
 ``rfl_tim_loop``      PI filter, integrator, ω register
 ``rfl_tim_lock``      lock detector
 ``rfl_tim_snr``       preamble energy and DFT total, SNR code per fragment
 ``rfl_tim_pattern``   slope table, block sum, pattern code
-``rfl_tim_norm``      combined code, mantissa and shift, bypass
+``rfl_tim_norm``      combined code register, shift fold
 ====================  ==========================================================
 
 2. Ports
@@ -188,6 +188,9 @@ With err the word error, the loop filter computes
 * ``ω = ω_nom + freq + prop``, limited to 1/4 .. 4
 
 ω is updated every cycle and ``prop`` is zero when no word error is used.
+The word error arrives from the detector as (4 + frac)·err with two more
+fraction bits (section 3.9), so both shifts of the filter are two smaller
+than the exponents above, and a code of 0 gives the same ω bit for bit.
 The integrator is cleared when a word with ``rise`` and ``first`` reaches the
 NCO and is preset by the ZPS.
 
@@ -307,8 +310,9 @@ taps are read two cycles after the last sub-window has been summed.
 
 The codes and their use are defined in section 10.8 of the Riffle-RDC
 Interface Datasheet. This section describes how the unit forms them. Both
-factors are measured outside the loop's recursion, and only the stage in
-front of the loop filter lies on the loop's path.
+factors are measured outside the loop's recursion. The mantissa is applied
+in the detector's third stage and the shift in the gains registered beside
+it, so the loop keeps its latency of 16 clocks.
 
 The SNR measurement runs beside the zero-phase start on the same input
 words. The squares of the samples are taken in the clock that forms the DFT
@@ -360,27 +364,44 @@ Clock  Step
 4      pattern code
 =====  ====================================================================
 
-The word that ends a block reaches the normalization stage in clock 3, and
-the first word of the next block one clock later, so the new code is
-registered exactly in time for it. A ``rise`` word travels the same stages
-and clears the code in clock 4. L(R) + 2 is registered from the
+The pattern code of a block is out in clock 4 after the block's last word,
+and ``rfl_tim_norm`` registers the combined code one clock later. A word is
+in the detector's third stage in clock 2, so the new code reaches the word
+sums from the third word after the block's last one. Taking the code one
+clock earlier would put the pattern unit's log, subtraction and limits, the
+code sum and its limits, and the operand selection in front of the word sum
+in a single stage. A ``rise`` word travels the same stages and clears the
+code in clock 4. L(R) + 2 is registered from the
 configuration every clock. The counted words are those that the detector
 marks as used (``use_o`` of ``rfl_tim_pd``), so blanked and frozen words are
 left out in the same way as in the loop.
 
-``rfl_tim_norm`` adds the codes, scales the word sum by the mantissa with
-one add and folds the shift into the geared shifts, all in one stage after
-the detector's third stage. With both enables clear the stage is bypassed,
-so the loop, its latency and its results are the same as without it. The
-lock detector keeps taking the word sums before scaling.
+``rfl_tim_norm`` adds the codes, limits the sum and registers it, every
+clock. The two low bits (frac) select the operands of the detector's third
+stage, which forms (4 + frac) times the word sum exactly. Each lane pair p
+enters as 4p plus 0, p or 2p, or as 8p minus p, so the stage sums P
+operands in one carry-save tree and one carry-propagate add, against P/2
+for the plain word sum. The shift is folded into the geared gains in the
+clock the gear computes them, and the folded gains are registered with the
+word sum. The fold is a 6-bit subtraction and limit behind the gear's 6-bit
+addition. With both enables clear the code is 0, the scaled sum is four times
+the word sum and the loop filter drops the two bits exactly, so the loop and
+its results are the same as without the normalization. The lock detector
+keeps taking the word sums before scaling.
 
 Each of the three modules was also mapped alone onto the ASAP7 cells at the
 slow corner (RVT SS, 2,500 ps, ideal clock, no wires, inputs taken as
 register outputs) and timed with OpenSTA, outside ``make synth``. The worst
 setup slack was 430 ps in ``rfl_tim_pattern``, on the path from a decision
 through the slot match and the table read to the four-lane sum, 660 ps in
-``rfl_tim_snr`` and 1,042 ps in ``rfl_tim_norm``. The bypass multiplexer in
-front of the loop filter was not timed.
+``rfl_tim_snr`` and 1,042 ps in ``rfl_tim_norm``, the last with the former
+normalization stage in front of the loop filter. ``rfl_tim_pd`` with the
+mantissa in its third stage was mapped by the flow's synthesis step alone
+(``RFL_UNIT=rfl_tim_pd``) and timed in the same way. The worst setup slack
+into the scaled sum was 1,164 ps, and 1,306 ps from the code bits. The plain
+word sum had 1,159 ps and the lane pairs of the second stage, whose four
+16-bit operands are the two adds of the stage rule, had 1,097 ps. The gear's
+path through the shift fold was not timed.
 
 At ±1,000 ppm the preamble tone turns by about 0.38 rad over the reset
 window of 240 samples. About 1.2 % of its power then falls outside the
@@ -396,9 +417,8 @@ A word on ``data_i`` reaches the NCO 20 cycles later. The NCO to word out
 latency is 6 cycles. The loop latency, from an NCO decision to the first NCO
 cycle that uses the correction, is 16 cycles with a 5-cycle equalizer
 (budget 18). It is made up of 6 in the unit, 5 in the equalizer, 3 in the
-phase detector, 1 in the loop filter and 1 for the registered steps. With
-TIM_NORM.SNR_EN or TIM_NORM.PAT_EN set, the normalization stage adds one
-clock, for 17.
+phase detector, 1 in the loop filter and 1 for the registered steps. It is
+the same with either normalization factor on.
 
 The following table gives the acquisition at P = 8 with the reset values of
 the acquisition registers. Cycle 0 is the cycle in which the word with
@@ -470,17 +490,18 @@ Slips after the jump, every closed-loop run     none, each instant samples the n
 Pull-in of a preset forced ±750 ppm off         no slip, peak 0.15 T, within 0.03 T from
                                                 400 clocks after the jump, ``lock_o`` set
 Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
-Gear steps, every closed-loop run               gains at the loop filter of every used
-                                                word against the rule of section 3.6 on
-                                                the word's bit at the phase detector,
-                                                acquisition, intermediate and tracking
-                                                gains used
+Gear steps, every closed-loop run               gear shifts registered with the sum of
+                                                every used word against the rule of
+                                                section 3.6 on the word's bit at the phase
+                                                detector, acquisition, intermediate and
+                                                tracking gains used
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule of section 3.5, 4,572
                                                 sums, 13 with a tie (ties injected in
                                                 one run)
 Loop latency                                    16 cycles with both normalization
-                                                factors off, 17 with them on, budget 18
+                                                factors off, and with both on at a
+                                                combined code of 0 and of 3, budget 18
 SNR measure and code, every ZPS run             bit-exact against a reference that sums
                                                 the window samples, 28 fragments, 10 of
                                                 them noisy, snr 69 to 255
@@ -508,12 +529,13 @@ so both codes must restart at the second jump, and some have ``ta`` on a
 window word or on 20 data words. The reference in the testbench computes the
 SNR code from the samples of the window, the pattern code from the slicer
 decisions of the words that the loop takes, and the scaled sum and shifts
-from the detector sum and the gear rule. The run that drives the combined
-code to its limits slips 21 bits (22 at P = 4) in its second fragment, at a
-gain of about 2^7.75 above the gear, and is checked for exactness only. The
-table gives the figures at P = 8. At P = 4 the same runs check 4,151 words
-and 66 blocks, with the limits reached on 264 and 198 words and S = 0 in 133
-blocks.
+from the detector sum, the gear rule and a code that takes effect three
+clocks after the block's last word at the detector output. The run that
+drives the combined code to its limits slips 21 bits at P = 8 and at P = 4
+in its second fragment, at a gain of about 2^7.75 above the gear, and is
+checked for exactness only. The table gives the figures at P = 8. At P = 4
+the same runs check 4,151 words and 66 blocks, with the limits reached on
+264 and 198 words and S = 0 in 133 blocks.
 
 The top-level cases main_4k, offset_plus and offset_minus pass with both
 factors off (``make test-top``). They were also run once by hand with extra
@@ -604,9 +626,11 @@ at P = 4 then locked 70 reads of 100 at each sign with 9 slipped. With the
 shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.
 
 With the present reset gains (LOOP_GAINS 0xA765) and the gear counted at the
-phase detector from ACQ_GEAR 640, the lock cases give 68 and 62 reads locked
-of 100 with none slipped at P = 8 (``make test-targets``), and 85 of 100 at
-each sign with none slipped at P = 4 (``make test-targets-long``).
+phase detector from ACQ_GEAR 640, the lock cases give 66 and 60 reads locked
+of 100 with none slipped at P = 8 with the reset normalization and the
+16-clock loop (``make test-targets``). At P = 4 they gave 85 of 100 at each
+sign with none slipped (``make test-targets-long``), measured before the
+normalization.
 
 7. Area
 =======
