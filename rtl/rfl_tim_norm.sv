@@ -57,10 +57,10 @@ module rfl_tim_norm (
   // Combined code
   // ===========================================================================
 
-  // Registered ahead of the detector's word sum, so a new pattern code
-  // reaches the word sums two clocks after the pattern unit shows it. The
-  // codes change only per block and per fragment, and the register keeps the
-  // add and the limits out of the loop's own stages.
+  // Registered ahead of the detector's third stage, which keeps the add and
+  // the limits out of that stage. A new pattern code then misses the first
+  // two words of the next block, which is accepted because the codes change
+  // only per block and per fragment.
   logic signed [8:0] code_sum;
   code_t             code;
   code_t             code_q;
@@ -115,7 +115,7 @@ module rfl_tim_norm (
         ki_i
     );
   endproperty
-  a_shift_bound :
+  a_code_zero :
   assert property (p_code_zero);
 `endif
 
