@@ -628,9 +628,9 @@ shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.
 With the present reset gains (LOOP_GAINS 0xA765) and the gear counted at the
 phase detector from ACQ_GEAR 640, the lock cases give 66 and 60 reads locked
 of 100 with none slipped at P = 8 with the reset normalization and the
-16-clock loop (``make test-targets``). At P = 4 they gave 85 of 100 at each
-sign with none slipped (``make test-targets-long``), measured before the
-normalization.
+16-clock loop (``make test-targets``), and 84 and 85 of 100 with none
+slipped at P = 4 (cases lock_plus_p4 and lock_minus_p4 of
+``make test-targets-long``).
 
 7. Area
 =======
@@ -653,8 +653,11 @@ simulation:
 The loop normalization is not yet in these figures. A Yosys map of its
 three modules alone onto the ASAP7 cells at P = 8, outside ``make synth``,
 gave 5,704 cells for ``rfl_tim_snr``, 4,509 for ``rfl_tim_pattern`` and 479
-for ``rfl_tim_norm``. Most of them are the squares and chunk products of the
-SNR measure and the eight 64-entry table reads of the pattern factor.
+for ``rfl_tim_norm`` with its former stage. Most of them are the squares
+and chunk products of the SNR measure and the eight 64-entry table reads of
+the pattern factor. With the mantissa in the phase detector, the flow's
+synthesis step maps ``rfl_tim_pd`` alone to 13,355 cells against 12,141
+before, and ``rfl_tim_norm`` to 200.
 
 The cells of each submodule are given in the following table.
 
