@@ -683,7 +683,10 @@ above TA_THRESH. Detection runs from ACQ_TA bits after the gate rise. TA_ASSERT
 consecutive words over the threshold set ``ta``, TA_RELEASE consecutive words
 not over it clear ``ta``, and a ``ta`` that has lasted TA_MAX words is cleared
 by force while the DC estimate is reloaded from the word mean. ``ta`` is clear
-outside a fragment.
+outside a fragment. When ``ta`` rises, the DC estimate and the gain are loaded
+back with the values they held before the first of the words over the
+threshold that set it, so the words of an asperity ahead of the flag do not
+move either loop.
 
 10.3 Detector
 -------------

@@ -310,6 +310,38 @@ word, so ``ta`` first appears on the word after the TA_ASSERT-th word over the
 threshold and is last set on the TA_RELEASE-th word under it. ``ta_event_o``
 is high with the first output word of each ``ta`` run.
 
+Both loops still adapt on the words that an asperity takes to set ``ta``.
+The DC estimate and the gain are therefore marked when a word over the
+threshold starts a count with ``ta`` clear, and both accumulators are loaded
+back with the marked values in the clock in which ``ta`` rises. A run of
+words over the threshold that ends before TA_ASSERT drops its mark. The DC
+mark holds the steps of every word up to two words ahead of the first word
+over the threshold, so the restore also takes back the step of the word just
+before it, which the rising edge of an asperity can reach without crossing
+the threshold. The gain mark lags by five words, and gain steps are dropped
+for 6 clocks after the restore, as after a gain load. The DC steps still in
+flight are dropped because ``ta`` is set on the word in stage 3 from the
+clock after the restore on. A forced release at TA_MAX is unchanged.
+
+Without the restore an asperity inside the preamble cost the read. In case
+ta_preamble_300 (64 bits of 60 LSB from preamble bit 160, 30 dB,
++1,000 ppm) the preamble DC loop moved the estimate of the first read from
+0.13 to 5.35 ADC LSB over the four words before ``ta`` rose, against 0.16 LSB
+in the same read without the asperity. ``ta`` fell 32 bits before ACQ_TRACK,
+and the preamble loop brought the estimate back only to 4.67 LSB, while the
+asperity at the ADC had decayed below 1.4 LSB and was gone by bit 270. With
+the trained taps (tap sum 0.28) and a gain of 1,894 this is an offset of
+about 9 Y LSB at the slicer, more than the decision margin of 8. The data
+loop takes its error from the slicer decisions, and it held the estimate
+between 3.9 and 4.9 LSB up to bit 2,000 of the read. The trim was resting
+after the asperity and only pulled the estimate back once its 255 words had
+passed. The phase detector took its sums from the wrong levels meanwhile,
+and every read slipped (127 slips in 20 reads). With the restore the
+estimate stays at 0.13 LSB while ``ta`` is set and is 0.77 LSB when the data
+loop takes over, and none of the 20 reads slips (``make test-targets``). The
+estimates and gains in this paragraph were read from a trace of the
+accumulators in a scratch build of the testbench.
+
 1.9 Latency
 -----------
 

@@ -163,6 +163,9 @@ module rfl_frontend
   logic [HoldWidth-1:0] gain_hold_q;
   logic read_start;
   logic ta_release_forced;
+  logic ta_restore;
+  logic signed [DcWidth-1:0] dc_before_ta;
+  logic [GainAccWidth-1:0] gain_before_ta;
 
   // ===========================================================================
   // Stage 0: ADC register
@@ -421,6 +424,8 @@ module rfl_frontend
         dc_acc_q <= '0;
       end else if (ta_release_forced) begin
         dc_acc_q <= sat_dc(dc_reload_sum);
+      end else if (ta_restore) begin
+        dc_acc_q <= dc_before_ta;
       end else if (dc_update) begin
         dc_acc_q <= sat_dc(DcSumWidth'(dc_acc_q) + dc_step_q);
       end
@@ -495,6 +500,30 @@ module rfl_frontend
   always_comb begin
     side_next    = side_s2_q;
     side_next.ta = ta_next & side_s2_q.rg & side_s2_q.ta_en;
+  end
+
+  // ===========================================================================
+  // Loop state before an asperity
+  // ===========================================================================
+
+  // Both loops keep adapting on the TA_ASSERT words that an asperity takes to set ta, and the
+  // preamble DC loop follows the asperity by several ADC LSB in that time. When ta rises, both
+  // accumulators go back to their values from before the first of those words.
+  logic signed [DcWidth-1:0] dc_mark_q;
+  logic [GainAccWidth-1:0] gain_mark_q;
+
+  assign dc_before_ta   = (ta_count_q == '0) ? dc_acc_q : dc_mark_q;
+  assign gain_before_ta = (ta_count_q == '0) ? gain_acc_q : gain_mark_q;
+  assign ta_restore     = ta_active & ~side_o.ta & ta_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_mark_q   <= '0;
+      gain_mark_q <= '0;
+    end else if (ta_active && !side_o.ta && ta_over) begin
+      dc_mark_q   <= dc_before_ta;
+      gain_mark_q <= gain_before_ta;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -705,6 +734,8 @@ module rfl_frontend
     end else begin
       if (read_start) begin
         gain_acc_q <= {cfg_i.agc_gain_init, GainFracWidth'(0)};
+      end else if (ta_restore) begin
+        gain_acc_q <= gain_before_ta;
       end else if (gain_update) begin
         if (gain_sum < 0) begin
           gain_acc_q <= '0;
@@ -715,7 +746,7 @@ module rfl_frontend
         end
       end
 
-      if (read_start) begin
+      if (read_start || ta_restore) begin
         gain_hold_q <= GainHoldClocks;
       end else if (gain_hold_q != '0) begin
         gain_hold_q <= gain_hold_q - 3'd1;
@@ -734,14 +765,20 @@ module rfl_frontend
   logic signed [DcWidth-1:0] dc_previous_q;
   logic [GainAccWidth-1:0] gain_previous_q;
   logic [GainWidth-1:0] gain_init_previous_q;
+  logic ta_restore_previous_q;
+  logic signed [DcWidth-1:0] dc_before_ta_previous_q;
+  logic [GainAccWidth-1:0] gain_before_ta_previous_q;
 
   always_ff @(posedge clk_i) begin
-    ta_previous_q         <= side_o.ta;
-    loops_frozen_q        <= side_o.ta & ~read_start & ~ta_release_forced;
-    read_start_previous_q <= read_start;
-    dc_previous_q         <= dc_acc_q;
-    gain_previous_q       <= gain_acc_q;
-    gain_init_previous_q  <= cfg_i.agc_gain_init;
+    ta_previous_q             <= side_o.ta;
+    loops_frozen_q            <= side_o.ta & ~read_start & ~ta_release_forced;
+    read_start_previous_q     <= read_start;
+    dc_previous_q             <= dc_acc_q;
+    gain_previous_q           <= gain_acc_q;
+    gain_init_previous_q      <= cfg_i.agc_gain_init;
+    ta_restore_previous_q     <= ta_restore & ~read_start;
+    dc_before_ta_previous_q   <= dc_before_ta;
+    gain_before_ta_previous_q <= gain_before_ta;
   end
 
   // verilator lint_off SYNCASYNCNET
@@ -764,6 +801,11 @@ module rfl_frontend
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_start_previous_q |-> dc_acc_q == '0
       && gain_acc_q == {gain_init_previous_q, GainFracWidth'(0)});
+
+  a_ta_restores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ta_restore_previous_q |-> dc_acc_q == dc_before_ta_previous_q
+      && gain_acc_q == gain_before_ta_previous_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
