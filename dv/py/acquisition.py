@@ -123,6 +123,7 @@ class Setup:
     ta_preamble: tuple = None
     ta_min_run: int = 6
     ta_settle: int = 0
+    ta_fit: str = "run"
 
     def gains(self, bit_count):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
@@ -297,12 +298,15 @@ def estimate(values, positions, setup, dirty=None):
     else:
         phases = np.angle(sums)
 
-    # longest clean run
+    # longest clean run, or every clean sub-window once that run is long enough
     if dirty is not None and np.any(dirty):
         run = clean_run(dirty[:len(phases)], setup.ta_min_run)
         if run is None:
             return None
-        phases, index, positions = (v[run[0]:run[1]] for v in (phases, index, positions))
+        keep = slice(run[0], run[1])
+        if setup.ta_fit == "clean":
+            keep = ~dirty[:len(phases)]
+        phases, index, positions = (v[keep] for v in (phases, index, positions))
 
     # tone phase at each sub-window centre, then a straight line through them
     tone = np.unwrap(phases) + np.pi / 2 * np.mean(index, axis=1)
@@ -824,6 +828,9 @@ def main(argv):
                         help="shortest clean run of sub-windows fitted, 0 for no fit under ta")
     parser.add_argument("--ta-settle", type=int, default=Setup.ta_settle,
                         help="words after ta falls that still make a sub-window dirty")
+    parser.add_argument("--ta-fit", choices=("run", "clean"), default=Setup.ta_fit,
+                        help="sub-windows fitted under ta: the longest clean run, or every "
+                        "clean one")
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
     parser.add_argument("--list-slips", action="store_true",
                         help="print the seed, first slipped bit and preset error of every slip")
@@ -862,7 +869,8 @@ def main(argv):
                   ki_trk=ki_trk, track=args.track, trim=args.trim, cordic=args.cordic,
                   blank=args.blank, preamble=args.preamble, latency=args.latency,
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
-                  max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle)
+                  max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle,
+                  ta_fit=args.ta_fit)
     pat_min, pat_max = numbers(args.pat_clamp, int)
     table = tuple(numbers(args.table, int))
     if len(table) != 64 or min(table) < 0 or max(table) > 15:
