@@ -297,6 +297,39 @@ With a run shorter than 6 sub-windows the jump is zero and there is no
 preset, and the loop closes at ω_nom. The model found no gain from also
 marking the words after ``ta`` falls, so they are not marked.
 
+Until the frontend took its loops back to their values from before an
+asperity (section 1.8 of the frontend and equalizer note), an asperity ahead
+of the jump left the DC estimate several ADC LSB off, and every read slipped
+whatever the fit. With that change case ta_preamble_300 (64 bits of 60 LSB
+from preamble bit 160, 20 reads at +1,000 ppm, 30 dB) has no slip, a preset
+error of 270 ppm RMS and a jitter of 0.034 T RMS. Case ta_preamble_236 (the
+same at 23.6 dB) slips in 4 of 20 reads (27 slips), every mark found. Its
+preset error is 577 ppm RMS, and the reads that slip were preset 722 to
+1,224 ppm off (``make test-targets``). The run of 9 sub-windows ahead of the
+asperity sets that limit. The floating-point model, which carries no DC
+loop and passes the asperity to the DFT unchanged, gives the figures below
+over 200 reads (``acquisition.py --trials 200 --ta-preamble 160,64,60``),
+with the present fit and with one line through every clean sub-window
+(``--ta-fit clean``), which adds the two sub-windows after the asperity.
+
+======  ======  =====================  =====================
+SNR     Offset  Longest run            Every clean sub-window
+(dB)    (ppm)   slipped, preset RMS    slipped, preset RMS
+======  ======  =====================  =====================
+30.0    +1,000  0, 251 ppm             0, 175 ppm
+30.0    -1,000  0, 242 ppm             0, 152 ppm
+23.6    +1,000  15, 459 ppm            2, 292 ppm
+23.6    -1,000  16, 447 ppm            0, 261 ppm
+======  ======  =====================  =====================
+
+A fit over every clean sub-window needs the sums of the index and its
+square over an arbitrary set and a reciprocal of their determinant, which
+the tables of S and g cannot hold. It is not built. A slope taken from the
+centre phases of the longest run and of the run that ends the window needs
+only a table of the inverse distance between the two centres. A scratch copy
+of the model gave 3 of 200 reads slipped and 364 ppm RMS with it at 23.6 dB
+and +1,000 ppm, and it is not built either.
+
 The jump applies to the last word of the window. One word later, a backward
 jump at -1,000 ppm could move the first bit after the window into the word
 before the jump. The DFT assumes ω_nom near 1 (within about ±0.5 %). The FIR
@@ -388,6 +421,14 @@ coherent total, so the measure cannot exceed about 19 dB (snr 102) at that
 offset, whatever the noise. The unit testbench reads 102 on noiseless
 preambles at both offsets and 136 to 138 at ω = 1 with noise at about
 26 dB.
+
+The target cases run at ω_nom 1.0012, so +1,000 ppm puts the tone about
+2,200 ppm off a quarter of the sample rate, where it turns by about 0.83 rad
+over the window. A trace of a scratch build read snr 52 to 54 there at 30 dB
+without an asperity, below the first reset threshold of 56, so the SNR code
+was 0. At ω = 1 the same build read 71 to 74 (code -3 and -4). The SNR
+factor therefore leaves the loop gain unscaled in every read at that offset,
+with or without an asperity.
 
 4. Latency and timeline
 =======================
