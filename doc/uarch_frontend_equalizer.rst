@@ -318,10 +318,11 @@ words over the threshold that ends before TA_ASSERT drops its mark. The DC
 mark holds the steps of every word up to two words ahead of the first word
 over the threshold, so the restore also takes back the step of the word just
 before it, which the rising edge of an asperity can reach without crossing
-the threshold. The gain mark lags by five words, and gain steps are dropped
-for 6 clocks after the restore, as after a gain load. The DC steps still in
-flight are dropped because ``ta`` is set on the word in stage 3 from the
-clock after the restore on. A forced release at TA_MAX is unchanged.
+the threshold. The gain mark holds the steps of every word up to five words
+ahead of it, and gain steps are dropped for 6 clocks after the restore, as
+after a gain load. The DC steps still in flight are dropped because ``ta``
+is set on the word in stage 3 from the clock after the restore on. A forced
+release at TA_MAX is unchanged.
 
 Without the restore an asperity inside the preamble cost the read. In case
 ta_preamble_300 (64 bits of 60 LSB from preamble bit 160, 30 dB,
@@ -336,7 +337,7 @@ loop takes its error from the slicer decisions, and it held the estimate
 between 3.9 and 4.9 LSB up to bit 2,000 of the read. The trim was resting
 after the asperity and only pulled the estimate back once its 255 words had
 passed. The phase detector took its sums from the wrong levels meanwhile,
-and every read slipped (127 slips in 20 reads). With the restore the
+and all 20 reads of the case slipped (127 slips). With the restore the
 estimate stays at 0.13 LSB while ``ta`` is set and is 0.77 LSB when the data
 loop takes over, and none of the 20 reads slips (``make test-targets``). The
 estimates and gains in this paragraph were read from a trace of the
