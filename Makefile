@@ -216,7 +216,7 @@ PNR_UNITS     := rfl_frontend rfl_framer rfl_outbuf rfl_regs rfl_sequencer \
                  rfl_sova_engine rfl_sova_dispatch rfl_sova_collect rfl_sova_side_fifo \
                  rfl_tim_zps rfl_tim_lsq rfl_tim_snr rfl_tim_subfilt rfl_tim_horner \
                  rfl_tim_nco rfl_tim_repack rfl_tim_pd rfl_tim_pattern rfl_tim_norm \
-                 rfl_tim_loop rfl_equalizer_4lanes \
+                 rfl_tim_loop rfl_tim_lock rfl_equalizer_4lanes \
                  rfl_eq_window rfl_eq_fir_lane rfl_eq_slicer rfl_eq_lms rfl_eq_trim
 UNIT          ?= rfl_frontend
 PNR_DIR       := $(abspath $(BUILD))/pnr
