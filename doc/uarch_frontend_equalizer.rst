@@ -640,6 +640,9 @@ Submodule            Instances  Contents                                     Cel
 ``rfl_eq_trim``      1          DC trim loop and ``trim_o``                  569
 ===================  =========  ===========================================  =======
 
+The slicer forms its level sums with ``rfl_target_levels`` of ``rfl_pkg``,
+the same function that the timing unit uses.
+
 The cell counts come from Yosys alone (generic synthesis, then ABC on the
 ASAP7 RVT slow-corner cells), run on each submodule outside the make targets.
 They are lower than the flow's counts, which put the eight-lane equalizer of

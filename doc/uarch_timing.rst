@@ -36,6 +36,10 @@ Module                Function
 ``rfl_tim_norm``      combined code register, shift fold
 ====================  ==========================================================
 
+``rfl_tim_pd`` and ``rfl_tim_pattern`` take the four target level sums from
+``rfl_target_levels`` of ``rfl_pkg``, and ``rfl_tim_snr`` and
+``rfl_tim_pattern`` take their log code from ``rfl_log_code`` of the same package.
+
 2. Ports
 ========
 

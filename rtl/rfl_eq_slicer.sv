@@ -72,20 +72,8 @@ module rfl_eq_slicer
   mag_t [Levels-1:0] mag_sorted_q;
   mag_t [Levels-1:0] mag_q;
   thresh_t [Levels-2:0] thresh_q;
-  level_t g0;
-  level_t g1;
-  level_t g2;
 
-  assign g0 = LevelWidth'($signed(g0_i));
-  assign g1 = LevelWidth'($signed(g1_i));
-  assign g2 = LevelWidth'($signed(g2_i));
-
-  always_comb begin
-    level_sum[0] = g0 + g1 + g2;
-    level_sum[1] = g0 + g1 - g2;
-    level_sum[2] = g0 - g1 + g2;
-    level_sum[3] = -g0 + g1 + g2;
-  end
+  assign level_sum = rfl_target_levels(g0_i, g1_i, g2_i);
 
   // sorting network, pairs (0,1) (2,3), then (0,2) (1,3), then (1,2)
   mag_t [Levels-1:0] mag_pair;

@@ -273,4 +273,47 @@ package rfl_pkg;
     logic [Branches-1:0][7:0]          branch_m;
   } rfl_run_cfg_t;
 
+  // ===========================================================================
+  // Shared arithmetic
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam int unsigned TargetLevels     = 4;
+  localparam int unsigned TargetLevelWidth = TargetWidth + 2;
+  localparam int unsigned LogValueWidth    = 36;
+  localparam int unsigned LogCodeWidth     = 11;
+  // verilog_format: on
+
+  // Signed level sums of the three-tap target
+  function automatic logic [TargetLevels-1:0][TargetLevelWidth-1:0] rfl_target_levels(
+      logic signed [TargetWidth-1:0] g0, logic signed [TargetWidth-1:0] g1,
+      logic signed [TargetWidth-1:0] g2);
+    logic signed [TargetLevelWidth-1:0] tap0;
+    logic signed [TargetLevelWidth-1:0] tap1;
+    logic signed [TargetLevelWidth-1:0] tap2;
+    logic [TargetLevels-1:0][TargetLevelWidth-1:0] sums;
+    tap0    = TargetLevelWidth'(g0);
+    tap1    = TargetLevelWidth'(g1);
+    tap2    = TargetLevelWidth'(g2);
+    sums[0] = tap0 + tap1 + tap2;
+    sums[1] = tap0 + tap1 - tap2;
+    sums[2] = tap0 - tap1 + tap2;
+    sums[3] = -tap0 + tap1 + tap2;
+    return sums;
+  endfunction
+
+  // 16 floor(log2 v) plus the four bits below the leading one, 0 for v < 1
+  function automatic logic signed [LogCodeWidth-1:0] rfl_log_code(
+      logic signed [LogValueWidth-1:0] value);
+    int                             lead;
+    logic signed [LogCodeWidth-1:0] fraction;
+    lead = -1;
+    for (int b = 0; b < LogValueWidth - 1; b++) begin
+      if (value[b]) lead = b;
+    end
+    if (lead < 0) return '0;
+    fraction = LogCodeWidth'((value << 4) >> lead) & LogCodeWidth'(15);
+    return LogCodeWidth'(16 * lead) + fraction;
+  endfunction
+
 endpackage

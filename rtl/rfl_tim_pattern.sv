@@ -49,19 +49,6 @@ module rfl_tim_pattern
   typedef logic [2:0] slot_t;
   typedef logic signed [LogWidth-1:0] log_t;
 
-  // 16 floor(log2 v) plus the four bits below the leading one, 0 for v < 1
-  function automatic log_t log_code(logic [SumWidth-1:0] value);
-    int   lead;
-    log_t fraction;
-    lead = -1;
-    for (int b = 0; b < SumWidth; b++) begin
-      if (value[b]) lead = b;
-    end
-    if (lead < 0) return '0;
-    fraction = log_t'(({value, 4'b0000}) >> lead) & log_t'(15);
-    return log_t'(16 * lead) + fraction;
-  endfunction
-
   // ===========================================================================
   // Level magnitudes
   // ===========================================================================
@@ -70,12 +57,7 @@ module rfl_tim_pattern
   level_t [Levels-1:0] level_pos_q;
   level_t [Levels-1:0] level_neg_q;
 
-  always_comb begin
-    level_sum[0] = LevelWidth'(g0_i) + LevelWidth'(g1_i) + LevelWidth'(g2_i);
-    level_sum[1] = LevelWidth'(g0_i) + LevelWidth'(g1_i) - LevelWidth'(g2_i);
-    level_sum[2] = LevelWidth'(g0_i) - LevelWidth'(g1_i) + LevelWidth'(g2_i);
-    level_sum[3] = -LevelWidth'(g0_i) + LevelWidth'(g1_i) + LevelWidth'(g2_i);
-  end
+  assign level_sum = rfl_target_levels(g0_i, g1_i, g2_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,13 +185,13 @@ module rfl_tim_pattern
     end else if (ref_i == '0) begin
       ref_log_q <= log_t'(2);
     end else begin
-      ref_log_q <= log_code(SumWidth'(ref_i)) + log_t'(16 * (LogLanes + 1)) +
+      ref_log_q <= log_t'(rfl_log_code(LogValueWidth'(ref_i))) + log_t'(16 * (LogLanes + 1)) +
           log_t'({window_i, 4'b0000}) + log_t'(2);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum_log_q  <= log_code(sum_q);
+    sum_log_q  <= log_t'(rfl_log_code(LogValueWidth'(sum_q)));
     sum_zero_q <= sum_q == '0;
   end
 

@@ -125,12 +125,7 @@ module rfl_tim_pd
   logic [Levels-1:0][LevelWidth-1:0] level_sum;
   mag_t [Levels-1:0]                 mag_q;
 
-  always_comb begin
-    level_sum[0] = LevelWidth'(g0_i) + LevelWidth'(g1_i) + LevelWidth'(g2_i);
-    level_sum[1] = LevelWidth'(g0_i) + LevelWidth'(g1_i) - LevelWidth'(g2_i);
-    level_sum[2] = LevelWidth'(g0_i) - LevelWidth'(g1_i) + LevelWidth'(g2_i);
-    level_sum[3] = -LevelWidth'(g0_i) + LevelWidth'(g1_i) + LevelWidth'(g2_i);
-  end
+  assign level_sum = rfl_target_levels(g0_i, g1_i, g2_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

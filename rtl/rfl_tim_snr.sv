@@ -55,19 +55,6 @@ module rfl_tim_snr
   typedef logic signed [WideWidth-1:0] wide_t;
   typedef logic signed [LogWidth-1:0] log_t;
 
-  // 16 floor(log2 v) plus the four bits below the leading one, 0 for v < 1
-  function automatic log_t log_code(wide_t value);
-    int   lead;
-    log_t fraction;
-    lead = -1;
-    for (int b = 0; b < WideWidth - 1; b++) begin
-      if (value[b]) lead = b;
-    end
-    if (lead < 0) return '0;
-    fraction = log_t'((value << 4) >> lead) & log_t'(15);
-    return log_t'(16 * lead) + fraction;
-  endfunction
-
   // ===========================================================================
   // Sample energy
   // ===========================================================================
@@ -241,8 +228,8 @@ module rfl_tim_snr
   assign difference = tone_log_q - noise_log_q;
 
   always_ff @(posedge clk_i) begin
-    tone_log_q  <= log_code(tone_hold_q);
-    noise_log_q <= log_code(noise_q);
+    tone_log_q  <= rfl_log_code(tone_hold_q);
+    noise_log_q <= rfl_log_code(noise_q);
     noise_pos_q <= noise_q > 0;
 
     if (!noise_pos_q || difference > log_t'(SnrMax)) begin
