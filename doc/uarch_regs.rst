@@ -16,6 +16,7 @@ Module                   Domain                  Contents
 =======================  ======================  ==========================================
 ``rfl_regs``             both                    crossings, command toggles, presetn abort
 ``rfl_regs_file``        ``pclk``                APB slave, decode, checks, registers, IRQ
+``rfl_regs_cfg``         ``pclk``                CFG registers, decode and field rules
 ``rfl_regs_counters``    ``clk``                 the six CNT_* counters
 ``rfl_regs_snapshot``    both                    status snapshot handshake
 ``rfl_cdc_fifo``         both                    descriptor FIFO with combined reset

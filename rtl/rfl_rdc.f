@@ -16,6 +16,7 @@ rtl/rfl_frontend.sv
 rtl/rfl_ob_data.sv
 rtl/rfl_outbuf.sv
 rtl/rfl_regs.sv
+rtl/rfl_regs_cfg.sv
 rtl/rfl_regs_counters.sv
 rtl/rfl_regs_file.sv
 rtl/rfl_regs_snapshot.sv
