@@ -705,37 +705,71 @@ over its threshold. The model adds the asperity of the channel model to the
 readback and sets ``ta`` on the words that the frontend detector would flag
 (threshold 16 LSB, TA_ASSERT and TA_RELEASE of 4 words, no DC correction).
 A sub-window is dirty when ``ta`` is set on one of its words or on one of
-the four words after it. The line is then fitted over the longest run of
-clean sub-windows, the later one of two equal runs, and extrapolated from
-that run to the jump. Below the shortest run the jump and the preset are
+the four words after it. The line is then fitted through every clean
+sub-window, each clean phase unwrapped from the clean one before it, and
+extrapolated to the jump. The longest run of clean sub-windows only decides
+whether there is a fit. Below the shortest run the jump and the preset are
 left out, as they are for every asperity in the window without the fit.
+Reads without a dirty sub-window are fitted over the whole window as before,
+and the random-data lock run (``acquisition.py`` with its defaults) gives
+the same figures as before the change. ``--ta-fit run`` restores the fit
+over the longest clean run alone.
 
-The following table compares the fit with the behaviour before it and with
-the same reads without an asperity. Every read has a 64-bit asperity of
-60 LSB from preamble bit 160 and the reset DFT window of bits 16 to 256,
-which leaves sub-windows 9 to 12 dirty and a clean run of 9. The runs were
-``acquisition.py --trials 200 --ppm 1000,-1000 --snr 30 --ta-preamble
-160,64,60`` and the same at 23.6 dB, with ``--ta-min-run 0`` for the
-behaviour before the fit and without ``--ta-preamble`` for the reads
-without an asperity. The figures give the locked and slipped reads of 200.
+The following table compares the fits with the behaviour before them and
+with the same reads without an asperity. Every read has a 64-bit asperity
+of 60 LSB from preamble bit 160 and the reset DFT window of bits 16 to 256,
+which leaves sub-windows 9 to 12 dirty, a clean run of 9 ahead of them and
+two clean sub-windows after them. The runs were ``acquisition.py --trials
+200 --ppm 1000,-1000 --snr 30 --ta-preamble 160,64,60`` and the same at
+23.6 dB, with ``--ta-min-run 0`` for the behaviour before the fit, ``--ta-fit
+run`` for the clean-run fit and without ``--ta-preamble`` for the reads
+without an asperity. The figures give the locked and slipped reads of 200
+and the RMS preset error of the two fits.
 
-======  ======  ===============  ===============  ===============  ==========
-SNR     Offset  No fit           Clean-run fit    No asperity      Preset RMS
-(dB)    (ppm)   locked, slipped  locked, slipped  locked, slipped  (ppm)
-======  ======  ===============  ===============  ===============  ==========
-30.0    +1,000  0, 126           83, 0            137, 0           251
-30.0    -1,000  0, 140           93, 0            145, 0           242
-23.6    +1,000  0, 179           65, 17           104, 0           459
-23.6    -1,000  0, 188           72, 21           120, 0           447
-======  ======  ===============  ===============  ===============  ==========
+======  ======  ===============  ===============  ===============  ===============  ==========
+SNR     Offset  No fit           Clean-run fit    Clean-set fit    No asperity      Preset RMS
+(dB)    (ppm)   locked, slipped  locked, slipped  locked, slipped  locked, slipped  (ppm)
+======  ======  ===============  ===============  ===============  ===============  ==========
+30.0    +1,000  0, 126           83, 0            143, 0           137, 0           251, 175
+30.0    -1,000  0, 140           93, 0            157, 0           145, 0           242, 152
+23.6    +1,000  0, 179           65, 17           106, 2           104, 0           459, 292
+23.6    -1,000  0, 188           72, 21           111, 0           120, 0           447, 261
+======  ======  ===============  ===============  ===============  ===============  ==========
 
-The preset error in the last column is that of the clean-run fit. Without
-an asperity it is 136, 117, 234 and 208 ppm. A run of 9 sub-windows
-measures the slope about (15/9)^1.5 = 2.2 times less precisely than the
-whole window, and its jump error is 0.080 T RMS at 23.6 dB against 0.032 T.
-The fit removes every slip at 30 dB, and at 23.6 dB 38 of 400 reads still
-slip, all after the jump, as the larger preset error drifts the phase
-through the preamble and the data field. Marking the 8 words after ``ta``
+Without an asperity the preset error is 136, 117, 234 and 208 ppm. A run of
+9 sub-windows measures the slope about (15/9)^1.5 = 2.2 times less
+precisely than the whole window, and its jump error is 0.080 T RMS at
+23.6 dB against 0.032 T. The clean-run fit removes every slip at 30 dB, and
+at 23.6 dB 38 of 400 reads still slip, all after the jump, as the larger
+preset error drifts the phase through the preamble and the data field. The
+two clean sub-windows after the asperity lengthen the line to the whole
+window, so the clean-set fit lowers the preset error by more than a third
+and leaves 2 of 400 reads slipped at 23.6 dB.
+
+The following table gives the clean-set fit with the asperity at other
+places in the preamble, as reads slipped of 200 at +1,000 and -1,000 ppm,
+from the same runs with ``--ta-preamble B,64,60``.
+The frontend detector watches words from bit 128 (the reset ACQ_TA), and
+the asperity stays over its threshold for about four words, so at bits 64
+and 120 no word is flagged. The corrupted phases then enter a fit over the
+whole window, and the fit over the longest run gives the same figures. At
+bit 200 the dirty sub-windows 11 to 14 end the window, the clean set is the
+run ahead of them and both fits agree.
+
+======  ==============  ==============  ==============
+Bit     Dirty           Slipped         Slipped
+        sub-windows     at 30 dB        at 23.6 dB
+======  ==============  ==============  ==============
+64      none            2, 3            73, 104
+120     none            0, 0            1, 0
+160     9 to 12         0, 0            2, 0
+200     11 to 14        0, 0            5, 5
+======  ==============  ==============  ==============
+
+The RMS preset error at 23.6 dB is 902 and 1,057 ppm at bit 64, 346 and
+324 ppm at bit 120, and 371 and 348 ppm at bit 200. An asperity that the
+detector does not flag, and one over the end of the window, from which the
+jump is extrapolated over four sub-windows, still slip reads at 23.6 dB. Marking the 8 words after ``ta``
 falls as dirty too (``--ta-settle 8``) changed no figure over 20 reads at
 each offset at 30 dB, because the fitted run lies ahead of the asperity, so
 those words are not marked.
@@ -763,13 +797,13 @@ Up to 4 sub-windows the jump is no better than a random phase (0.29 T RMS)
 and the preset error exceeds the 1,000 ppm it replaces. From 6 sub-windows
 both are better than no preset, so the shortest run is 6.
 
-In the top-level cases ta_preamble_300 and ta_preamble_236 of
-``make test-targets`` the fit now takes the jump and the preset, and the
-reads still slip (20 of 20 at 30 dB). With a 512-bit preamble and the DFT
-span moved past the asperity (``+acq_dft=02000120``) every read slips as
-well, whereas with an asperity at bit 320, after the loop has closed, no
-read slips. The loss of lock therefore follows an asperity ahead of
-the loop closing, and its cause lies outside the zero-phase start.
+Before the frontend restored its DC and gain after an asperity, the reads of
+the top-level cases ta_preamble_300 and ta_preamble_236 of ``make
+test-targets`` slipped whatever the fit (20 of 20 at 30 dB), also with a
+512-bit preamble and the DFT span moved past the asperity
+(``+acq_dft=02000120``). With the restore and the clean-set fit,
+ta_preamble_300 slips no read and ta_preamble_236 slips 1 of 20 (section
+3.8 of the Riffle-RDC Timing Recovery Unit note).
 
 9. Loop Normalization
 =====================

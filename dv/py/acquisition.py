@@ -124,7 +124,7 @@ class Setup:
     ta_preamble: tuple = None
     ta_min_run: int = 6
     ta_settle: int = 0
-    ta_fit: str = "run"
+    ta_fit: str = "clean"
 
     def gains(self, bit_count):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
@@ -282,9 +282,11 @@ def estimate(values, positions, setup, dirty=None):
     """Intercept, slope (rad per sample) and mean position of the preamble tone phase.
 
     values are the DFT input samples, positions their places in samples, and
-    the reference turns by -pi/2 per sample of the stream. With dirty set,
-    only the longest clean run of sub-windows is fitted, and None is returned
-    when it is shorter than setup.ta_min_run.
+    the reference turns by -pi/2 per sample of the stream. With a dirty
+    sub-window, None is returned when the longest clean run is shorter than
+    setup.ta_min_run. Otherwise every clean sub-window is fitted, its phase
+    unwrapped from the clean one before it, or only the longest clean run
+    with ta_fit "run".
     """
     count = len(values) // setup.window * setup.window
     values = np.asarray(values[:count]).reshape(-1, setup.window)
@@ -299,14 +301,14 @@ def estimate(values, positions, setup, dirty=None):
     else:
         phases = np.angle(sums)
 
-    # longest clean run, or every clean sub-window once that run is long enough
+    # every clean sub-window once the longest clean run is long enough
     if dirty is not None and np.any(dirty):
         run = clean_run(dirty[:len(phases)], setup.ta_min_run)
         if run is None:
             return None
-        keep = slice(run[0], run[1])
-        if setup.ta_fit == "clean":
-            keep = ~dirty[:len(phases)]
+        keep = ~dirty[:len(phases)]
+        if setup.ta_fit == "run":
+            keep = slice(run[0], run[1])
         phases, index, positions = (v[keep] for v in (phases, index, positions))
 
     # tone phase at each sub-window centre, then a straight line through them
@@ -836,8 +838,8 @@ def main(argv):
     parser.add_argument("--ta-settle", type=int, default=Setup.ta_settle,
                         help="words after ta falls that still make a sub-window dirty")
     parser.add_argument("--ta-fit", choices=("run", "clean"), default=Setup.ta_fit,
-                        help="sub-windows fitted under ta: the longest clean run, or every "
-                        "clean one")
+                        help="sub-windows fitted under ta: every clean one, or the longest "
+                        "clean run")
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
     parser.add_argument("--list-slips", action="store_true",
                         help="print the seed, first slipped bit and preset error of every slip")
