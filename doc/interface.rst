@@ -842,10 +842,10 @@ at 1/(4T) and by ZPS_TRIM.
 A sub-window is dirty when ``ta`` is set on one of its words or on one of
 the four words after it, because the frontend flags an asperity only after
 TA_ASSERT words over its threshold. With a dirty sub-window in the window,
-the line is fitted over the longest run of clean sub-windows (the later one
-of two equal runs) and extrapolated from there to the last word of the
-window. With no clean run of at least 6 sub-windows the jump is zero, ω is
-not preset and the loop closes at ω_nom. The four words match the reset
+the line is fitted through every clean sub-window, each clean φ_i unwrapped
+from the clean one before it, and extrapolated to the last word of the
+window. The jump keeps its clock. With no clean run of at least 6
+sub-windows the jump is zero, ω is not preset and the loop closes at ω_nom. The four words match the reset
 TA_ASSERT. A larger TA_ASSERT leaves the first words of an asperity in the
 fit.
 

@@ -21,8 +21,8 @@ The unit is built from the modules below.
 Module                Function
 ====================  ==========================================================
 ``rfl_timing``        input register, 16-word input delay, loop state, gear
-``rfl_tim_zps``       DFT, CORDIC use, clean runs under ``ta``, jump
-``rfl_tim_lsq``       least-squares line of a run, preset, jump offset
+``rfl_tim_zps``       DFT, CORDIC use, clean set under ``ta``, jump
+``rfl_tim_lsq``       least-squares line, reciprocal, preset, jump offset
 ``rfl_tim_cordic``    pipelined vectoring CORDIC, 11 iterations, 6 stages
 ``rfl_tim_subfilt``   Farrow sub-filters for every base sample (shift-add)
 ``rfl_tim_nco``       instant recursion over P + 2 candidates
@@ -266,11 +266,11 @@ Clock  Step
 =====  ====================================================================
 12     (S - 1)·A as two 13-bit chunk products, expected phase
 13     2N, extrapolation constant of S and g read from its table
-14     chunk products of 2N and A with the three constants
-15     chunk sums
-16     rounded shifts: ρ, ρ·(8S + 16g + 1 - P) and u_c
-17     phase and NCO terms, frequency preset value
-18     offset e - τ, fire: ω preset, jump computed from τ
+14     moment passed on (moment of a clean set summed, see below)
+15     chunk products of 2N and A with the three constants
+16     chunk sums
+17     rounded shifts: ρ, ρ·(8S + 16g + 1 - P) and u_c, NCO term
+18     offset e - τ, frequency preset value, fire: jump computed from τ
 20     jump applied at the NCO
 =====  ====================================================================
 
@@ -293,27 +293,76 @@ is dirty when ``ta`` is set on one of its words or on one of the four words
 after it (the reset TA_ASSERT). Words are still watched for four words past
 the window. The dirty marks of a sub-window are complete six clocks before
 its phase reaches the sums, provided ``valid_i`` stays high, and an
-assertion checks that no mark arrives late. A dirty sub-window ends the
-current run, and the next clean one restarts the unwrap and the sums. The
-longest run is kept in a second set of sums, the later of two equal runs.
-With a run shorter than 6 sub-windows the jump is zero and there is no
-preset, and the loop closes at ω_nom. The model found no gain from also
-marking the words after ``ta`` falls, so they are not marked.
+assertion checks that no mark arrives late. A dirty phase is left out of
+the sums, and the next clean phase is unwrapped from the clean one before
+the gap. The longest clean run is still tracked. With a run shorter than 6
+sub-windows the jump is zero and there is no preset, and the loop closes at
+ω_nom. The model found no gain from also marking the words after ``ta``
+falls, so they are not marked.
+
+With a dirty sub-window in the window, one line is fitted through every
+clean sub-window. With y = K - 1 - i counted back from the last sub-window,
+A the sum of the clean phases and B the sum of A over every sub-window
+before the last, the first moment is n·Σiφ - Σi·Σφ = Σy·A - n·B and the
+determinant is D = n·Σy² - (Σy)², over the n clean sub-windows. The slope is
+``ρ = 16·(Σy·A - n·B) / D``, in 2^-24 UI per sample from phases in 2^-16 UI,
+the centre phase is ``u_c = A / n``, and the centre lies
+``(16·Σy + (9 - P)·n) / n`` samples before the jump, which gives
+8S + 1 - P for a whole window.
+
+n, Σy, Σy² and that numerator E depend on the dirty marks alone. Each
+sub-window adds to them four words after its end, once its marks are
+complete, so they are final at clock 8, seven clocks before the fit reads
+its scales. A pipeline of five clocks beside the solve forms the two scales
+in that time, as listed in the following table.
+
+=====  ====================================================================
+Clock  Step
+=====  ====================================================================
+8      n·Σy², (Σy)², E times the mantissa of 1/n as two chunk products
+9      D, and the distance E/n in samples with 4 fraction bits
+10     leading ones of D and of the distance, 10-bit mantissas
+11     reciprocal of the mantissa of D read from its table
+12     reciprocal times the distance mantissa
+13     slope scale 1024/D and the extrapolation scale, each a 10-bit
+       mantissa and a shift, ready from clock 14
+=====  ====================================================================
+
+The reciprocal table holds 2^19/(f + 1/2) for the 512 mantissas f of 10
+bits with the leading one, and like the tables of S it is read by
+compare-and-select. Truncating D and the distance to 10 bits and rounding
+the table keeps the slope scale within 2^-10 and the extrapolation scale
+within 2^-9 of their values. The moment is summed from 9-bit chunks of A
+and B, at clock 12 as six chunk products, at clock 13 as three differences
+and at clock 14 as one sum, and 6 of its bits are dropped so that it fits
+the 30-bit chunk products. The extrapolation shift may be negative, and the
+term is then shifted left.
+
+The fit is pipelined rather than built on a serial divider because the jump
+must keep its clock. The jump takes effect on the last word of the
+preamble, so a jump about 20 clocks later would fall in the sync mark and
+the first data bits, and the bits ahead of it would be sampled with the
+phase error of the open loop. The determinant is known seven clocks before
+the fit needs it, which leaves room for a table read, and no clock is added
+to the solve. Every stage holds at most one product, the widest being 6 by
+14 bits (n·Σy²), or at most two adds. A window with no dirty sub-window
+takes the tables of S as before, and its jump and preset are unchanged.
 
 Until the frontend took its loops back to their values from before an
 asperity (section 1.8 of the frontend and equalizer note), an asperity ahead
 of the jump left the DC estimate several ADC LSB off, and every read slipped
-whatever the fit. With that change case ta_preamble_300 (64 bits of 60 LSB
-from preamble bit 160, 20 reads at +1,000 ppm, 30 dB) has no slip, a preset
-error of 270 ppm RMS and a jitter of 0.034 T RMS. Case ta_preamble_236 (the
-same at 23.6 dB) slips in 4 of 20 reads (27 slips), every mark found. Its
-preset error is 577 ppm RMS, and the reads that slip were preset 722 to
-1,224 ppm off (``make test-targets``). The run of 9 sub-windows ahead of the
-asperity sets that limit. The floating-point model, which carries no DC
-loop and passes the asperity to the DFT unchanged, gives the figures below
-over 200 reads (``acquisition.py --trials 200 --ta-preamble 160,64,60``),
-with the present fit and with one line through every clean sub-window
-(``--ta-fit clean``), which adds the two sub-windows after the asperity.
+whatever the fit. In case ta_preamble_300 (64 bits of 60 LSB from preamble
+bit 160, 20 reads at +1,000 ppm, 30 dB) no read slips, and the preset error
+is 235 ppm RMS with the fit through every clean sub-window against 270 ppm
+with the longest run. Case ta_preamble_236 (the same at 23.6 dB) finds every
+mark and slips in 1 of 20 reads (14 slips from bit 1,309 of read 0, preset
+626 ppm off). Its preset error is 276 ppm RMS, where the longest run gave
+577 ppm RMS and 4 slipped reads (``make test-targets``). The floating-point
+model, which carries no DC loop and passes the asperity to the DFT
+unchanged, gives the figures below over 200 reads (``acquisition.py
+--trials 200 --ta-preamble 160,64,60``, with ``--ta-fit run`` for the
+longest run). Every clean sub-window adds the two sub-windows after the
+asperity to the 9 ahead of it.
 
 ======  ======  =====================  =====================
 SNR     Offset  Longest run            Every clean sub-window
@@ -324,14 +373,6 @@ SNR     Offset  Longest run            Every clean sub-window
 23.6    +1,000  15, 459 ppm            2, 292 ppm
 23.6    -1,000  16, 447 ppm            0, 261 ppm
 ======  ======  =====================  =====================
-
-A fit over every clean sub-window needs the sums of the index and its
-square over an arbitrary set and a reciprocal of their determinant, which
-the tables of S and g cannot hold. It is not built. A slope taken from the
-centre phases of the longest run and of the run that ends the window needs
-only a table of the inverse distance between the two centres. A scratch copy
-of the model gave 3 of 200 reads slipped and 364 ppm RMS with it at 23.6 dB
-and +1,000 ppm, and it is not built either.
 
 The jump applies to the last word of the window. One word later, a backward
 jump at -1,000 ppm could move the first bit after the window into the word

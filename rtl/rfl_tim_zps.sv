@@ -58,7 +58,10 @@ module rfl_tim_zps
   localparam int unsigned DftWidth = SampleWidth + $clog2(SubSamples);
   localparam int unsigned StepWidth = 5;
   localparam int unsigned SumWidth = 26;
-  localparam int unsigned RampWidth = 30;
+  localparam int unsigned RampWidth = 31;
+  localparam int unsigned FirstWidth = $clog2(MaxSubs * (MaxSubs - 1) / 2 + 1);
+  localparam int unsigned SecondWidth = $clog2((MaxSubs - 1) * MaxSubs * (2 * MaxSubs - 1) / 6 + 1);
+  localparam int unsigned ExtentWidth = 16;
   localparam int unsigned IndexWidth = $clog2(MaxSubs * SubWords + 32);
 
   // The frontend flags an asperity only after TA_ASSERT words over its
@@ -377,45 +380,47 @@ module rfl_tim_zps
   // ===========================================================================
 
   // Phases are kept in bit periods (UI): four times the angle in turns,
-  // modulo one. sum_q is the sum of the unwrapped phases of the current run
-  // of clean sub-windows and ramp_q the sum of sum_q over all but its last
-  // phase, so that the first moment needs no multiply per sub-window. The
-  // unwrap restarts after a dirty sub-window, whose phase may be anything.
+  // modulo one. Each clean phase is unwrapped from the clean one before it,
+  // across any dirty sub-windows, and dirty phases are left out. sum_q is
+  // the sum of the clean phases so far and ramp_q the sum of sum_q before
+  // each sub-window, so that the first moment needs no multiply per
+  // sub-window. The longest clean run is tracked for the shortest-run rule.
   phase_t                psi;
   phase_t                psi_last_q;
   int                    unwrap_q;
   logic                  unwrap_valid_q;
   logic   [SubWidth-1:0] arrive_q;
-  logic                  restart;
+  logic   [SubWidth-1:0] arrive_next;
+  logic                  seen_q;
+  logic                  clean_next;
   logic                  clean;
   sum_t                  sum_q;
   ramp_t                 ramp_q;
-  sum_t                  sum_next;
-  ramp_t                 ramp_next;
+  sum_t                  sum_add;
   logic   [SubWidth-1:0] run_len_q;
   logic   [SubWidth-1:0] best_len_q;
   logic   [SubWidth-1:0] best_last_q;
-  sum_t                  best_sum_q;
-  ramp_t                 best_ramp_q;
   phase_t                target_angle_q;
 
-  assign psi       = {angle[PhaseWidth-3:0], 2'b00};
-  assign restart   = angle_tag[0] || dirty_q[arrive_q[SubWidth-2:0]];
-  assign clean     = !dirty_q[arrive_q[SubWidth-2:0]];
-  assign sum_next  = run_len_q == '0 ? sum_t'(unwrap_q) : sum_q + sum_t'(unwrap_q);
-  assign ramp_next = run_len_q == '0 ? '0 : ramp_q + ramp_t'(sum_q);
+  assign psi         = {angle[PhaseWidth-3:0], 2'b00};
+  assign arrive_next = angle_tag[0] ? '0 : arrive_q + 1'b1;
+  assign clean_next  = !dirty_q[arrive_next[SubWidth-2:0]];
+  assign clean       = !dirty_q[arrive_q[SubWidth-2:0]];
+  assign sum_add     = clean ? sum_t'(unwrap_q) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unwrap_valid_q <= 1'b0;
       arrive_q       <= '0;
+      seen_q         <= 1'b0;
       run_len_q      <= '0;
       best_len_q     <= '0;
       best_last_q    <= '0;
     end else begin
       unwrap_valid_q <= angle_valid && angle_tag[2:1] == TagSub;
       if (angle_valid && angle_tag[2:1] == TagSub) begin
-        arrive_q <= angle_tag[0] ? '0 : arrive_q + 1'b1;
+        arrive_q <= arrive_next;
+        seen_q   <= (seen_q && !angle_tag[0]) || clean_next;
       end
       if (start) begin
         run_len_q  <= '0;
@@ -431,9 +436,9 @@ module rfl_tim_zps
   end
 
   always_ff @(posedge clk_i) begin
-    if (angle_valid && angle_tag[2:1] == TagSub) begin
+    if (angle_valid && angle_tag[2:1] == TagSub && clean_next) begin
       psi_last_q <= psi;
-      if (restart) begin
+      if (angle_tag[0] || !seen_q) begin
         unwrap_q <= int'($signed(psi));
       end else begin
         unwrap_q <= unwrap_q + int'($signed(psi - psi_last_q));
@@ -442,12 +447,69 @@ module rfl_tim_zps
     if (angle_valid && angle_tag[2:1] == TagTarget) begin
       target_angle_q <= angle;
     end
-    if (unwrap_valid_q && clean) begin
-      sum_q  <= sum_next;
-      ramp_q <= ramp_next;
-      if (run_len_q + 1'b1 >= best_len_q) begin
-        best_sum_q  <= sum_next;
-        best_ramp_q <= ramp_next;
+    if (unwrap_valid_q) begin
+      sum_q  <= arrive_q == '0 ? sum_add : sum_q + sum_add;
+      ramp_q <= arrive_q == '0 ? '0 : ramp_q + ramp_t'(sum_q);
+    end
+  end
+
+  // ===========================================================================
+  // Moments of the clean set
+  // ===========================================================================
+
+  // A sub-window's marks are complete once the word TaLookahead words past
+  // its end is on data_i, well before its phase arrives. From then on it
+  // adds to n, Σy, Σy² and E = Σ (16y + 9 - P), with y counted back from the
+  // last sub-window, and the last one starts the scales of the fit.
+  logic        [   SubWidth-1:0] last_sub_q;
+  logic        [ 2*SubWidth-1:0] last_square_q;
+  logic        [   SubWidth-1:0] final_q;
+  logic        [   SubWidth-1:0] back_q;
+  logic        [SecondWidth-1:0] back_square_q;
+  logic        [   SubWidth-1:0] count_q;
+  logic        [ FirstWidth-1:0] first_q;
+  logic        [SecondWidth-1:0] second_q;
+  logic signed [ExtentWidth-1:0] extent_q;
+  logic                          set_start_q;
+  logic                          finalize;
+
+  assign finalize = valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve) && final_q < subs_q
+                    && 32'(index) == ((32'(final_q) + 1) << LogSubWords) + TaLookahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_sub_q    <= '0;
+      last_square_q <= '0;
+      final_q       <= '0;
+      back_q        <= '0;
+      back_square_q <= '0;
+      count_q       <= '0;
+      first_q       <= '0;
+      second_q      <= '0;
+      extent_q      <= '0;
+      set_start_q   <= 1'b0;
+    end else begin
+      last_sub_q    <= sub_count;
+      last_square_q <= last_sub_q * last_sub_q;
+      set_start_q   <= finalize && final_q == sub_count;
+      if (start) begin
+        final_q       <= '0;
+        back_q        <= last_sub_q;
+        back_square_q <= SecondWidth'(last_square_q);
+        count_q       <= '0;
+        first_q       <= '0;
+        second_q      <= '0;
+        extent_q      <= '0;
+      end else if (finalize) begin
+        final_q       <= final_q + 1'b1;
+        back_q        <= back_q - 1'b1;
+        back_square_q <= back_square_q - SecondWidth'({back_q, 1'b0}) + 1'b1;
+        if (!dirty_q[final_q[SubWidth-2:0]]) begin
+          count_q  <= count_q + 1'b1;
+          first_q  <= first_q + FirstWidth'(back_q);
+          second_q <= second_q + back_square_q;
+          extent_q <= extent_q + ExtentWidth'({back_q, 4'b0000}) + ExtentWidth'(9 - int'(Lanes));
+        end
       end
     end
   end
@@ -456,17 +518,20 @@ module rfl_tim_zps
   // Solve
   // ===========================================================================
 
-  // The longest clean run is fitted, the later one of two equal runs. A
-  // window with too short a run gets no jump and no preset.
+  // Without a dirty sub-window the whole window is one run and the tables of
+  // S fit it. Otherwise one line goes through every clean sub-window. A
+  // window whose longest clean run is too short gets no jump and no preset.
   logic                 solve_start;
   logic                 reject_q;
   logic                 fire_q;
   logic [ SubWidth-1:0] gap;
+  logic                 general;
   logic [FracWidth-1:0] offset;
   logic [FracWidth-1:0] error_at_jump;
 
   assign solve_start = state_q == ZpsSolve && step_q == StepWidth'(StepSolve);
   assign gap = sub_count - best_last_q;
+  assign general = count_q != subs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,20 +542,29 @@ module rfl_tim_zps
   end
 
   rfl_tim_lsq #(
-      .Cfg       (Cfg),
-      .MaxSubs   (MaxSubs),
-      .SubWidth  (SubWidth),
-      .SumWidth  (SumWidth),
-      .RampWidth (RampWidth),
-      .PhaseWidth(PhaseWidth)
+      .Cfg        (Cfg),
+      .MaxSubs    (MaxSubs),
+      .SubWidth   (SubWidth),
+      .SumWidth   (SumWidth),
+      .RampWidth  (RampWidth),
+      .PhaseWidth (PhaseWidth),
+      .FirstWidth (FirstWidth),
+      .SecondWidth(SecondWidth),
+      .ExtentWidth(ExtentWidth)
   ) u_lsq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .set_start_i   (set_start_q),
+      .count_i       (count_q),
+      .first_i       (first_q),
+      .second_i      (second_q),
+      .extent_i      (extent_q),
       .start_i       (solve_start && best_len_q >= SubWidth'(2)),
-      .subs_i        (best_len_q),
-      .gap_i         (gap),
-      .sum_i         (best_sum_q),
-      .ramp_i        (best_ramp_q),
+      .general_i     (general),
+      .subs_i        (general ? count_q : best_len_q),
+      .gap_i         (general ? '0 : gap),
+      .sum_i         (sum_q),
+      .ramp_i        (ramp_q),
       .target_angle_i(target_angle_q),
       .eq_angle_i    (angle),
       .trim_i        (trim_i),
@@ -538,6 +612,13 @@ module rfl_tim_zps
   endproperty
   a_cordic_slot :
   assert property (p_cordic_slot);
+
+  // Every sub-window has added to the moments when the fit starts
+  property p_moments_final;
+    @(posedge clk_i) disable iff (!rst_ni) solve_start |-> final_q == subs_q;
+  endproperty
+  a_moments_final :
+  assert property (p_moments_final);
 
   property p_jump_range;
     @(posedge clk_i) disable iff (!rst_ni)

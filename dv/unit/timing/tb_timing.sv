@@ -322,6 +322,7 @@ module tb_timing;
   bit     zps_reject_seen = 0;
   bit     zps_reject_case = 0;
   longint zps_jump_seen = 0;
+  longint zps_rho_seen = 0;
   int     tie_period = 0;
   int     settle_cycles = SettleCycles;
   string  hold_xfail = "";
@@ -705,7 +706,10 @@ module tb_timing;
         zps_run_seen  = int'(u_dut.u_zps.best_len_q);
         zps_last_seen = int'(u_dut.u_zps.best_last_q);
       end
-      if (u_dut.u_zps.fire_q) zps_reject_seen = u_dut.u_zps.reject_q;
+      if (u_dut.u_zps.fire_q) begin
+        zps_reject_seen = u_dut.u_zps.reject_q;
+        zps_rho_seen    = longint'(u_dut.u_zps.u_lsq.rho_q);
+      end
       if (u_dut.u_zps.jump_valid_o) zps_jump_seen = longint'(u_dut.u_zps.jump_o);
       if (u_dut.u_loop.preset_i) begin
         preset_ppm = ((real'(cfg.omega_nom) + real'(u_dut.u_loop.preset_freq_i)) / real'(One)
@@ -1025,6 +1029,8 @@ module tb_timing;
     int  run_subs;
     int  run_best;
     int  run_last;
+    real fit_slope;
+    real fit_spread;
     real preset_limit = PresetTolerance;
     reset_dut();
     cfg.omega_nom = OmegaWidth'(One);
@@ -1081,11 +1087,15 @@ module tb_timing;
         "zps offset %f omega %f: jump at cycle %p, error after jump %f T, preset %0.1f ppm off, peak before hold %f T, worst hold error %f T, lock %0d",
         offset, omega, jump_cycles, jump_err, preset_ppm, max_err_pull, max_err_after, lock);
 
-    // A run of S of the K sub-windows measures the slope (K/S)^1.5 times
-    // less precisely, so the preset tolerance grows by that factor
+    // The fitted sub-windows measure the slope sqrt(Sxx(K) / Sxx) times less
+    // precisely than the whole window, with Sxx the sum of their squared
+    // distances from their mean, so the preset tolerance grows by that factor
     zps_run_reference(rise_word, run_subs, run_best, run_last);
-    if (run_best >= 2)
-      preset_limit = PresetTolerance * $pow(real'(run_subs) / real'(run_best), 1.5);
+    zps_fit_reference(rise_word, fit_slope, fit_spread);
+    if (run_best >= 2 && fit_spread > 0.0) begin
+      preset_limit = PresetTolerance *
+          $sqrt(real'(run_subs) * real'(run_subs * run_subs - 1) / 12.0 / fit_spread);
+    end
 
     // Too short a clean run: no preset and a zero jump, the loop is not judged
     if (zps_reject_case) begin
@@ -1097,6 +1107,7 @@ module tb_timing;
     if (preset_offset == 0.0 && (preset_ppm > preset_limit || preset_ppm < -preset_limit)) begin
       fail($sformatf("frequency preset %0.1f ppm off", preset_ppm));
     end
+    zps_slope_check(fit_slope);
     if (slips != 0) fail($sformatf("%0d slips after the jump", slips));
     if (max_err_pull > PullTolerance) begin
       fail($sformatf("phase error %f T while pulling in", max_err_pull));
@@ -1177,6 +1188,74 @@ module tb_timing;
       end
     end
   endfunction
+
+  // Least-squares slope in 2^-24 UI per sample of the phases of the clean
+  // sub-windows, from the input samples in floating point. A clean phase is
+  // unwrapped from the clean one before it. spread is the sum of the squared
+  // distances of the clean sub-windows from their mean, in sub-windows.
+  function automatic void zps_fit_reference(int rise_word, output real slope, output real spread);
+    int  lanes = int'(Lanes);
+    int  words = 16 / lanes;
+    int  first_word = rise_word + int'(cfg.acq_dft_start) / lanes;
+    int  subs = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    int  count = 0;
+    real last = 0.0;
+    real phase;
+    real sum_x = 0.0;
+    real sum_xx = 0.0;
+    real sum_p = 0.0;
+    real sum_xp = 0.0;
+    if (subs > 32) subs = 32;
+    for (int j = 0; j < subs; j++) begin
+      bit  dirty = 0;
+      real dft_i = 0.0;
+      real dft_q = 0.0;
+      real psi;
+      for (
+          int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++
+      ) begin
+        if (word_side[w].ta) dirty = 1;
+      end
+      if (dirty) continue;
+      for (int n = 0; n < 16; n++) begin
+        int  base = (first_word + j * words) * lanes;
+        real x = real'(samples[base+n]);
+        case (n % 4)
+          0: dft_i += x;
+          1: dft_q -= x;
+          2: dft_i -= x;
+          default: dft_q += x;
+        endcase
+      end
+      psi = 4.0 * $atan2(dft_q, dft_i) / (2.0 * 3.141592653589793);
+      psi -= $floor(psi + 0.5);
+      if (count == 0) begin
+        phase = psi;
+      end else begin
+        real step = psi - last;
+        phase += step - $floor(step + 0.5);
+      end
+      last = psi;
+      count++;
+      sum_x += real'(j);
+      sum_xx += real'(j) * real'(j);
+      sum_p += phase;
+      sum_xp += real'(j) * phase;
+    end
+    spread = count > 1 ? sum_xx - sum_x * sum_x / real'(count) : 0.0;
+    slope = spread > 0.0 ? (sum_xp - sum_x * sum_p / real'(count)) / spread / 16.0 * 16777216.0 : 0.0;
+  endfunction
+
+  // Fitted slope against the reference: 2^-9 of it for the scale tables and
+  // reciprocal, and 64 LSB (4 ppm) for the CORDIC
+  task automatic zps_slope_check(real slope);
+    real error = real'(zps_rho_seen) - slope;
+    real limit = (slope < 0.0 ? -slope : slope) / 512.0 + 64.0;
+    $display("zps slope: %0d against %0.1f (2^-24 UI per sample)", zps_rho_seen, slope);
+    if (error > limit || error < -limit) begin
+      fail($sformatf("fitted slope %0d, reference %0.1f", zps_rho_seen, slope));
+    end
+  endtask
 
   task automatic zps_run_check(int rise_word);
     int subs;
@@ -1511,8 +1590,9 @@ module tb_timing;
     test_zps(0.0, 1.0, 320, 4000, 1);
     set_norm(0, 0, 0, 0);
 
-    // ta in the window: an asperity flagged from bit 176 for 32 bits, and
-    // one flagged just past the window whose first words lie inside it
+    // ta in the window: an asperity flagged from bit 176 for 32 bits, which
+    // leaves clean sub-windows on both sides, and one flagged just past the
+    // window whose first words lie inside it
     ta_from_bit = 176;
     ta_bits     = 32;
     test_zps(0.3, 1.001, 320, 1600, 0);
@@ -1520,6 +1600,11 @@ module tb_timing;
     ta_from_bit = 256;
     ta_bits     = 8;
     test_zps(0.55, 1.001, 320, 1600, 0);
+
+    // ta over the first sub-windows, so that the clean ones end the window
+    ta_from_bit = 24;
+    ta_bits     = 24;
+    test_zps(0.65, 0.999, 320, 1600, 0);
 
     // ta over most of the window leaves runs of at most 2 sub-windows
     ta_from_bit     = 64;
