@@ -328,15 +328,17 @@ Clock  Step
        mantissa and a shift, ready from clock 14
 =====  ====================================================================
 
-The reciprocal table holds 2^19/(f + 1/2) for the 512 mantissas f of 10
-bits with the leading one, and like the tables of S it is read by
-compare-and-select. Truncating D and the distance to 10 bits and rounding
-the table keeps the slope scale within 2^-10 and the extrapolation scale
-within 2^-9 of their values. The moment is summed from 9-bit chunks of A
-and B, at clock 12 as six chunk products, at clock 13 as three differences
-and at clock 14 as one sum, and 6 of its bits are dropped so that it fits
-the 30-bit chunk products. The extrapolation shift may be negative, and the
-term is then shifted left.
+The reciprocal table holds 2^19/(f + 1/2) for the 512 mantissas f of 10 bits
+with the leading one, and like the tables of S it is read by
+compare-and-select. With D and the distance truncated to 10 bits and the
+table rounded, the slope scale stays within 2^-9 of its value and the
+extrapolation scale within about 2^-8, against 2^-10 for the tables of S.
+The unit testbench compares the fitted slope with a floating-point fit of
+the same sub-windows. The moment is summed from 9-bit chunks of A and B, at
+clock 12 as six chunk products, at clock 13 as three differences and at
+clock 14 as one sum, and 6 of its bits are dropped so that it fits the
+30-bit chunk products. The extrapolation shift may be negative, and the term
+is then shifted left.
 
 The fit is pipelined rather than built on a serial divider because the jump
 must keep its clock. The jump takes effect on the last word of the
