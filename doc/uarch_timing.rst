@@ -741,7 +741,13 @@ for ``rfl_tim_norm`` with its former stage. Most of them are the squares
 and chunk products of the SNR measure and the eight 64-entry table reads of
 the pattern factor. With the mantissa in the phase detector, the flow's
 synthesis step maps ``rfl_tim_pd`` alone to 13,355 cells against 12,141
-before, and ``rfl_tim_norm`` to 200.
+before, and ``rfl_tim_norm`` to 200. The fit through every clean
+sub-window is not in these figures either. A Yosys map of ``rfl_tim_zps``
+alone at P = 8 onto the ASAP7 RVT cells of the slow corner, outside ``make
+synth``, gave 22,175 cells against 15,095 with the fit over the longest run.
+The reciprocal table accounts for about 800 of them, and most of the rest
+are the chunk products of the moment and the products of the clean-set
+scales.
 
 The cells of each submodule are given in the following table.
 

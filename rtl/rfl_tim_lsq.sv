@@ -13,7 +13,8 @@ module rfl_tim_lsq
     parameter int unsigned PhaseWidth  = 16,
     parameter int unsigned FirstWidth  = 9,
     parameter int unsigned SecondWidth = 14,
-    parameter int unsigned ExtentWidth = 16
+    parameter int unsigned ExtentWidth = 16,
+    parameter int unsigned MinRun      = 6
 ) (
     input  logic                          clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -402,6 +403,8 @@ module rfl_tim_lsq
   logic        [          SubWidth-1:0] sub_count;
   scale_t                               slope_scale;
   logic        [         MantWidth-1:0] extrap_mant;
+  logic signed [                   6:0] extrap_shift;
+  logic        [                   2:0] extrap_left;
 
   assign sub_count = subs_i - 1'b1;
 
@@ -416,6 +419,11 @@ module rfl_tim_lsq
 
   assign slope_scale = general_q ? set_slope_q : table_read(SlopeTable, moment_subs_q);
   assign extrap_mant = general_q ? set_extrap_mant_q : extrap_scale_q.mant;
+
+  // A fitted clean set holds at least MinRun sub-windows, so its
+  // extrapolation scale is below 2^7 and a left shift of up to 7 covers it
+  assign extrap_shift = general_q ? set_extrap_shift_q : $signed({1'b0, extrap_scale_q.shift});
+  assign extrap_left = 3'(-extrap_shift);
 
   always_ff @(posedge clk_i) begin
     // 2N = (S - 1) sum - 2 ramp, the product split at bit 13
@@ -472,12 +480,10 @@ module rfl_tim_lsq
       rho_q <= int'(clamp_wide(
           round_shift(scaled_q[ScaleSlope], slope_scale.shift), longint'(RhoLimit)
       ));
-      if (general_q && set_extrap_shift_q < 0) begin
-        term_slope_q <= FracWidth'(scaled_q[ScaleExtrap] <<< (-set_extrap_shift_q));
-      end else if (general_q) begin
-        term_slope_q <= FracWidth'(round_shift(scaled_q[ScaleExtrap], set_extrap_shift_q[5:0]));
+      if (extrap_shift < 0) begin
+        term_slope_q <= FracWidth'(scaled_q[ScaleExtrap] <<< extrap_left);
       end else begin
-        term_slope_q <= FracWidth'(round_shift(scaled_q[ScaleExtrap], extrap_scale_q.shift));
+        term_slope_q <= FracWidth'(round_shift(scaled_q[ScaleExtrap], extrap_shift[5:0]));
       end
       centre_q <= phase_t'(round_shift(
           scaled_q[ScaleMean], table_read(MeanTable, moment_subs_q).shift
@@ -530,6 +536,13 @@ module rfl_tim_lsq
   endproperty
   a_set_ready :
   assert property (p_set_ready);
+
+  property p_left_shift;
+    @(posedge clk_i) disable iff (!rst_ni)
+    stage_q[StageNorm-1] && general_q && count_i >= SubWidth'(MinRun) |-> extrap_shift >= -7;
+  endproperty
+  a_left_shift :
+  assert property (p_left_shift);
 
   property p_set_positive;
     @(posedge clk_i) disable iff (!rst_ni)

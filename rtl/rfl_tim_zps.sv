@@ -550,7 +550,8 @@ module rfl_tim_zps
       .PhaseWidth (PhaseWidth),
       .FirstWidth (FirstWidth),
       .SecondWidth(SecondWidth),
-      .ExtentWidth(ExtentWidth)
+      .ExtentWidth(ExtentWidth),
+      .MinRun     (MinRun)
   ) u_lsq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
