@@ -124,6 +124,7 @@ class Setup:
     ta_preamble: tuple = None
     ta_min_run: int = 6
     ta_settle: int = 0
+    pd_mask: bool = False
 
     def gains(self, bit_count):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
@@ -531,6 +532,11 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             pair = 8 * slot + slot_prev
             y_prev, decided_prev, slot_prev = y, decided, slot
 
+            # A pair of weight 0 holds no timing information on long runs, and at large
+            # phase errors its lanes pull the wrong way, so the mask drops them.
+            if setup.pd_mask and setup.slope[pair] == 0:
+                pd = 0.0
+
             word_sum += pd
             word_slope += setup.slope[pair]
             if lanes is not None and closed:
@@ -776,6 +782,62 @@ def print_codes(channel, setup, ppms, count, first_seed, omega_nom):
               f"{np.min(per_lane):.3f} lowest)")
 
 
+def print_scurve(channel, setup, count, first_seed):
+    """Mean detector word sum and pattern weight per lane against a held phase error."""
+    print(f"{'early_T':>8s} {'mean_S':>8s} {'std_S':>7s} {'weight':>7s}")
+    for error in np.round(np.arange(-0.45, 0.451, 0.05), 2):
+        held = replace(setup, trim=-error, latency=1 << 30, preset_error=0.0)
+        sums = []
+        weights = []
+        for seed in range(first_seed, first_seed + count):
+            x, scn, rise, _ = channel.readback(0.0, seed, 1.0, held.preamble, held.data,
+                                               held.max_run)
+            words = (held.preamble + SYNC_LEN + DATA_BITS) // LANES
+            log = []
+            codes = {}
+            run(channel, held, x, rise, 1.0, words, omega=scn.omega, sums=log, codes=codes)
+            sums += [value for bit, value in log if bit >= held.preamble + SYNC_LEN]
+            weights += [total / (LANES * (BLOCK_WORDS << held.pat_window))
+                        for bit, total, _ in codes["blocks"] if bit >= held.preamble + SYNC_LEN]
+        print(f"{error:+8.2f} {np.mean(sums):8.1f} {np.std(sums):7.1f} {np.mean(weights):7.2f}")
+
+
+def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
+    """Phase error, integrator error, word sum and codes of one read over spans of bits."""
+    x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
+                                        setup.max_run)
+    words = (setup.preamble + SYNC_LEN + DATA_BITS) // LANES + 4
+    sums = []
+    codes = {}
+    positions, _, _, preset = run(channel, setup, x, rise, omega_nom, words, omega=scn.omega,
+                                  sums=sums, codes=codes)
+    times = positions / scn.omega + scn.phase - k0
+    bits = np.floor(times + 0.5)
+    error = times - bits
+
+    # inside a word the interpolants are one integrator step apart
+    drift = (np.diff(positions) / scn.omega - 1) * 1e6
+    print(f"seed {seed}, ppm {ppm:+.0f}, preset error {(preset / scn.omega - 1) * 1e6:+.0f} ppm, "
+          f"SNR measure {codes['snr']}, SNR code {codes['factor']}")
+    print(f"{'bit':>5s} {'phase_T':>8s} {'min_T':>7s} {'max_T':>7s} {'freq_ppm':>8s} "
+          f"{'mean_S':>7s} {'pat':>4s} {'KP':>3s} {'KI':>3s}")
+    end = setup.preamble + SYNC_LEN + DATA_BITS
+    for start in range(setup.preamble, end, every):
+        span = np.flatnonzero((bits >= start) & (bits < start + every))
+        span = span[span < len(drift)]
+        if len(span) == 0:
+            continue
+        word_sums = [value for bit, value in sums if start <= bit < start + every]
+        pat = 0
+        for bit, _, code in codes["blocks"]:
+            if bit < start:
+                pat = code
+        kp, ki = setup.gains(start)
+        print(f"{start:5d} {np.mean(error[span]):+8.3f} {np.min(error[span]):+7.3f} "
+              f"{np.max(error[span]):+7.3f} {np.median(drift[span]):+8.0f} "
+              f"{np.mean(word_sums) if word_sums else math.nan:+7.0f} {pat:+4d} {kp:3d} {ki:3d}")
+
+
 def registers(setup):
     """Register words of the loop and normalization settings."""
     words = {
@@ -845,6 +907,8 @@ def main(argv):
                         help="TIM_SNR_GAIN, four gain codes in quarter octaves")
     parser.add_argument("--pat-norm", type=int, choices=(0, 1), default=int(PAT_NORM),
                         help="TIM_NORM[1], pattern factor enable")
+    parser.add_argument("--pd-mask", type=int, choices=(0, 1), default=int(Setup.pd_mask),
+                        help="detector lanes of a TIM_SLOPE pair of weight 0 add nothing")
     parser.add_argument("--pat-window", type=int, choices=range(4), default=PAT_WINDOW,
                         help="pattern block of 32 << PAT_WINDOW words")
     parser.add_argument("--pat-ref", type=lambda v: int(v, 0), default=PAT_REF,
@@ -860,6 +924,13 @@ def main(argv):
                         help="SNR measure and normalization codes of the reads")
     parser.add_argument("--registers", action="store_true",
                         help="print the register words of the settings")
+    parser.add_argument("--scurve", action="store_true",
+                        help="detector word sum and pattern weight against a held phase error, "
+                        "at omega = 1")
+    parser.add_argument("--trace", type=int, metavar="SEED",
+                        help="phase error, integrator error and codes of one read at the first "
+                        "offset of --ppm")
+    parser.add_argument("--trace-bits", type=int, default=64, help="bits per line of --trace")
     args = parser.parse_args(argv[1:])
 
     start, end = numbers(args.dft, int)
@@ -878,7 +949,7 @@ def main(argv):
                     snr_thresh=tuple(numbers(args.snr_thresh, int)),
                     snr_gain=tuple(numbers(args.snr_gain, int)), pat_norm=bool(args.pat_norm),
                     pat_window=args.pat_window, pat_ref=args.pat_ref, pat_min=pat_min,
-                    pat_max=pat_max, slope=table,
+                    pat_max=pat_max, slope=table, pd_mask=bool(args.pd_mask),
                     ta=tuple(numbers(args.ta)) if args.ta else None)
     if args.ta_preamble:
         bit, length, level = numbers(args.ta_preamble)
@@ -906,6 +977,13 @@ def main(argv):
         return 0
     if args.codes:
         print_codes(channel, setup, numbers(args.ppm), args.trials, args.seed, args.omega_nom)
+        return 0
+    if args.scurve:
+        print_scurve(channel, setup, args.trials, args.seed)
+        return 0
+    if args.trace is not None:
+        print_trace(channel, setup, numbers(args.ppm)[0], args.trace, args.omega_nom,
+                    args.trace_bits)
         return 0
     print(f"snr {args.snr} dB, omega_nom {args.omega_nom}, site {setup.site}, delay {setup.delay}, "
           f"DFT {setup.dft_start}..{setup.dft_end} in {setup.window}-sample windows, "
