@@ -1073,3 +1073,137 @@ as the phase error thins out the weighted decision pairs, so the loop runs
 above its gain at 30 dB without a reduction. Holding the pattern code at 0
 while the SNR factor has fallen back for ``ta`` would avoid that, and it
 was not built.
+
+9.8 Maximum-run slips
+---------------------
+
+With the settings of section 9.4, maximum runs still slip at 23.6 dB. Over
+1,600 reads, 200 at each of ±1,000 ppm on seeds 1 to 200 and 1,001 to
+1,200 with loop latencies of 16 and 17 clocks, 21 reads slip at first
+slipped bits from 1,092 to 4,199. On seeds 201 to 400 the reset setting
+slips 3 of 400 reads at either latency. No read slips at 30 dB.
+
+The slipped reads were printed with ``acquisition.py --trace SEED --ppm P
+--data maxrun --latency 17``, which gives the mean phase error, the
+frequency error of the integrator, the mean word sum and the codes every
+64 bits. Every read that slips still holds 215 to 520 ppm in the integrator
+at bit 1,024. Of the 1,579 reads that do not slip, 99 % hold less than
+194 ppm at that bit. In the five slipped reads traced (41, 183, 1,026,
+1,137 and 1,174 at latency 17), the phase then rests between 0.2 and
+0.48 T for 550 to 1,550 bits before the slip.
+
+The error reaches the data field in two ways. In 9 of the 21 reads the
+preset error is larger than 400 ppm (-777 to +704 ppm). The pattern code is
+0 until the first block ends near bit 520, so up to then the loop runs on
+maximum runs at half of its random-data gain. At KP 5 the proportional path
+then holds about 290 ppm at the peak of the S-curve, and the phase passes
+the peak before the code arrives. In the other 12 reads the preset error is
+at most 347 ppm. In 10 of them the noise of the word sums drives the
+integrator at the acquisition gains away from zero by 110 to 390 ppm
+between bits 640 and 900, and in the other 2 a preset error near 300 ppm
+stays. Read 1,026 at +1,000 ppm is an example. Its phase stays near +0.11 T
+from bit 384 to bit 640 while the integrator falls only from +338 to
++244 ppm, and the phase passes 0.2 T at bit 768 with +346 ppm left.
+
+The loop does not recover because the S-curve of long runs is narrow. The
+mean word sum against a phase error held with the loop open, its standard
+deviation per word and the mean pattern weight per lane are given in the
+following table (``acquisition.py --scurve --trials 6 --data maxrun`` at
+23.6 dB, with ``--pd-mask 1`` for the masked columns).
+
+=========  =========  =========  =========  =========  ==========
+Phase      Mean       Std        Mean       Std        Pattern
+error (T)  sum        per word   sum,       per word,  weight
+                                 masked     masked     per lane
+=========  =========  =========  =========  =========  ==========
+0.05       39         249        38         184        2.76
+0.10       62         256        68         176        2.59
+0.15       76         268        88         175        2.40
+0.20       70         276        94         168        2.11
+0.30       35         276        76         154        1.52
+0.40       2          259        36         121        1.08
+=========  =========  =========  =========  =========  ==========
+
+Beyond its peak at 0.15 T the curve falls to half at 0.3 T and to zero at
+0.4 T, while the noise stays near 270 per word. At 0.3 T the pattern code
+is at PAT_MAX, and the integrator at KI_TRK then removes about 6 ppm per
+128 bits, whereas 250 ppm moves the phase by 0.03 T over the same bits.
+The phase walks out and slips.
+
+The tracking gains and the SNR code take no part. With KP_TRK 6 or KI_TRK 9
+seeds 1 to 200 slip 4 and 1 or 5 and 1 reads at latencies 17 and 16,
+against 4 and 1 at the reset setting, and the SNR code is 0 in every read
+at 23.6 dB. The register settings of the following table move reads
+between the two ways, but none removes both. A lower PAT_REF lowers the
+gain on maximum runs, which cuts the integrator noise and slows the
+pull-in. An earlier gear start shortens the noisy acquisition and leaves
+the large presets. The last register row doubles the gain of the first
+block only, with all shifts one lower and the pattern code one octave
+lower after the first block. It removes most slips of large presets, but
+random data then locks in a third of the reads and slips.
+
+The lanes of a pair whose TIM_SLOPE weight is 0 hold no timing information
+inside a run, and at large phase errors the pairs with a decision of 0
+appear and pull the word sum toward zero. With those lanes dropped from the
+word sum (``--pd-mask 1``), the maximum-run curve keeps 76 at 0.3 T and
+its noise falls by a third to a half (table above). Random data gains as
+well. Its peak rises from 166 to 228, and its noise at zero phase error
+falls from 285 to 248 per word (``--scurve --trials 6`` without
+``--data``).
+
+The candidates are compared in the following table. The slips are those of
+maximum runs at ±1,000 ppm, 400 reads per cell at 23.6 dB and 800 at 30 dB.
+The doubled first block is LOOP_GAINS 0x9654 with PAT_REF 0x2C, PAT_MIN -4
+and PAT_MAX 2. Lock counts random data at
+23.6 dB on seeds 1 to 100 at +1,000, 0 and -1,000 ppm, and jitter is the
+RMS over the reads that locked at ω = 1 and 23.6 dB, 100 reads.
+
+=====================  ========  ========  ========  ========  ==========  ========
+Setting                Latency   Slips,    Slips,    Slips,    Locked      Jitter
+                       (clocks)  23.6 dB,  23.6 dB,  30 dB,    (of 100)    (T RMS)
+                                 seeds 1   seeds     both
+                                           1,001     seeds
+=====================  ========  ========  ========  ========  ==========  ========
+reset setting          17        4         8         0         70, 65, 64  0.0241
+reset setting          16        1         8         0         75, 72, 66  0.0238
+PAT_REF 0x48           17        2         6         0         72, 68, 66  0.0238
+PAT_REF 0x48           16        1         7         0         74, 73, 68  0.0238
+ACQ_GEAR 512           17        3         10        0         79, 81, 77  0.0230
+ACQ_GEAR 512           16        3         8         0         81, 83, 82  0.0225
+doubled first block    17        0         6         0         26, 29, 23  0.0243
+doubled first block    16        0         4         0         23, 26, 24  0.0257
+detector mask          17        0         0         0         73, 73, 76  0.0221
+detector mask          16        0         0         0         75, 78, 81  0.0214
+=====================  ========  ========  ========  ========  ==========  ========
+
+The reads are those of ``acquisition.py --data maxrun --trials 200 --ppm
+1000,-1000 --latency L`` and the same with ``--seed 1001``, at 23.6 and
+30 dB, of ``acquisition.py --latency L`` for lock and of ``acquisition.py
+--jitter-snr 23.6 --latency L`` for jitter, each with the row's options
+(``--pat-ref``, ``--track``, ``--gains 4,5,6,9 --pat-ref 0x2C
+--pat-clamp=-4,2`` and ``--pd-mask 1``). A scratch script ran the model's
+trials of these command lines in three processes. The rows of the mask were
+run again with ``acquisition.py`` itself, all cells at latency 17 and the
+23.6 dB cells, lock and jitter at latency 16, and gave the same figures. The row of the doubled first block slips 3 and 2 random
+reads at latencies 17 and 16. Random data at 30 dB locks 85, 100 and 100
+reads with the mask at latency 17, against 77, 100 and 100 at the reset
+setting.
+
+The detector mask is the chosen fix. It removes every maximum-run slip of
+the table, and also of seeds 201 to 400 at both latencies, and it raises
+the lock count and lowers the jitter of random data. On the check seeds
+random data locks 73 and 80 of 100 at ±1,000 ppm against 71 and 62
+(``acquisition.py --seed 5001 --trials 100 --ppm 1000,-1000 --pd-mask 1``).
+The pull-in of section 8.3 improves as well. With a preset forced 900 ppm
+off on either side, no read of 40 slips against 15 at the reset setting
+(``acquisition.py --trials 20 --ppm 1000 --preset-error E --pd-mask 1``).
+The static offset of maximum runs at 30 dB falls from 0.026 and 0.029 T to
+0.017 and 0.018 T at ±1,000 ppm (``acquisition.py --data maxrun --snr 30
+--trials 100 --ppm 1000,-1000``, column ``offset``).
+
+The mask is a change of the phase detector and not of a register. A lane's
+detector output is replaced by 0 when the TIM_SLOPE weight of its pair is
+0, with the same slicer slots that the pattern sum uses. The register words
+stay at the values of section 9.4, and the model keeps the mask off until
+the timing unit has it. The RTL figures of ``make test-maxrun`` were not
+run with the mask.
