@@ -1201,6 +1201,26 @@ The static offset of maximum runs at 30 dB falls from 0.026 and 0.029 T to
 0.017 and 0.018 T at ±1,000 ppm (``acquisition.py --data maxrun --snr 30
 --trials 100 --ppm 1000,-1000``, column ``offset``).
 
+Three further cases compare the mask with the reset setting. The asperity
+row gives the reads at +1,000, 0 and -1,000 ppm, and the last row the
+locked reads and the jitter in T RMS. They are listed in the following
+table.
+
+=======================================  ==============  ==============
+Case                                     Reset setting   Detector mask
+=======================================  ==============  ==============
+18-bit runs, 23.6 dB, slipped of 400     3               0
+asperity, 23.6 dB, slipped of 50         16, 15, 14      8, 6, 5
+random data, ω = 1, 30 dB, 50 reads      50, 0.0104      50, 0.0106
+=======================================  ==============  ==============
+
+The runs were ``acquisition.py --data maxrun --max-run 18 --trials 200
+--ppm 1000,-1000 --latency 17``, ``acquisition.py --ta 130,96,48 --trials
+50 --ppm 1000,0,-1000`` and ``acquisition.py --jitter-snr 20,22,26,30
+--trials 50``, each also with ``--pd-mask 1``. At 30 dB the jitter of
+random data is 0.0002 T higher with the mask. At 20, 22 and 26 dB it is
+lower, and more reads lock (29, 37 and 43 of 50 against 13, 29 and 41).
+
 The mask is a change of the phase detector and not of a register. A lane's
 detector output is replaced by 0 when the TIM_SLOPE weight of its pair is
 0, with the same slicer slots that the pattern sum uses. The register words
