@@ -1221,6 +1221,14 @@ The runs were ``acquisition.py --data maxrun --max-run 18 --trials 200
 random data is 0.0002 T higher with the mask. At 20, 22 and 26 dB it is
 lower, and more reads lock (29, 37 and 43 of 50 against 13, 29 and 41).
 
+The mask also narrows the change of the detector slope with the SNR. With
+the mask the slope is 1,580 per T per word at 23.6 dB and 2,684 at 30 dB,
+against 1,366 and 2,969 without it, and 721 on maximum runs at 23.6 dB
+(``acquisition.py --slope --trials 10 --pd-mask 1``, with ``--snr 30`` or
+``--data maxrun``). The slope therefore rises by a factor of 1.7 from 23.6
+to 30 dB instead of 2.2. The SNR gain codes of section 9.2 were set for the
+larger rise and were not chosen again with the mask.
+
 The mask is a change of the phase detector and not of a register. A lane's
 detector output is replaced by 0 when the TIM_SLOPE weight of its pair is
 0, with the same slicer slots that the pattern sum uses. The register words
