@@ -113,8 +113,9 @@ frequency          S · 2^-(18 + KI) sample per bit       1.6e-4 per word²     
 =================  ====================================  ===================  ===================
 
 The gains use the detector slope measured with the loop open on random data
-(``acquisition.py --slope --snr 23.6 --trials 10`` and the same at 30 dB),
-1,370 per T per word at 23.6 dB and 2,970 at 30 dB. The slope falls with
+(``acquisition.py --slope --snr 23.6 --trials 10 --pd-mask 0`` and the same
+at 30 dB), 1,370 per T per word at 23.6 dB and 2,970 at 30 dB. The detector
+mask of section 9.8 gives 1,580 and 2,684. The slope falls with
 the SNR because the slicer decisions feed the detector. The frequency gain
 counts the P = 8 bits of a word. The detector output stays near zero beyond
 about ±0.35 T, so a loop that is pushed that far can hang or slip.
@@ -220,6 +221,7 @@ ZPS trim               0                ZPS_TRIM = 0x00
 blanking               jump plus 2      words after the jump, fixed in the timing unit
 loop latency           16 clocks        model constant LOOP_DELAY
 loop normalization     section 9        TIM_NORM, TIM_SNR_THRESH, TIM_SNR_GAIN, TIM_SLOPE
+detector lane mask     on, section 9.8  TIM_NORM[2] = 1 (PD_MASK)
 =====================  ===============  ================================================
 
 2. Model Conditions
@@ -979,8 +981,8 @@ Register          Word          Fields
 ================  ============  ===========================================================
 LOOP_GAINS        0x0000A765    KP_ACQ 5, KI_ACQ 6, KP_TRK 7, KI_TRK 10
 ACQ_GEAR          0x00000280    640 bits
-TIM_NORM          0x06005803    SNR_EN 1, PAT_EN 1, PAT_WINDOW 0, PAT_REF 0x58, PAT_MIN 0,
-                                PAT_MAX 6
+TIM_NORM          0x06005807    SNR_EN 1, PAT_EN 1, PD_MASK 1, PAT_WINDOW 0, PAT_REF 0x58,
+                                PAT_MIN 0, PAT_MAX 6
 TIM_SNR_THRESH    0x4A443E38    56, 62, 68, 74
 TIM_SNR_GAIN      0xFCFDFEFF    -1, -2, -3, -4
 TIM_SLOPE0        0x000000F0    weights of indices 0 to 7
@@ -1111,11 +1113,12 @@ was not built.
 9.8 Maximum-run slips
 ---------------------
 
-With the settings of section 9.4, maximum runs still slip at 23.6 dB. Over
-1,600 reads, 200 at each of ±1,000 ppm on seeds 1 to 200 and 1,001 to
-1,200 with loop latencies of 16 and 17 clocks, 21 reads slip at first
-slipped bits from 1,092 to 4,199. On seeds 201 to 400 the reset setting
-slips 3 of 400 reads at either latency. No read slips at 30 dB.
+Without the detector mask (PD_MASK 0, ``--pd-mask 0``), the other settings
+of section 9.4 let maximum runs slip at 23.6 dB. Over 1,600 reads, 200 at
+each of ±1,000 ppm on seeds 1 to 200 and 1,001 to 1,200 with loop latencies
+of 16 and 17 clocks, 21 reads slip at first slipped bits from 1,092 to
+4,199. On seeds 201 to 400 the setting slips 3 of 400 reads at either
+latency. No read slips at 30 dB.
 
 The slipped reads were printed with ``acquisition.py --trace SEED --ppm P
 --data maxrun --latency 17``, which gives the mean phase error, the
@@ -1143,7 +1146,7 @@ The loop does not recover because the S-curve of long runs is narrow. The
 mean word sum against a phase error held with the loop open, its standard
 deviation per word and the mean pattern weight per lane are given in the
 following table (``acquisition.py --scurve --trials 6 --data maxrun`` at
-23.6 dB, with ``--pd-mask 1`` for the masked columns).
+23.6 dB, with ``--pd-mask 0`` for the unmasked columns).
 
 =========  =========  =========  =========  =========  ==========
 Phase      Mean       Std        Mean       Std        Pattern
@@ -1166,7 +1169,7 @@ The phase walks out and slips.
 
 The tracking gains and the SNR code take no part. With KP_TRK 6 or KI_TRK 9
 seeds 1 to 200 slip 4 and 1 or 5 and 1 reads at latencies 17 and 16,
-against 4 and 1 at the reset setting, and the SNR code is 0 in every read
+against 4 and 1 at the reset shifts, and the SNR code is 0 in every read
 at 23.6 dB. The register settings of the following table move reads
 between the two ways, but none removes both. A lower PAT_REF lowers the
 gain on maximum runs, which cuts the integrator noise and slows the
@@ -1179,18 +1182,19 @@ random data then locks in a third of the reads and slips.
 The lanes of a pair whose TIM_SLOPE weight is 0 hold no timing information
 inside a run, and at large phase errors the pairs with a decision of 0
 appear and pull the word sum toward zero. With those lanes dropped from the
-word sum (``--pd-mask 1``), the maximum-run curve keeps 76 at 0.3 T and
+word sum (PD_MASK), the maximum-run curve keeps 76 at 0.3 T and
 its noise falls by a third to a half (table above). Random data gains as
 well. Its peak rises from 166 to 228, and its noise at zero phase error
 falls from 285 to 248 per word (``--scurve --trials 6`` without
-``--data``).
+``--data``, with and without ``--pd-mask 0``).
 
 The candidates are compared in the following table. The slips are those of
 maximum runs at ±1,000 ppm, 400 reads per cell at 23.6 dB and 800 at 30 dB.
 The doubled first block is LOOP_GAINS 0x9654 with PAT_REF 0x2C, PAT_MIN -4
 and PAT_MAX 2. Lock counts random data at
 23.6 dB on seeds 1 to 100 at +1,000, 0 and -1,000 ppm, and jitter is the
-RMS over the reads that locked at ω = 1 and 23.6 dB, 100 reads.
+RMS over the reads that locked at ω = 1 and 23.6 dB, 100 reads. Every row
+but the last two has the mask off.
 
 =====================  ========  ========  ========  ========  ==========  ========
 Setting                Latency   Slips,    Slips,    Slips,    Locked      Jitter
@@ -1198,8 +1202,8 @@ Setting                Latency   Slips,    Slips,    Slips,    Locked      Jitte
                                  seeds 1   seeds     both
                                            1,001     seeds
 =====================  ========  ========  ========  ========  ==========  ========
-reset setting          17        4         8         0         70, 65, 64  0.0241
-reset setting          16        1         8         0         75, 72, 66  0.0238
+mask off               17        4         8         0         70, 65, 64  0.0241
+mask off               16        1         8         0         75, 72, 66  0.0238
 PAT_REF 0x48           17        2         6         0         72, 68, 66  0.0238
 PAT_REF 0x48           16        1         7         0         74, 73, 68  0.0238
 ACQ_GEAR 512           17        3         10        0         79, 81, 77  0.0230
@@ -1215,33 +1219,34 @@ The reads are those of ``acquisition.py --data maxrun --trials 200 --ppm
 30 dB, of ``acquisition.py --latency L`` for lock and of ``acquisition.py
 --jitter-snr 23.6 --latency L`` for jitter, each with the row's options
 (``--pat-ref``, ``--track``, ``--gains 4,5,6,9 --pat-ref 0x2C
---pat-clamp=-4,2`` and ``--pd-mask 1``). A scratch script ran the model's
-trials of these command lines in three processes. The rows of the mask were
-run again with ``acquisition.py`` itself, all cells at latency 17 and the
-23.6 dB cells, lock and jitter at latency 16, and gave the same figures. The row of the doubled first block slips 3 and 2 random
-reads at latencies 17 and 16. Random data at 30 dB locks 85, 100 and 100
-reads with the mask at latency 17, against 77, 100 and 100 at the reset
-setting.
+--pat-clamp=-4,2``), and with ``--pd-mask 0`` on every row but those of the
+mask. A scratch script ran the model's trials of these command lines in
+three processes. The rows of the mask were run again with
+``acquisition.py`` itself, all cells at latency 17 and the 23.6 dB cells,
+lock and jitter at latency 16, and gave the same figures. The row of the
+doubled first block slips 3 and 2 random reads at latencies 17 and 16. Random data at 30 dB locks 85, 100 and 100
+reads with the mask at latency 17, against 77, 100 and 100 with the mask
+off.
 
 The detector mask is the chosen fix. It removes every maximum-run slip of
 the table, and also of seeds 201 to 400 at both latencies, and it raises
 the lock count and lowers the jitter of random data. On the check seeds
 random data locks 73 and 80 of 100 at ±1,000 ppm against 71 and 62
-(``acquisition.py --seed 5001 --trials 100 --ppm 1000,-1000 --pd-mask 1``).
+(``acquisition.py --seed 5001 --trials 100 --ppm 1000,-1000``).
 The pull-in of section 8.3 improves as well. With a preset forced 900 ppm
-off on either side, no read of 40 slips against 15 at the reset setting
-(``acquisition.py --trials 20 --ppm 1000 --preset-error E --pd-mask 1``).
+off on either side, no read of 40 slips against 15 with the mask off
+(``acquisition.py --trials 20 --ppm 1000 --preset-error E``).
 The static offset of maximum runs at 30 dB falls from 0.026 and 0.029 T to
 0.017 and 0.018 T at ±1,000 ppm (``acquisition.py --data maxrun --snr 30
 --trials 100 --ppm 1000,-1000``, column ``offset``).
 
-Three further cases compare the mask with the reset setting. The asperity
+Three further cases compare the mask with the setting without it. The asperity
 row gives the reads at +1,000, 0 and -1,000 ppm, and the last row the
 locked reads and the jitter in T RMS. They are listed in the following
 table.
 
 =======================================  ==============  ==============
-Case                                     Reset setting   Detector mask
+Case                                     Mask off        Detector mask
 =======================================  ==============  ==============
 18-bit runs, 23.6 dB, slipped of 400     3               0
 asperity, 23.6 dB, slipped of 50         16, 15, 14      8, 6, 5
@@ -1251,14 +1256,14 @@ random data, ω = 1, 30 dB, 50 reads      50, 0.0104      50, 0.0106
 The runs were ``acquisition.py --data maxrun --max-run 18 --trials 200
 --ppm 1000,-1000 --latency 17``, ``acquisition.py --ta 130,96,48 --trials
 50 --ppm 1000,0,-1000`` and ``acquisition.py --jitter-snr 20,22,26,30
---trials 50``, each also with ``--pd-mask 1``. At 30 dB the jitter of
+--trials 50``, each also with ``--pd-mask 0``. At 30 dB the jitter of
 random data is 0.0002 T higher with the mask. At 20, 22 and 26 dB it is
 lower, and more reads lock (29, 37 and 43 of 50 against 13, 29 and 41).
 
 The mask also narrows the change of the detector slope with the SNR. With
 the mask the slope is 1,580 per T per word at 23.6 dB and 2,684 at 30 dB,
 against 1,366 and 2,969 without it, and 721 on maximum runs at 23.6 dB
-(``acquisition.py --slope --trials 10 --pd-mask 1``, with ``--snr 30`` or
+(``acquisition.py --slope --trials 10``, with ``--snr 30`` or
 ``--data maxrun``). The slope therefore rises by a factor of 1.7 from 23.6
 to 30 dB instead of 2.2. The SNR gain codes of section 9.2 were set for the
 larger rise and were not chosen again with the mask.

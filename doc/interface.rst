@@ -412,8 +412,8 @@ Offset    Name              Access  Reset        Fields
                                                  [15:12] KI_TRK (right shifts)
 0x088     LOCK_CTRL         CFG     0x2010       [7:0] LOCK_THRESH, [15:8] LOCK_COUNT
 0x08C     ZPS_TRIM          CFG     0x0          [7:0] signed, 1/256 of T
-0x090     TIM_NORM          CFG     0x06005803   [0] SNR_EN, [1] PAT_EN, [5:4] PAT_WINDOW,
-                                                 [15:8] PAT_REF (unsigned 4.4),
+0x090     TIM_NORM          CFG     0x06005807   [0] SNR_EN, [1] PAT_EN, [2] PD_MASK,
+                                                 [5:4] PAT_WINDOW, [15:8] PAT_REF (unsigned 4.4),
                                                  [23:16] PAT_MIN, [31:24] PAT_MAX (signed)
 0x094     TIM_SNR_THRESH    CFG     0x4A443E38   [8i+7:8i] SNR_THRESH[i], i 0 to 3, unsigned
 0x098     TIM_SNR_GAIN      CFG     0xFCFDFEFF   [8i+7:8i] SNR_GAIN[i], i 0 to 3, signed
@@ -958,6 +958,19 @@ its shifts drop. The geared shifts of section 4.3 become
 min(max(Kp - shift, 0), 15) and min(max(Ki - shift, 0), 15). Both paths of
 the loop filter then see err·m·2^shift with m = 1, 1.25, 1.5 or 1.75, rounded
 only by the shifts. The lock detector takes err itself.
+
+With TIM_NORM.PD_MASK set, lane k adds nothing to the detector's word sum
+err when TIM_SLOPE[8·slot(ŷ_k) + slot(ŷ_(k-1))] is 0. The slots are those of
+the pattern code, taken from the slicer decisions, so a lane at a slicer tie
+is masked by the pair of the smaller level even though the detector takes y
+as its decision there. The mask acts on the sum of the loop and of the lock
+detector alike. It does not change the pattern code, whose masked lanes add
+their weight of 0 in any case. With the reset table the masked pairs include
+the two pairs of equal outer levels, which carry no timing information
+inside a long run and only add noise, and the pairs with a decision of 0,
+whose slope is zero or negative. Note that with PD_MASK set a TIM_SLOPE
+entry of 0 removes its pair from the loop, and a table of zeros leaves the
+loop without correction.
 
 The following cases need care.
 

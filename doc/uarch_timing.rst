@@ -159,6 +159,20 @@ y itself as its decision in both of its products, which is the mean of the
 two levels it lies between. The magnitudes are registered from ``cfg_i``,
 and the tie test sits in front of the products, so it adds no latency.
 
+With TIM_NORM.PD_MASK set, a lane whose level pair has the TIM_SLOPE weight 0
+is left out of the word sum (section 10.8 of the Riffle-RDC Interface
+Datasheet). The detector forms the slots of the lanes from ``eq_yhat_i`` in
+the same way as ``rfl_tim_pattern``, with the first matching level
+magnitude and index 3 for none. A tie is therefore masked by the pair of the
+slicer's smaller level, although its products use y. The floating-point
+model has no ties, so the two agree there. A 64-bit flag vector (PD_MASK
+and a zero weight) is registered from ``cfg_i``, the first stage reads the
+flag of each lane's pair beside the products, and the second stage zeroes
+both products of a flagged lane ahead of the pair sums. The slot match and
+the 64-to-1 read are shallower than the tie test and the multiply beside
+them, and the zeroing is a gate in front of the pair adds, so the loop keeps
+its 16 clocks.
+
 3.6 Loop filter
 ---------------
 
@@ -203,20 +217,21 @@ error S moves the phase by S·2^-(10 + Kp) samples at every P. Because S sums
 P lanes, the phase correction per bit is then the same at P = 4 as at P = 8,
 as is the frequency step of S·2^-(18 + Ki) samples per bit. At P = 8 this is
 the alignment of the floating-point acquisition model. The detector slope on random data falls
-with the SNR because the slicer decisions feed it. The model measures 1,370
-per T per word at 23.6 dB and 2,970 at 30 dB with the loop open
-(``acquisition.py --slope``). The loop gains that follow are listed below,
+with the SNR because the slicer decisions feed it. With PD_MASK set the
+model measures 1,580 per T per word at 23.6 dB and 2,684 at 30 dB with the
+loop open (``acquisition.py --slope``), against 1,366 and 2,969 with it
+clear. The loop gains that follow are listed below,
 the frequency gain counting the P = 8 bits of a word.
 
 =======  ==================  ==================  ====================  ====================
 Shift    Phase gain          Phase gain          Frequency gain        Frequency gain
          23.6 dB (Kp)        30 dB (Kp)          23.6 dB (Ki)          30 dB (Ki)
 =======  ==================  ==================  ====================  ====================
-5        0.042               0.091               1.3e-3                2.8e-3
-6        0.021               0.045               6.5e-4                1.4e-3
-7        0.010               0.023               3.3e-4                7.1e-4
-8        0.0052              0.011               1.6e-4                3.5e-4
-9        0.0026              0.0057              8.2e-5                1.8e-4
+5        0.048               0.082               1.5e-3                2.6e-3
+6        0.024               0.041               7.5e-4                1.3e-3
+7        0.012               0.020               3.8e-4                6.4e-4
+8        0.0060              0.010               1.9e-4                3.2e-4
+9        0.0030              0.0051              9.4e-5                1.6e-4
 =======  ==================  ==================  ====================  ====================
 
 The decision-directed S-curve of the detector peaks at about ±0.2 T and
@@ -228,7 +243,10 @@ given in section 8.3 of the acquisition note.
 3.7 Lock detector
 -----------------
 
-The metric is ``min(|err| / 16, 255)``. It is averaged as
+The metric is ``min(|err| / 16, 255)``, where err is the word sum after the
+mask of section 3.5. The masked lanes carry no phase information, so the
+lock metric then follows the same error as the loop, and no second sum of
+the unmasked lanes is needed. It is averaged as
 ``avg += metric - avg/8`` with 3 fraction bits. ``lock_o`` is set once the
 average has stayed below LOCK_THRESH for more than LOCK_COUNT used words and
 cleared by a used word at or above it, or by a returning ``rise``.
@@ -576,7 +594,11 @@ ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.00
 ZPS frequency preset, every closed-loop run     within 20 ppm of ω (largest 12.4 ppm)
 Slips after the jump, every closed-loop run     none, each instant samples the next bit
 Pull-in of a preset forced ±750 ppm off         no slip, peak 0.15 T, within 0.03 T from
-                                                400 clocks after the jump, ``lock_o`` set
+                                                400 clocks after the jump, ``lock_o`` set,
+                                                expected failure at P = 4 with PD_MASK
+                                                set: 0.067 and 0.071 T with the factors
+                                                off, 0.114 and 0.119 T at reset, against
+                                                the tolerance of 0.06 T
 Hold over 1,600 to 4,000 data bits              error below 0.013 T, ``lock_o`` set
 Gear steps, every closed-loop run               gear shifts registered with the sum of
                                                 every used word against the rule of
@@ -584,9 +606,13 @@ Gear steps, every closed-loop run               gear shifts registered with the 
                                                 detector, acquisition, intermediate and
                                                 tracking gains used
 Phase detector, every used word                 word sum bit-exact against a reference
-                                                with the tie rule of section 3.5, 4,572
-                                                sums, 13 with a tie (ties injected in
-                                                one run)
+                                                with the tie rule and the mask of section
+                                                3.5, 11,802 sums at P = 8 and 23,620 at
+                                                P = 4, 90 and 116 with a tie (ties
+                                                injected in one run), 45,929 and 35,694
+                                                nonzero lane terms masked
+Phase detector, PD_MASK clear                   bit-exact, 11,804 sums at P = 8 and 23,628
+                                                at P = 4 (``+pd_mask=0``)
 Loop latency                                    16 cycles with both normalization
                                                 factors off, and with both on at a
                                                 combined code of 0 and of 3, budget 18
@@ -599,7 +625,8 @@ Pattern code, every block                       bit-exact, 134 blocks, codes 0 t
 Limits of the codes                             combined code held at -32 on 528 words
                                                 and at 31 on 459, 281 blocks with S = 0
 Normalization off, every earlier run            figures identical to those before the
-                                                normalization was added
+                                                normalization was added, with PD_MASK
+                                                clear
 Jump of 0.23 to 0.29 T on the 2T preamble at    one correction: landing within 0.004 T,
 ±1,000 ppm, loop closed at once, 4 runs         largest move over the next 32 words
                                                 0.049 T against a quarter of the jump

@@ -242,6 +242,7 @@ package rfl_pkg;
     // timing loop normalization
     logic                              snr_norm_en;
     logic                              pat_norm_en;
+    logic                              pd_mask_en;
     logic [1:0]                        pat_window;
     logic [7:0]                        pat_ref;
     logic signed [7:0]                 pat_min;

@@ -171,6 +171,7 @@ package rfl_reg_pkg;
 
   localparam int unsigned TimNormSnrEnLsb    = 0;
   localparam int unsigned TimNormPatEnLsb    = 1;
+  localparam int unsigned TimNormPdMaskLsb   = 2;
   localparam int unsigned TimNormWindowLsb   = 4;
   localparam int unsigned TimNormWindowWidth = 2;
   localparam int unsigned TimNormRefLsb      = 8;
@@ -218,7 +219,7 @@ package rfl_reg_pkg;
   localparam logic [ApbDataWidth-1:0] LoopGainsReset   = 32'h0000_A765;
   localparam logic [ApbDataWidth-1:0] LockCtrlReset    = 32'h0000_2010;
   localparam logic [ApbDataWidth-1:0] ZpsTrimReset     = 32'h0000_0000;
-  localparam logic [ApbDataWidth-1:0] TimNormReset     = 32'h0600_5803;
+  localparam logic [ApbDataWidth-1:0] TimNormReset     = 32'h0600_5807;
   localparam logic [ApbDataWidth-1:0] TimSnrThreshReset = 32'h4A44_3E38;
   localparam logic [ApbDataWidth-1:0] TimSnrGainReset   = 32'hFCFD_FEFF;
   // TIM_SLOPE0 is the last word of the list
@@ -310,6 +311,7 @@ package rfl_reg_pkg;
     cfg.zps_trim              = 8'sh00;
     cfg.snr_norm_en           = TimNormReset[TimNormSnrEnLsb];
     cfg.pat_norm_en           = TimNormReset[TimNormPatEnLsb];
+    cfg.pd_mask_en            = TimNormReset[TimNormPdMaskLsb];
     cfg.pat_window            = TimNormReset[TimNormWindowLsb+:TimNormWindowWidth];
     cfg.pat_ref               = TimNormReset[TimNormRefLsb+:TimNormFieldWidth];
     cfg.pat_min               = TimNormReset[TimNormMinLsb+:TimNormFieldWidth];

@@ -148,6 +148,7 @@ module rfl_regs_cfg
       SelTimNorm: begin
         word[TimNormSnrEnLsb]                      = cfg.snr_norm_en;
         word[TimNormPatEnLsb]                      = cfg.pat_norm_en;
+        word[TimNormPdMaskLsb]                     = cfg.pd_mask_en;
         word[TimNormWindowLsb+:TimNormWindowWidth] = cfg.pat_window;
         word[TimNormRefLsb+:TimNormFieldWidth]     = cfg.pat_ref;
         word[TimNormMinLsb+:TimNormFieldWidth]     = unsigned'(cfg.pat_min);
@@ -238,6 +239,7 @@ module rfl_regs_cfg
       SelTimNorm: begin
         next.snr_norm_en = word[TimNormSnrEnLsb];
         next.pat_norm_en = word[TimNormPatEnLsb];
+        next.pd_mask_en  = word[TimNormPdMaskLsb];
         next.pat_window  = word[TimNormWindowLsb+:TimNormWindowWidth];
         next.pat_ref     = word[TimNormRefLsb+:TimNormFieldWidth];
         next.pat_min     = signed'(word[TimNormMinLsb+:TimNormFieldWidth]);

@@ -26,6 +26,8 @@ module rfl_tim_pd
     input  rfl_side_t                                                eq_side_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [                           1:0]             frac_i,
+    input  logic                                                     mask_en_i,
+    input  logic        [              SlopeEntries-1:0][       3:0] slope_i,
     output logic                                                     err_valid_o,
     output logic signed [2*YWidth+$clog2(Cfg.lanes)+1:0]             err_o,
     output logic signed [2*YWidth+$clog2(Cfg.lanes)+4:0]             scaled_o,
@@ -50,6 +52,7 @@ module rfl_tim_pd
   localparam int unsigned MagWidth = TargetWidth + 1;
   localparam int unsigned AbsWidth = YWidth + 1;
   localparam int unsigned MirrorWidth = AbsWidth + 2;
+  localparam int unsigned WeightWidth = 4;
 
   typedef logic signed [YWidth-1:0] y_t;
   typedef logic signed [ProdWidth-1:0] prod_t;
@@ -58,11 +61,23 @@ module rfl_tim_pd
   typedef logic [MagWidth-1:0] mag_t;
   typedef logic [AbsWidth-1:0] abs_t;
   typedef logic signed [MirrorWidth-1:0] mirror_t;
+  typedef logic [2:0] slot_t;
 
   function automatic abs_t magnitude(y_t value);
     logic signed [AbsWidth-1:0] wide;
     wide = AbsWidth'(value);
     return abs_t'(wide < 0 ? -wide : wide);
+  endfunction
+
+  // A level that matches none of the magnitudes takes index 3, as in the
+  // pattern code
+  function automatic slot_t slot_of(y_t yhat, mag_t [Levels-1:0] mag);
+    logic [1:0] index;
+    index = 2'd3;
+    for (int m = Levels - 1; m >= 0; m--) begin
+      if (magnitude(yhat) == AbsWidth'(mag[m])) index = 2'(m);
+    end
+    return {yhat < 0, index};
   endfunction
 
   function automatic mag_t level_magnitude(logic [LevelWidth-1:0] level);
@@ -138,6 +153,46 @@ module rfl_tim_pd
   end
 
   // ===========================================================================
+  // Lane mask
+  // ===========================================================================
+
+  // A lane whose level pair has TIM_SLOPE weight 0 adds nothing to the word
+  // sum while PD_MASK is set. Such pairs carry no timing information on long
+  // runs and only add noise. The pair is formed from the slicer levels, as in
+  // the pattern code, so a tie is masked by the pair of its smaller level.
+  logic  [SlopeEntries-1:0] silent_q;
+  slot_t [       Lanes-1:0] slot;
+  slot_t                    last_slot_q;
+  logic  [       Lanes-1:0] lane_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      silent_q <= '0;
+    end else begin
+      for (int i = 0; i < SlopeEntries; i++) begin
+        silent_q[i] <= mask_en_i && slope_i[i] == WeightWidth'(0);
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_slot
+    assign slot[l] = slot_of(y_t'(eq_yhat_i[l]), mag_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (eq_valid_i) begin
+      last_slot_q <= slot[Lanes-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_mask_q[0] <= silent_q[{slot[0], last_slot_q}];
+    for (int k = 1; k < Lanes; k++) begin
+      lane_mask_q[k] <= silent_q[{slot[k], slot[k-1]}];
+    end
+  end
+
+  // ===========================================================================
   // Decisions at ties
   // ===========================================================================
 
@@ -203,12 +258,19 @@ module rfl_tim_pd
   // ===========================================================================
 
   pair_t [Pairs-1:0] pair_q;
+  prod_t [Lanes-1:0] kept_a;
+  prod_t [Lanes-1:0] kept_b;
   logic              s2_use_q;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_keep
+    assign kept_a[l] = lane_mask_q[l] ? '0 : prod_a_q[l];
+    assign kept_b[l] = lane_mask_q[l] ? '0 : prod_b_q[l];
+  end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Pairs; p++) begin
-      pair_q[p] <= pair_t'(prod_a_q[2*p]) - pair_t'(prod_b_q[2*p])
-                 + pair_t'(prod_a_q[2*p+1]) - pair_t'(prod_b_q[2*p+1]);
+      pair_q[p] <= pair_t'(kept_a[2*p]) - pair_t'(kept_b[2*p])
+                 + pair_t'(kept_a[2*p+1]) - pair_t'(kept_b[2*p+1]);
     end
   end
 
@@ -220,7 +282,7 @@ module rfl_tim_pd
   // (4 + frac) times the word sum, two LSBs below it. Each pair enters as
   // two operands, 4p plus 0, p or 2p, or 8p minus p, so the stage sums P
   // operands in one carry-save tree with a single carry-propagate add. The
-  // plain word sum is kept for the lock detector.
+  // plain word sum, masked as well, is kept for the lock detector.
   typedef logic signed [ScaledWidth-1:0] scaled_t;
 
   logic signed [ErrWidth-1:0] word_sum;
@@ -294,6 +356,15 @@ module rfl_tim_pd
   endproperty
   a_settle_order :
   assert property (p_settle_order);
+
+  // With PD_MASK clear no lane is masked
+  property p_mask_off;
+    @(posedge clk_i) disable iff (!rst_ni) !$past(
+        mask_en_i
+    ) |-> silent_q == '0;
+  endproperty
+  a_mask_off :
+  assert property (p_mask_off);
 
   // The scaled sum is the word sum times 4 + frac
   property p_scaled;

@@ -325,6 +325,8 @@ module rfl_timing
       .g2_i         (cfg_i.g2),
       .eq_side_i    (eq_side_i),
       .frac_i       (norm_frac),
+      .mask_en_i    (cfg_i.pd_mask_en),
+      .slope_i      (cfg_i.slope),
       .err_valid_o  (err_valid),
       .err_o        (err),
       .scaled_o     (scaled),

@@ -101,8 +101,9 @@ def check_arithmetic():
           f"codes {got} for S = R, R/2, 0 and 4R")
 
     fields = registers(setup)["TIM_NORM"]
-    check("TIM_NORM fields", (fields & 1, fields >> 1 & 1, fields >> 4 & 3, fields >> 8 & 0xFF)
-          == (setup.snr_norm, setup.pat_norm, setup.pat_window, setup.pat_ref),
+    check("TIM_NORM fields", (fields & 1, fields >> 1 & 1, fields >> 2 & 1, fields >> 4 & 3,
+                              fields >> 8 & 0xFF)
+          == (setup.snr_norm, setup.pat_norm, setup.pd_mask, setup.pat_window, setup.pat_ref),
           f"0x{fields:08X}")
 
 

@@ -69,6 +69,7 @@ PAT_WINDOW     = 0
 PAT_REF        = 0x58     # unsigned 4.4
 PAT_MIN        = 0
 PAT_MAX        = 6
+PD_MASK        = True
 
 # Indexed by 8 * slot(yhat_k) + slot(yhat_k-1), slot = {sign, level index}. The pairs
 # (+32, +32) and (-32, -32) are set to 0 instead of their random-data weight of 5,
@@ -125,7 +126,7 @@ class Setup:
     ta_min_run: int = 6
     ta_settle: int = 0
     ta_fit: str = "clean"
-    pd_mask: bool = False
+    pd_mask: bool = PD_MASK
 
     def gains(self, bit_count):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
@@ -849,8 +850,8 @@ def registers(setup):
     words = {
         "LOOP_GAINS": setup.kp_acq | setup.ki_acq << 4 | setup.kp_trk << 8 | setup.ki_trk << 12,
         "ACQ_GEAR": setup.track,
-        "TIM_NORM": (int(setup.snr_norm) | int(setup.pat_norm) << 1 | setup.pat_window << 4
-                     | setup.pat_ref << 8 | (setup.pat_min & 0xFF) << 16
+        "TIM_NORM": (int(setup.snr_norm) | int(setup.pat_norm) << 1 | int(setup.pd_mask) << 2
+                     | setup.pat_window << 4 | setup.pat_ref << 8 | (setup.pat_min & 0xFF) << 16
                      | (setup.pat_max & 0xFF) << 24),
         "TIM_SNR_THRESH": sum(t << 8 * i for i, t in enumerate(setup.snr_thresh)),
         "TIM_SNR_GAIN": sum((g & 0xFF) << 8 * i for i, g in enumerate(setup.snr_gain)),
@@ -916,8 +917,9 @@ def main(argv):
                         help="TIM_SNR_GAIN, four gain codes in quarter octaves")
     parser.add_argument("--pat-norm", type=int, choices=(0, 1), default=int(PAT_NORM),
                         help="TIM_NORM[1], pattern factor enable")
-    parser.add_argument("--pd-mask", type=int, choices=(0, 1), default=int(Setup.pd_mask),
-                        help="detector lanes of a TIM_SLOPE pair of weight 0 add nothing")
+    parser.add_argument("--pd-mask", type=int, choices=(0, 1), default=int(PD_MASK),
+                        help="TIM_NORM[2], detector lanes of a TIM_SLOPE pair of weight 0 add "
+                        "nothing")
     parser.add_argument("--pat-window", type=int, choices=range(4), default=PAT_WINDOW,
                         help="pattern block of 32 << PAT_WINDOW words")
     parser.add_argument("--pat-ref", type=lambda v: int(v, 0), default=PAT_REF,

@@ -110,7 +110,7 @@ class rfl_tb_regmap;
       RegLmsMu: return 32'hF;
       RegTarget: return 32'h3F3F3F;
       RegLlrScale: return 32'h70F;
-      RegTimNorm: return 32'hFFFFFF33;
+      RegTimNorm: return 32'hFFFFFF37;
       RegTimSnrThresh, RegTimSnrGain: return 32'hFFFFFFFF;
       default: return 32'h0;
     endcase
@@ -171,7 +171,7 @@ class rfl_tb_regmap;
       RegLmsMu:         value = 32'hC;
       RegTarget:        value = 32'h081008;
       RegLlrScale:      value = 32'h505;
-      RegTimNorm:       value = 32'h06005803;
+      RegTimNorm:       value = 32'h06005807;
       RegTimSnrThresh:  value = 32'h4A443E38;
       RegTimSnrGain:    value = 32'hFCFDFEFF;
       RegTimSlope:      value = 32'h000000F0;

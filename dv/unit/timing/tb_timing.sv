@@ -350,6 +350,9 @@ module tb_timing;
   bit     pd_ref_rise                  [$];
   bit     pd_ref_taken                 [$];
   int     pat_last_slot = 0;
+  int     pd_last_slot = 0;
+  bit     pd_mask = 1;
+  int     pd_masked = 0;
 
   // ===========================================================================
   // Normalization reference
@@ -414,6 +417,12 @@ module tb_timing;
 
   function automatic int slot_of(int yhat);
     return (yhat < 0 ? 4 : 0) + level_index(yhat < 0 ? -yhat : yhat);
+  endfunction
+
+  // 1 when the detector keeps the lane of this level pair
+  function automatic int pd_kept(logic [YWidth-1:0] now, logic [YWidth-1:0] previous);
+    int pair = 8 * slot_of(int'($signed(now))) + slot_of(int'($signed(previous)));
+    return cfg.pd_mask_en && cfg.slope[pair] == 0 ? 0 : 1;
   endfunction
 
   // SNR code of the fragment from the samples of its DFT window
@@ -785,10 +794,19 @@ module tb_timing;
             eq_y[lane]    = YWidth'(y);
             eq_yhat[lane] = YWidth'(slice(y));
           end
-          // Disturb one lane whose neighbours differ, so the PD sum is not zero
+          // Disturb one lane whose neighbours differ, so the PD sum is not
+          // zero. Under PD_MASK a neighbour counts only if its lane is kept.
           if (eq_index == marked_word + 1 && marked_word >= 0) begin
             for (int j = 1; j < Lanes - 1; j++) begin
-              if (eq_yhat[j-1] != eq_yhat[j+1]) begin
+              if (pd_kept(
+                      eq_yhat[j], eq_yhat[j-1]
+                  ) * int'($signed(
+                      eq_yhat[j-1]
+                  )) != pd_kept(
+                      eq_yhat[j+1], eq_yhat[j]
+                  ) * int'($signed(
+                      eq_yhat[j+1]
+                  ))) begin
                 eq_y[j] = YWidth'(int'($signed(eq_yhat[j])) + 12);
                 break;
               end
@@ -799,14 +817,23 @@ module tb_timing;
             automatic longint sum = 0;
             automatic bit tie = 0;
             automatic int weight = 0;
+            // A lane whose slicer level pair has weight 0 is dropped
+            // under PD_MASK, a tie by the pair of its slicer level
             for (int j = 0; j < Lanes; j++) begin
               automatic int y = int'($signed(eq_y[j]));
               automatic int yhat = int'($signed(eq_yhat[j]));
               automatic int decision = pd_decision(y, yhat);
+              automatic int slot = slot_of(yhat);
+              automatic longint term = longint'(y * pd_last_decision - pd_last_y * decision);
               if (decision != yhat) tie = 1;
-              sum += longint'(y * pd_last_decision - pd_last_y * decision);
+              if (cfg.pd_mask_en && cfg.slope[8*slot+pd_last_slot] == 0) begin
+                if (term != 0) pd_masked++;
+                term = 0;
+              end
+              sum += term;
               pd_last_y        = y;
               pd_last_decision = decision;
+              pd_last_slot     = slot;
             end
             for (int j = 0; j < Lanes; j++) begin
               automatic int slot = slot_of(int'($signed(eq_yhat[j])));
@@ -929,6 +956,7 @@ module tb_timing;
     pat_next_cycle.delete();
     pd_last_y        = 0;
     pd_last_decision = 0;
+    pd_last_slot     = 0;
     cycle            = 0;
     nco_words        = 0;
     feed_index       = 0;
@@ -1486,6 +1514,7 @@ module tb_timing;
     levels[3]       = -G0 + G1 + G2;
     cfg.snr_norm_en = snr_en;
     cfg.pat_norm_en = pat_en;
+    cfg.pd_mask_en  = pd_mask;
     cfg.pat_window  = 2'(window);
     cfg.pat_ref     = 8'h30;
     cfg.pat_min     = -8'sd6;
@@ -1507,7 +1536,9 @@ module tb_timing;
 
   initial begin
     build_basis();
+    if ($value$plusargs("pd_mask=%d", pd_mask)) $display("PD_MASK %0d", pd_mask);
     cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+    cfg.pd_mask_en = pd_mask;
 
     test_farrow(1.0, 300, 0, 0);
     test_farrow(1.0012, 300, 0, 0);
@@ -1538,13 +1569,20 @@ module tb_timing;
     // Pull-in of a forced preset error of +-750 ppm, held from 400 clocks
     // after the jump, at the reset loop shifts alone and with the reset
     // normalization. The normalization halves the gain of a noiseless
-    // preamble, so at P = 4 the hold error exceeds its tolerance.
+    // preamble, so at P = 4 the hold error exceeds its tolerance. PD_MASK
+    // drops the equal-level pairs, which carry slope on noiseless data, and
+    // at P = 4 the hold error then exceeds it without the factors as well.
     settle_cycles = 400;
     for (int norm = 0; norm < 2; norm++) begin
       if (norm == 0) set_norm(0, 0, 0, 0);
-      else cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+      else begin
+        cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+        cfg.pd_mask_en = pd_mask;
+      end
       if (norm == 1 && Lanes == 4)
         hold_xfail = "preset pull-in of 750 ppm with the reset normalization";
+      else if (pd_mask && Lanes == 4)
+        hold_xfail = "preset pull-in of 750 ppm with PD_MASK and no normalization factor";
       preset_offset = 750.0;
       test_zps(0.3, 1.001, 320, 4000, 0);
       preset_offset = -750.0;
@@ -1618,9 +1656,11 @@ module tb_timing;
              norm_low, norm_high, norm_empty);
     if (norm_low == 0 || norm_high == 0 || norm_empty == 0)
       fail("a limit of the codes not reached");
-    $display("phase detector: %0d word sums checked, %0d mismatches, %0d with a slicer tie",
-             pd_checked, pd_mismatches, pd_ties);
+    $display(
+        "phase detector: %0d word sums checked, %0d mismatches, %0d with a slicer tie, PD_MASK %0d dropped %0d lane terms",
+        pd_checked, pd_mismatches, pd_ties, pd_mask, pd_masked);
     if (pd_checked < 1000) fail("too few phase detector sums checked");
+    if (pd_mask && pd_masked == 0) fail("PD_MASK set and no nonzero lane term dropped");
     if (pd_ties == 0) fail("no slicer tie reached the phase detector");
     if (errors != 0) $fatal(1, "tb_timing: %0d errors", errors);
     $display("tb_timing: PASS");
