@@ -1268,9 +1268,35 @@ against 1,366 and 2,969 without it, and 721 on maximum runs at 23.6 dB
 to 30 dB instead of 2.2. The SNR gain codes of section 9.2 were set for the
 larger rise and were not chosen again with the mask.
 
-The mask is a change of the phase detector and not of a register. A lane's
-detector output is replaced by 0 when the TIM_SLOPE weight of its pair is
-0, with the same slicer slots that the pattern sum uses. The register words
-stay at the values of section 9.4, and the model keeps the mask off until
-the timing unit has it. The RTL figures of ``make test-maxrun`` were not
-run with the mask.
+The mask is the TIM_NORM field PD_MASK, set at reset, and the model runs
+with it unless ``--pd-mask 0`` is given. A lane's detector output is
+replaced by 0 when the TIM_SLOPE weight of its pair is 0, with the same
+slicer slots that the pattern sum uses. The figures of sections 9.5 to 9.7
+were taken with the mask off. With the mask, ``make test-acq`` locks 73 and
+80 of 100 random reads on the check seeds at ±1,000 ppm.
+
+The RTL with the mask was run on both maximum-run sets and on the target
+cases whose figures the mask changes. The figures without the mask are
+those recorded for the same cases before it, and for the two random-data
+cases those of a build with PD_MASK clear at reset. They are listed in the
+following table (``make test-maxrun``, ``make test-maxrun-300`` and
+``make test-targets``).
+
+===============================  ======  =====  ===============  ===============
+Case                             SNR     Reads  Mask off         Mask on
+                                 (dB)
+===============================  ======  =====  ===============  ===============
+maximum runs, ±1,000 ppm         23.6    400    4 slipped        0 slipped
+maximum runs, ±1,000 ppm         30.0    400    0 slipped        0 slipped
+lock_plus, lock_minus            23.6    100    66, 60 locked    74, 66 locked
+jitter_minus                     23.6    30     0.0307 T         0.0280 T
+ta_preamble_236                  23.6    20     1 slipped        0 slipped
+random data, -1,000 ppm          23.6    32     1 slipped        0 slipped
+random data, +1,000 ppm          23.6    24     1 slipped        0 slipped
+===============================  ======  =====  ===============  ===============
+
+The random-data reads are those of seeds 24006 and 29013. Without the mask
+read 31 of the first slips after bit 3,078 at a preset error of +217 ppm,
+and read 23 of the second after bit 2,317 at -843 ppm. The other slip and
+jitter cases of the list kept their marks with the mask, and no read of
+them slipped.
