@@ -165,13 +165,14 @@ Datasheet). The detector forms the slots of the lanes from ``eq_yhat_i`` in
 the same way as ``rfl_tim_pattern``, with the first matching level
 magnitude and index 3 for none. A tie is therefore masked by the pair of the
 slicer's smaller level, although its products use y. The floating-point
-model has no ties, so the two agree there. A 64-bit flag vector (PD_MASK
+model slices a real y, which never lies exactly between two levels, so it
+needs no tie rule and masks the same pairs. A 64-bit flag vector (PD_MASK
 and a zero weight) is registered from ``cfg_i``, the first stage reads the
 flag of each lane's pair beside the products, and the second stage zeroes
 both products of a flagged lane ahead of the pair sums. The slot match and
 the 64-to-1 read are shallower than the tie test and the multiply beside
 them, and the zeroing is a gate in front of the pair adds, so the loop keeps
-its 16 clocks.
+its 16 clocks. The slacks of the unit with the mask are given in section 3.9.
 
 3.6 Loop filter
 ---------------
@@ -500,7 +501,10 @@ mantissa in its third stage was mapped by the flow's synthesis step alone
 into the scaled sum was 1,164 ps, and 1,306 ps from the code bits. The plain
 word sum had 1,159 ps and the lane pairs of the second stage, whose four
 16-bit operands are the two adds of the stage rule, had 1,097 ps. The gear's
-path through the shift fold was not timed.
+path through the shift fold was not timed. With the lane mask of section 3.5
+the same run gives 985 ps into the plain word sum, 1,086 ps into the scaled
+sum, 1,138 ps into the lane pairs behind the zeroing, 1,016 ps into the
+products and 1,613 ps into the lane flags.
 
 At ±1,000 ppm the preamble tone turns by about 0.38 rad over the reset
 window of 240 samples. About 1.2 % of its power then falls outside the
