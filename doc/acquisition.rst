@@ -748,31 +748,32 @@ two clean sub-windows after the asperity lengthen the line to the whole
 window, so the clean-set fit lowers the preset error by more than a third
 and leaves 2 of 400 reads slipped at 23.6 dB.
 
-The following table gives the clean-set fit with the asperity at other
-places in the preamble, as reads slipped of 200 at +1,000 and -1,000 ppm,
-from the same runs with ``--ta-preamble B,64,60``.
-The frontend detector watches words from bit 128 (the reset ACQ_TA), and
-the asperity stays over its threshold for about four words, so at bits 64
-and 120 no word is flagged. The corrupted phases then enter a fit over the
-whole window, and the fit over the longest run gives the same figures. At
-bit 200 the dirty sub-windows 11 to 14 end the window, the clean set is the
-run ahead of them and both fits agree.
+The frontend detector watches words from ACQ_TA bits after the gate rise.
+At the former reset of 128 bits an asperity at bit 16 or 64 was never
+flagged, its corrupted phases entered a fit over the whole window, and 148
+and 145 (bit 16) and 12 and 33 (bit 64) of 200 reads slipped at 23.6 dB
+with the detector lane mask on. The reset ACQ_TA is therefore 16 bits. The
+preamble's 2T tone has no mean over a word at P = 8 or P = 4, so a
+word mean over TA_THRESH this early is an asperity or a DC offset of the
+same size. The following table gives the clean-set fit with the asperity at
+other places in the preamble at the reset ACQ_TA and with the lane mask, as
+reads slipped of 200 at +1,000 and -1,000 ppm and the RMS preset error at
+23.6 dB, from the same runs with ``--ta-preamble B,64,60``.
 
-======  ==============  ==============  ==============
-Bit     Dirty           Slipped         Slipped
-        sub-windows     at 30 dB        at 23.6 dB
-======  ==============  ==============  ==============
-64      none            2, 3            73, 104
-120     none            0, 0            1, 0
-160     9 to 12         0, 0            2, 0
-200     11 to 14        0, 0            5, 5
-======  ==============  ==============  ==============
+======  ==============  ==============  ==================
+Bit     Slipped         Slipped         Preset RMS at
+        at 30 dB        at 23.6 dB      23.6 dB (ppm)
+======  ==============  ==============  ==================
+16      0, 0            0, 0            375, 335
+64      0, 0            0, 0            251, 232
+120     0, 0            0, 0            249, 224
+160     0, 0            0, 0            292, 261
+200     0, 0            0, 0            371, 348
+======  ==============  ==============  ==================
 
-The RMS preset error at 23.6 dB is 902 and 1,057 ppm at bit 64, 346 and
-324 ppm at bit 120, and 371 and 348 ppm at bit 200. An asperity that the
-detector does not flag, and one over the end of the window, from which the
-jump is extrapolated over four sub-windows, still slip reads at 23.6 dB. Marking the 8 words after ``ta``
-falls as dirty too (``--ta-settle 8``) changed no figure over 20 reads at
+An asperity over the end of the window, from which the jump is extrapolated
+over four sub-windows, has the largest preset error but no longer slips.
+Marking the 8 words after ``ta`` falls as dirty too (``--ta-settle 8``) changed no figure over 20 reads at
 each offset at 30 dB, because the fitted run lies ahead of the asperity, so
 those words are not marked.
 

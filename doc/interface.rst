@@ -405,7 +405,7 @@ Offset    Name              Access  Reset        Fields
 0x060     ACQ_DFT           CFG     0x01000010   [15:0] ACQ_DFT_START, [31:16] ACQ_DFT_END
 0x064     ACQ_TRACK         CFG     0x100        [15:0] ACQ_TRACK
 0x068     ACQ_LMS           CFG     0x200        [15:0] ACQ_LMS
-0x06C     ACQ_TA            CFG     0x80         [15:0] ACQ_TA
+0x06C     ACQ_TA            CFG     0x10         [15:0] ACQ_TA
 0x070     ACQ_GEAR          CFG     0x280        [15:0] ACQ_GEAR
 0x080     OMEGA_NOM         CFG     0x1000000    [25:0] ω_nom, unsigned 2.24
 0x084     LOOP_GAINS        CFG     0xA765       [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK,

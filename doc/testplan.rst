@@ -74,7 +74,7 @@ pad               D + U + 64 bits
 gap               1,500 to 2,500   clocks after each fragment
 TA_CTRL           0x00040410       TA_THRESH 16, or 8 in ``dc_offset``
 TA_MAX            0x400            4 words in ``dc_offset``
-ACQ_TA            0x80             0 in ``dc_offset``
+ACQ_TA            0x10             0 in ``dc_offset``
 ================  ===============  ==========================================
 
 The kinds that change the medium or the register setup are listed below.

@@ -266,7 +266,7 @@
 #define RFL_ACQ_DFT_RESET            0x01000010u
 #define RFL_ACQ_TRACK_RESET          0x00000100u
 #define RFL_ACQ_LMS_RESET            0x00000200u
-#define RFL_ACQ_TA_RESET             0x00000080u
+#define RFL_ACQ_TA_RESET             0x00000010u
 #define RFL_ACQ_GEAR_RESET           0x00000280u
 #define RFL_OMEGA_NOM_RESET          0x01000000u
 #define RFL_LOOP_GAINS_RESET         0x0000A765u

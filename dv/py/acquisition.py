@@ -84,7 +84,7 @@ SLOPE_TABLE    = (0, 15, 0, 0, 0, 0, 0, 0,
                   0, 0, 0, 0, 0, 0, 0, 0)
 
 # frontend TA detector, reset values of ACQ_TA and TA_CTRL
-TA_START_BITS  = 128
+TA_START_BITS  = 16
 TA_THRESH      = 16       # ADC LSB
 TA_ASSERT      = 4        # words
 TA_RELEASE     = 4        # words

@@ -286,7 +286,7 @@ class rfl_tb_scenario;
     sync_tol         = 1;
     win_start        = 256;
     win_end          = 576;
-    acq_ta           = 32'h80;
+    acq_ta           = 32'h10;
     acq_dft_start    = 32'h10;
     acq_dft_end      = 32'h100;
     ta_thresh        = TaThreshold;

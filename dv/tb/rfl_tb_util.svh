@@ -159,7 +159,7 @@ class rfl_tb_regmap;
       RegAcqDft:        value = 32'h01000010;
       RegAcqTrack:      value = 32'h100;
       RegAcqLms:        value = 32'h200;
-      RegAcqTa:         value = 32'h80;
+      RegAcqTa:         value = 32'h10;
       RegOmegaNom:      value = 32'h1000000;
       RegLoopGains:     value = 32'hA765;
       RegLockCtrl:      value = 32'h2010;
