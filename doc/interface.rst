@@ -714,8 +714,10 @@ The PDNP tables are scaled to 20 metric units per nat. With σ_c² the residual
 variance of class c, the shift-add weight of PDNP_WEIGHT[c] is meant to hold
 10/σ_c² and BIAS_c to hold 10·ln(σ_c²/σ_min²), rounded as the training does,
 so that a path metric is 20 times the negative log-likelihood of the path in
-nats. A class variance below 6.7 LSB² would need a weight above 1.5 and gets
-1.5, with fewer units per nat.
+nats. The weight is programmed at most 1.0, so a class variance below 10 LSB²
+gets 1.0, with fewer units per nat. A weight of 1.5 would clip the branch
+metric at 255 from a branch error of 13 LSB on, below the 16 LSB by which an
+adjacent-bit error event differs from the true path.
 
 At every add-compare-select the metric difference g of the two paths into a
 state gives rel = min(g >> REL_SHIFT, 127), and a bit's reliability is the

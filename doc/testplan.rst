@@ -525,6 +525,11 @@ reads_held          six one-sector reads whose marks may be found or missed, an
                     LDPC stall of 600 clocks from data bit 2,048 of the first
                     read that holds its sector past the next gate rise, the
                     outcome settled from the sectors, every sector intact
+dibit_30db          a two-sector read at 30 dB, phase 0.41 and LMS_MU 15, every
+                    bit intact (a pair of adjacent bits was swapped while the
+                    training gave PDNP weights of 1.5)
+dibit_30db_b        fifo_full at 30 dB, phase 0.49 and LMS_MU 15, marked xfail
+                    with one swapped pair of bits
 ==================  ==============================================================
 
 4.1 Error cases
@@ -927,6 +932,8 @@ lock_plus_p4,        the lock cases on the 4-lane build, in the long set because
 lock_minus_p4        each runs for about five minutes
 throughput_p4        64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
                      on the 4-lane build with TA_THRESH 24 (below)
+dibit_30db_p4        eight 32,768-bit sectors at 30 dB on the 4-lane build, marked
+                     xfail with one swapped pair of bits
 agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,       across the data field, or a 0.5 dB step at its middle: no bit
 agc_step             error, every adapted tap within 12 LSB of its value at the end

@@ -720,3 +720,43 @@ largest aspect. In model runs outside the make targets on cases bl_240,
 bl_240c and bl_245, a leak of 2^-17 took about 1.5 % off the bit errors of
 the four-lane LMS and no leak about 6 %, but the leak bounds the tap drift
 over long reads (section 2.3).
+
+2.10 Trained taps and the sampling phase
+----------------------------------------
+
+The training fits the FIR on ADC samples taken at the bit instants (phase 0).
+In a read the timing loop interpolates between samples at the medium's own
+phase, and the interpolated samples need other taps, which the LMS has to
+find. The mean squared error of y against the target levels, taken on the
+equalizer record of 20 reads at 30 dB with LMS_MU at 15 (two 4,096-bit
+sectors each, scenario of case dibit_30db), is given in the following table
+against the medium's phase, counted from the nearest ADC sample.
+
+===============  =====  ==============  ==============
+Phase            Reads  Mean MSE        Range
+===============  =====  ==============  ==============
+below 0.1 T      5      5.28 LSB^2      5.19 to 5.39
+0.1 to 0.25 T    7      5.81 LSB^2      5.43 to 6.10
+0.25 to 0.5 T    8      6.94 LSB^2      6.36 to 7.52
+===============  =====  ==============  ==============
+
+On the recorded input of the three reads below (phases 0.41 to 0.70),
+least-squares taps give 5.4 to 5.7 LSB^2, and the floating-point chain of
+replay.py with its fitted taps gives 5.7 LSB^2 on dibit_30db. Near half a
+sample the detector input is thus about 1.3 dB noisier than in that chain
+until the LMS has converged, which at an LMS_MU of 15 takes longer than a
+4,096-bit sector.
+
+Cases dibit_30db_b (phase 0.49, LMS_MU 15) and dibit_30db_p4 (P = 4, phase
+0.70, LMS_MU 12) of the test plan each swap one pair of adjacent bits at
+30 dB with LLRs of magnitude 1. In dibit_30db_b the RTL's y has 7.8 LSB^2
+against 5.7 LSB^2 with least-squares taps, and the floating-point PDNP
+detector on the RTL's y makes the same swap, so the cause lies ahead of the
+detector. In dibit_30db_p4 the RTL's y has 6.0 LSB^2 against 5.4 LSB^2. There
+the floating-point detector on the RTL's y keeps the pair by a margin of
+about 10 LSB^2 in the squared prediction error, and the integer prediction
+and the rounded BRANCH_M of the detector (Riffle-RDC SOVA Detector
+Microarchitecture, section 5.1) turn it into a swap by 27 LSB^2. Both cases
+stay marked xfail. Training the taps on interpolated samples, or at the
+phase that the read settles to, would remove the phase dependence of the
+table above.

@@ -270,9 +270,10 @@ weight of class c stands for K/sigma_c^2 and BIAS_c for
 K ln(sigma_c^2/sigma_min^2), with K = 10 and sigma_c^2 the residual variance
 of the class, so that a path metric is 2K times the Gaussian negative
 log-likelihood in nats. A branch on the true path then stays below 255 out to
-about five sigma. The weight cannot exceed 1.5, so a class with a variance
-below K/1.5 (6.7 LSB^2) gets fewer units per nat than stated, and its LLRs
-come out too small.
+about five sigma. The training programs a weight of at most 1.0, although
+the format holds 1.5, so a class with a variance below K (10 LSB^2) gets fewer
+units per nat than stated, and its LLRs come out too small. The reason is the
+clip of the branch metric, given in section 5.2.
 
 One LLR LSB stands for 2^REL_SHIFT / (5 LLR_SCALE) nats, with LLR_SCALE taken
 as its 4-bit code. At the reset values REL_SHIFT = 5 and LLR_SCALE = 5 (1.25)
@@ -585,6 +586,35 @@ When the equalizer taps are rounded to 2.8 and applied to the 8-bit frontend
 output, as the training script programs them, the loss is 0.111 dB. That
 share belongs to the frontend and the equalizer. The adaptation of the taps
 was not part of this run.
+
+5.2 Metric clip at high SNR
+---------------------------
+
+The competing path of an adjacent-bit error (a swapped pair of bits) differs
+from the true path by 16 LSB on its first two branches at the target
+(8, 16, 8), and by less on the branches behind them once the predictor is
+applied. With a weight of 1.5 the branch metric reaches its clip of 255 at a
+branch error of 13 LSB, so that event loses part of its distance even without
+noise. From about 25.5 dB on the class variances fall below 8.2 LSB^2, where
+K/sigma_c^2 rounds to 1.5. The noiseless distance of the event over 258
+swapped pairs of random data, computed with the predictors of the training at
+30 dB, is given in the following table.
+
+========  ==============  ============  =============
+Weight    Unclipped       Clipped       Loss
+========  ==============  ============  =============
+1.5       650 LSB^2       568 LSB^2     12.6 %
+1.0       651 LSB^2       648 LSB^2     0.4 %
+========  ==============  ============  =============
+
+Top-level runs at 30 dB (case dibit_30db) swapped bit pairs with LLRs of
+magnitude 1, where the floating-point detector on the same equalizer output
+decides correctly. In dibit_30db the competing path has a branch error of
+-17 LSB, which the clip takes from 433 down to 255, and it wins by 5 units.
+The model of section 3 reproduces every LLR of the RTL on the recorded
+detector input, and with the clip removed or with a weight of 1.0 it decides
+the pair correctly. The training therefore caps the weight at 1.0, and the
+tables below about 25.5 dB are unchanged.
 
 6. Assertions
 =============

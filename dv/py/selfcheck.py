@@ -195,9 +195,9 @@ def check_pdnp():
     check("PDNP branch constants", wrong == 0, f"{wrong} of 32 differ")
 
     # weights against the ideal metric scale of each class, which the
-    # register format caps at 1.5 (Riffle-RDC Interface Datasheet, section 10.3)
+    # training caps at 1.0 (Riffle-RDC Interface Datasheet, section 10.3)
     weight = 2.0 ** -trained["wshift"] * (1 + 0.5 * trained["wadd"])
-    ideal = np.minimum(trained["scale"] / trained["variance"], 1.5)
+    ideal = np.minimum(trained["scale"] / trained["variance"], 1.0)
     spread = np.max(np.abs(np.log2(weight / ideal)))
     check("PDNP weights", spread <= 0.3 and np.all(trained["bias"] <= 255)
           and np.min(trained["bias"]) == 0,

@@ -25,9 +25,13 @@ variance that the rounded weight stands for, relative to the smallest.
 
 K is fixed at 10, so the metric holds 2K = 20 units per nat and the SOVA's
 reliabilities have a known scale. A branch on the true path then stays below
-255 out to about five sigma. Weights above 1.5 cannot be programmed, so a
-class with a variance below K / 1.5 (6.7 LSB^2) gets weight 1.5 and fewer
-units per nat than the format states.
+255 out to about five sigma. The weight is capped at 1.0, although the format
+holds 1.5, so a class with a variance below K (10 LSB^2) gets weight 1.0 and
+fewer units per nat than the format states. At 1.5 the clip of the branch
+metric at 255 sits at a branch error of 13 LSB, inside the 16 LSB that the
+competing path of an adjacent-bit error has on its first branches at the
+target (8, 16, 8). The clip then shortens that event by about 13 % at high
+SNR and swaps bit pairs that the unclipped metric decides correctly.
 """
 
 import math
@@ -43,6 +47,7 @@ MU_PRE         = 4
 MU_DD          = 4
 METRIC_SCALE   = 10.0    # K, half the metric units per nat
 VARIANCE_FLOOR = 0.25
+WEIGHT_MAX     = 1.0     # a 16 LSB branch error just reaches the clip at 255
 
 FIR_TAP     = 0x100
 TARGET      = 0x0C4
@@ -136,11 +141,13 @@ def train_fir(x, a, target, count):
 # =============================================================================
 
 def weight_fields(weight):
-    """WSHIFT and WADD whose shift-add weight is nearest in the log domain."""
+    """WSHIFT and WADD whose shift-add weight, at most WEIGHT_MAX, is nearest in the log domain."""
     best = None
     for shift in range(8):
         for add in (0, 1):
             value = 2.0 ** -shift * (1.5 if add else 1.0)
+            if value > WEIGHT_MAX:
+                continue
             distance = abs(math.log(value / weight))
             if best is None or distance < best[0]:
                 best = (distance, shift, add, value)
