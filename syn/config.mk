@@ -41,7 +41,7 @@ export PLACE_DENSITY        = 0.55
 # Units whose ports need a longer die edge than 40 % utilization gives
 RFL_PIN_LIMITED            := rfl_sequencer
 ifneq ($(filter $(RFL_UNIT),$(RFL_PIN_LIMITED)),)
-export CORE_UTILIZATION     = 25
+export CORE_UTILIZATION     = 20
 endif
 
 # SOVA collector: 510 cells beside a 33.6 um tall register file, which a
