@@ -40,6 +40,10 @@ class rfl_tb_env;
   int                          irq_seen          [EventBits];
   bit                   [31:0] irq_seen_mask;
 
+  // Firmware that writes CFG registers while a read holds the lock
+  bit                          cfg_poke;
+  int                          cfg_refused;
+
   function new(virtual rfl_tb_apb_if apb_vif, virtual rfl_tb_rst_if rst_vif,
                virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif, int unsigned lanes,
                int unsigned taps, int unsigned depth);
@@ -132,6 +136,7 @@ class rfl_tb_env;
     if ($value$plusargs("edge_rounds=%d", value)) sc.edge_rounds = value;
     void'($value$plusargs("drop_at=%s", sc.drop_at));
     irq_poll = $test$plusargs("irq_poll");
+    cfg_poke = $test$plusargs("cfg_poke");
     if ($value$plusargs("sync_tol=%d", value)) sc.fix_sync_tol = value;
     if ($value$plusargs("sync_errors=%d", value)) sc.sync_errors = value;
     if ($value$plusargs("drop_sector=%d", value)) sc.drop_sector = value;
@@ -433,10 +438,85 @@ class rfl_tb_env;
   task wait_checking(int clock);
     while (afe.clock < clock) begin
       if (lock_kind() && afe.started) lock_check("polled");
-      else if (irq_poll && afe.started) poll_irq();
-      else @(posedge afe_vif.clk);
+      else if ((irq_poll || cfg_poke) && afe.started) begin
+        if (irq_poll) poll_irq();
+        if (cfg_poke) poke_cfg();
+      end else @(posedge afe_vif.clk);
     end
   endtask
+
+  // A CFG write while the lock is closed for certain over the next accesses
+  // is refused and changes nothing. IRQ_ENABLE, which is no CFG register, is
+  // written between them.
+  task poke_cfg();
+    bit [11:0] addr;
+    bit [31:0] old_value;
+    bit [31:0] new_value;
+    bit [31:0] value;
+    bit [31:0] rdata;
+    bit        err;
+    if (model.finished_max(afe.clock + 4 * SlackClocks, sb.left_clock) >= pushed_reads) begin
+      @(posedge afe_vif.clk);
+      return;
+    end
+    addr = cfg_address();
+    apb.read(addr, old_value);
+    value = ~old_value;
+    if (addr == RegSectorBits) value = sc.sector_bits == 4096 ? 8192 : 4096;
+    apb.access(1, addr, value, 4'hF, rdata, err);
+    apb.read(addr, new_value);
+    cfg_refused++;
+    rfl_tb_log::check(err && new_value == old_value, $sformatf(
+                      "CFG write 0x%03h = 0x%08h during a read: pslverr %0b, 0x%08h read before, 0x%08h read after",
+                      addr,
+                      value,
+                      err,
+                      old_value,
+                      new_value
+                      ));
+    apb.write_check(RegIrqEnable, 32'(rng.next64()) & EvAll, taps);
+    apb.write_check(RegIrqEnable, EvAll, taps);
+  endtask
+
+  function bit [11:0] cfg_address();
+    bit [11:0] fixed[$];
+    int        pick;
+    fixed = '{
+        RegSectorBits,
+        RegSyncPattern,
+        RegSyncCtrl,
+        RegSyncWindow,
+        RegAcqDft,
+        RegAcqTrack,
+        RegAcqLms,
+        RegAcqTa,
+        RegAcqGear,
+        RegOmegaNom,
+        RegLoopGains,
+        RegLockCtrl,
+        RegZpsTrim,
+        RegTimNorm,
+        RegTimSnrThresh,
+        RegTimSnrGain,
+        RegAgcTarget,
+        RegAgcCtrl,
+        RegDcCtrl,
+        RegTaCtrl,
+        RegTaMax,
+        RegLmsMu,
+        RegTarget,
+        RegLlrScale
+    };
+    pick = int'(rng.below(fixed.size() + 5));
+    case (pick - fixed.size())
+      0: return RegFirTap + 12'(4 * rng.below(taps));
+      1: return RegTimSlope + 12'(4 * rng.below(TimSlopeRegs));
+      2: return RegPdnpPred + 12'(4 * rng.below(PdnpClasses));
+      3: return RegPdnpWeight + 12'(4 * rng.below(PdnpClasses));
+      4: return RegBranchM + 12'(4 * rng.below(Branches));
+      default: return fixed[pick];
+    endcase
+  endfunction
 
   // Each event bit seen set is counted and cleared
   task poll_irq();
@@ -743,6 +823,10 @@ class rfl_tb_env;
     apb.expect_read(RegCntDiscard, model.cnt_discard, 32'hFFFFFFFF, "CNT_DISCARD");
     apb.expect_read(RegDescLevel, model.desc_level, 32'hF, "DESC_LEVEL");
 
+    if (cfg_poke) begin
+      rfl_tb_log::info($sformatf("%0d CFG writes refused during reads", cfg_refused));
+      rfl_tb_log::check(cfg_refused > 0, "no CFG write was made during a read");
+    end
     if (lock_kind()) begin
       lock_check("at the end");
       rfl_tb_log::info(
@@ -769,6 +853,12 @@ class rfl_tb_env;
                         "STATUS.SYNC_ERRS %0d, expected %0d", data[5:4], expected_errs));
     end
 
+    // A channel reset after the last capture reloads the FIR_TAP reset
+    // values, so the kinds with one are left out of the reload check
+    irq_enable_checks(events);
+    if (!(kind inside {KindRegs, KindRstChan, KindRstRise, KindChanEdge, KindChanDrain}))
+      fir_reload_check();
+
     // clear the events and counters
     apb.write(RegIrqStatus, events);
     apb.expect_read(RegIrqStatus, 32'h0, 32'hFFFFFFFF, "after W1C");
@@ -779,7 +869,55 @@ class rfl_tb_env;
     apb.expect_read(RegCntSectors, 32'h0, 32'hFFFFFFFF, "CNT_SECTORS after CNT_CLEAR");
     apb.expect_read(RegCntTrunc, 32'h0, 32'hFFFFFFFF, "CNT_TRUNC after CNT_CLEAR");
     apb.expect_read(RegCntDiscard, 32'h0, 32'hFFFFFFFF, "CNT_DISCARD after CNT_CLEAR");
+    apb.expect_read(RegCntOverflow, 32'h0, 32'hFFFFFFFF, "CNT_OVERFLOW after CNT_CLEAR");
+    apb.expect_read(RegCntSyncTimeout, 32'h0, 32'hFFFFFFFF, "CNT_SYNC_TIMEOUT after CNT_CLEAR");
+    apb.expect_read(RegCntTa, 32'h0, 32'hFFFFFFFF, "CNT_TA after CNT_CLEAR");
   endtask
+
+  // irq_o with only the clear bits of IRQ_STATUS enabled, then one set bit
+  task irq_enable_checks(bit [31:0] events);
+    bit [31:0] one;
+    if (events == 0) return;
+    one = events & (~events + 32'h1);
+    apb.write_check(RegIrqEnable, ~events & EvAll, taps);
+    repeat (2) @(posedge apb_vif.pclk);
+    rfl_tb_log::check(
+        apb_vif.irq === 1'b0, $sformatf(
+        "irq_o set with IRQ_STATUS 0x%03h and IRQ_ENABLE 0x%03h", events, ~events & EvAll));
+    apb.write_check(RegIrqEnable, one, taps);
+    repeat (2) @(posedge apb_vif.pclk);
+    rfl_tb_log::check(apb_vif.irq === 1'b1, $sformatf(
+                      "irq_o clear with IRQ_STATUS 0x%03h and IRQ_ENABLE 0x%03h", events, one));
+    apb.write_check(RegIrqEnable, EvAll, taps);
+
+    // W1C of one bit leaves the others
+    apb.write(RegIrqStatus, one);
+    apb.expect_read(RegIrqStatus, events & ~one, 32'hFFFFFFFF, "after W1C of one bit");
+  endtask
+
+  // CTRL.FIR_RELOAD puts back the taps captured at the last read start,
+  // which are the FIR_TAP values the firmware wrote
+  task fir_reload_check();
+    bit [31:0] data;
+    int        moved;
+    moved = 0;
+    for (int i = 0; i < int'(taps); i++) begin
+      apb.read(RegFirAdapt + 12'(4 * i), data);
+      if ((data & 32'h3FF) != (fir_tap(i) & 32'h3FF)) moved++;
+    end
+    apb.write(RegCtrl, CtrlEnable | CtrlFirReload);
+    repeat (64) @(posedge apb_vif.pclk);
+    for (int i = 0; i < int'(taps); i++)
+      apb.expect_read(RegFirAdapt + 12'(4 * i), fir_tap(i), 32'h3FF, "FIR_ADAPT after FIR_RELOAD");
+    rfl_tb_log::info($sformatf("FIR_RELOAD checked, %0d adapted taps had moved", moved));
+  endtask
+
+  function bit [31:0] fir_tap(int i);
+    bit [31:0] value;
+    value = rfl_tb_regmap::reset_value(RegFirTap + 12'(4 * i), lanes, taps, depth);
+    foreach (reg_addr[r]) if (reg_addr[r] == RegFirTap + 12'(4 * i)) value = reg_data[r];
+    return value;
+  endfunction
 
   // The APB reset clears the sector counters. A sector that left while it
   // was asserted may or may not be counted.
@@ -804,24 +942,9 @@ class rfl_tb_env;
     bit         [11:0] addr;
     rfl_tb_desc        desc;
     int                bad_frag;
+    bit                err;
 
-    // reset values
-    for (int a = 0; a < 12'h300; a += 4) begin
-      addr = 12'(a);
-      if (!rfl_tb_regmap::mapped(addr, taps)) continue;
-      apb.read(addr, data);
-      if (addr == RegStatus) begin
-        rfl_tb_log::check(data[StatusChanReset] == 0 && data[StatusCfgLocked] == 0, $sformatf(
-                          "STATUS after reset 0x%08h", data));
-      end else if (addr >= RegBranchM && addr < RegBranchM + 4 * Branches) begin
-        rfl_tb_log::check(data[31:8] == 0 && $signed(data[7:0]) inside {-32, -16, 0, 16, 32},
-                          $sformatf("BRANCH_M at 0x%03h resets to 0x%08h", addr, data));
-      end else begin
-        value = rfl_tb_regmap::reset_value(addr, lanes, taps, depth);
-        rfl_tb_log::check(data == value, $sformatf(
-                          "reset value at 0x%03h: 0x%08h, expected 0x%08h", addr, data, value));
-      end
-    end
+    reset_sweep("after reset");
 
     // unmapped addresses
     unmapped(12'h038);
@@ -909,6 +1032,8 @@ class rfl_tb_env;
     refused_write(RegAcqLms, 32'h201, 32'h200);
     apb.write(RegAcqTa, 32'h80);
     refused_write(RegAcqTa, 32'h83, 32'h80);
+    apb.write_check(RegAcqGear, 32'h300, taps);
+    refused_write(RegAcqGear, 32'h300 + lanes / 2, 32'h300);
 
     // commands read 0
     apb.write(RegCtrl, CtrlAbort | CtrlFirReload | CtrlCntClear);
@@ -980,7 +1105,49 @@ class rfl_tb_env;
     apb.expect_read(RegDescLevel, 0, 32'hF, "DESC_LEVEL after the APB reset");
     apb.write(RegIrqEnable, 32'h0);
 
+    // APB reset alone again: an access whose setup phase follows the
+    // refused edges is taken, and every register holds its reset value
+    apb.write_check(RegSectorBits, 32'h2000, taps);
+    apb.write_check(RegAcqGear, 32'h300, taps);
+    apb.write_check(RegFirTap, 32'h3F, taps);
+    @(posedge apb_vif.pclk);
+    #(rng.below(2000) * 1ps);
+    rst_vif.presetn = 1'b0;
+    repeat (20) @(posedge apb_vif.pclk);
+    #(1ns);
+    rst_vif.presetn = 1'b1;
+    repeat (ApbResetEdges) @(posedge apb_vif.pclk);
+    #(1ns);
+    apb.access(0, RegId, 32'h0, 4'h0, data, err, 1);
+    rfl_tb_log::check(
+        !err && data == IdValue, $sformatf(
+        "ID read at the first edge after the APB reset: pslverr %0b, 0x%08h", err, data));
+    reset_sweep("after the APB reset");
+
     afe.wait_clock(afe.length());
+  endtask
+
+  // Every mapped register against its reset value
+  task reset_sweep(string where);
+    bit [31:0] data;
+    bit [31:0] value;
+    bit [11:0] addr;
+    for (int a = 0; a < 12'h300; a += 4) begin
+      addr = 12'(a);
+      if (!rfl_tb_regmap::mapped(addr, taps)) continue;
+      apb.read(addr, data);
+      if (addr == RegStatus) begin
+        rfl_tb_log::check(data[StatusChanReset] == 0 && data[StatusCfgLocked] == 0, $sformatf(
+                          "STATUS %s 0x%08h", where, data));
+      end else if (addr >= RegBranchM && addr < RegBranchM + 4 * Branches) begin
+        rfl_tb_log::check(data[31:8] == 0 && $signed(data[7:0]) inside {-32, -16, 0, 16, 32},
+                          $sformatf("BRANCH_M at 0x%03h %s 0x%08h", addr, where, data));
+      end else begin
+        value = rfl_tb_regmap::reset_value(addr, lanes, taps, depth);
+        rfl_tb_log::check(data == value, $sformatf(
+                          "value at 0x%03h %s: 0x%08h, expected 0x%08h", addr, where, data, value));
+      end
+    end
   endtask
 
   task unmapped(bit [11:0] addr);

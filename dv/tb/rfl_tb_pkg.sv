@@ -34,6 +34,7 @@ package rfl_tb_pkg;
   localparam bit [11:0] RegAcqTrack = 12'h064;
   localparam bit [11:0] RegAcqLms = 12'h068;
   localparam bit [11:0] RegAcqTa = 12'h06C;
+  localparam bit [11:0] RegAcqGear = 12'h070;
   localparam bit [11:0] RegOmegaNom = 12'h080;
   localparam bit [11:0] RegLoopGains = 12'h084;
   localparam bit [11:0] RegLockCtrl = 12'h088;
