@@ -49,6 +49,7 @@ class rfl_tb_coverage;
       bins chan_edge = {KindChanEdge};
       bins fifo_full = {KindFifoFull};
       bins chan_drain = {KindChanDrain};
+      bins enable = {KindEnable};
     }
     cp_sector_bits: coverpoint sector_bits {
       bins smallest = {4096}; bins middle = {[4097 : 32767]}; bins largest = {[32768 : 40960]};

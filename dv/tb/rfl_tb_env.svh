@@ -93,6 +93,7 @@ class rfl_tb_env;
       "chan_edge":    return KindChanEdge;
       "fifo_full":    return KindFifoFull;
       "chan_drain":   return KindChanDrain;
+      "enable":       return KindEnable;
       default:        $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -284,6 +285,7 @@ class rfl_tb_env;
                        rfl_tb_fir_stats::mismatches
                        ));
       rfl_tb_log::check(rfl_tb_fir_stats::checked > 0, "FIR check: no equalizer word checked");
+      rfl_tb_log::check(sb.checked_bits > 0, "no data bit checked");
     end
     if (rfl_tb_log::errors == 0) begin
       $display("TEST PASSED %s seed %0d", kind.name(), seed);
@@ -667,6 +669,13 @@ class rfl_tb_env;
       ActPush: push(action.desc);
       ActCfgLocked: cfg_locked();
       ActCfgUnlock: cfg_unlock(action.desc);
+      ActDisable: apb.write(RegCtrl, 32'h0);
+
+      // The descriptor pushed while ENABLE was clear must still be queued
+      ActEnable: begin
+        apb.expect_read(RegDescLevel, 1, 32'hF, "DESC_LEVEL after a gate rise with ENABLE clear");
+        apb.write(RegCtrl, CtrlEnable);
+      end
 
       ActRstChan: begin
         #(rng.below(2000) * 1ps);

@@ -78,6 +78,7 @@ class rfl_tb_model;
 
   // Sequencer state
   bit                      active;
+  bit                      enabled;
   bit                      discard;
   rfl_tb_desc              fifo                  [        $];
   rfl_tb_exp_read          current;
@@ -154,6 +155,7 @@ class rfl_tb_model;
     ta_count_min     = 0;
     ta_count_max     = 0;
     active           = 0;
+    enabled          = 1;
     discard          = 0;
     open             = null;
     current          = null;
@@ -201,6 +203,8 @@ class rfl_tb_model;
         ActPush:    fifo.push_back(action.desc);
         ActCfgLocked: ;
         ActCfgUnlock: if (action.desc != null) fifo.push_back(action.desc);
+        ActDisable:   enabled = 0;
+        ActEnable:    enabled = 1;
         ActRstChan, ActRstRise: begin
           chan_reset(action, -1);
           foreach (action.after[i]) fifo.push_back(action.after[i]);
@@ -288,6 +292,9 @@ class rfl_tb_model;
       reset_edge(k, action);
       return;
     end
+
+    // a rise with CTRL.ENABLE clear pops nothing and raises nothing
+    if (!enabled) return;
 
     if (fifo.size() == 0) begin
       if (after_reset_rise(k)) events_may[EvNoDesc] = 1;

@@ -156,7 +156,8 @@ package rfl_tb_pkg;
     KindChanEdge,
     KindFifoFull,
     KindChanDrain,
-    KindReads
+    KindReads,
+    KindEnable
   } rfl_tb_kind_e;
 
   typedef enum int {
@@ -166,7 +167,9 @@ package rfl_tb_pkg;
     ActAbort,
     ActRstRise,
     ActCfgLocked,
-    ActCfgUnlock
+    ActCfgUnlock,
+    ActDisable,
+    ActEnable
   } rfl_tb_act_e;
 
   typedef enum int {

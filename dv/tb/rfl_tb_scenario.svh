@@ -326,6 +326,7 @@ class rfl_tb_scenario;
       KindChanEdge:    build_reset_edge(ActRstChan);
       KindFifoFull:    build_fifo_full();
       KindChanDrain:   build_chan_drain();
+      KindEnable:      build_enable();
       default:         ;
     endcase
 
@@ -881,6 +882,20 @@ class rfl_tb_scenario;
     end
     void'(new_frag(sectors * sector_bits));
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorFall, DescDepth - 1, LatencyMax + 200);
+  endfunction
+
+  // Read A, then CTRL.ENABLE cleared and read B pushed. The next fragment
+  // rises with ENABLE clear and must be ignored with B's descriptor kept.
+  // ENABLE is set again after its gate falls, and read B takes the fragment
+  // after it.
+  function void build_enable();
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    add_action(ActDisable, AnchorFall, 0, LatencyMax + 100, null);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorFall, 0, LatencyMax + 200);
+    add_action(ActEnable, AnchorFall, 1, 200, null);
   endfunction
 
   // Drift of the baseline at a word, DC offset included, in ADC LSB. It is
