@@ -447,9 +447,12 @@ class rfl_tb_env;
     end
   endtask
 
-  // A CFG write while the lock is closed for certain over the next accesses
-  // is refused and changes nothing. IRQ_ENABLE, which is no CFG register, is
-  // written between them.
+  // A CFG write while the lock is closed is refused and changes nothing. The
+  // lock is certain only when the model cannot have finished every pushed
+  // read by the end of the accesses, because a sector held by the LDPC can
+  // leave during them. A write taken after the lock opened is undone at
+  // once, before any read is pushed. IRQ_ENABLE, which is no CFG register,
+  // is written between them.
   task poke_cfg();
     bit [11:0] addr;
     bit [31:0] old_value;
@@ -457,6 +460,7 @@ class rfl_tb_env;
     bit [31:0] value;
     bit [31:0] rdata;
     bit        err;
+    bit        locked;
     if (model.finished_max(afe.clock + 4 * SlackClocks, sb.left_clock) >= pushed_reads) begin
       @(posedge afe_vif.clk);
       return;
@@ -467,8 +471,9 @@ class rfl_tb_env;
     if (addr == RegSectorBits) value = sc.sector_bits == 4096 ? 8192 : 4096;
     apb.access(1, addr, value, 4'hF, rdata, err);
     apb.read(addr, new_value);
-    cfg_refused++;
-    rfl_tb_log::check(err && new_value == old_value, $sformatf(
+    locked = model.finished_max(afe.clock, sb.left_clock) < pushed_reads;
+    if (locked) cfg_refused++;
+    rfl_tb_log::check((err || !locked) && (!err || new_value == old_value), $sformatf(
                       "CFG write 0x%03h = 0x%08h during a read: pslverr %0b, 0x%08h read before, 0x%08h read after",
                       addr,
                       value,
@@ -476,6 +481,7 @@ class rfl_tb_env;
                       old_value,
                       new_value
                       ));
+    if (!err) apb.write(addr, old_value);
     apb.write_check(RegIrqEnable, 32'(rng.next64()) & EvAll, taps);
     apb.write_check(RegIrqEnable, EvAll, taps);
   endtask
