@@ -8,6 +8,10 @@ module rfl_rf_ram #(
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
+    // Reset of the port's driver, used only by the assertions
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                 rst_ni,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] waddr_i,
     input  logic [    Width-1:0] wdata_i,
@@ -105,8 +109,14 @@ module rfl_rf_ram #(
   end
 
   // A read of the address written in the same cycle returns undefined data
+  //
+  // The check is off while the driver is in reset. A driver whose reset
+  // comes through a synchronizer that powers up low sees no reset edge, so
+  // in simulation its flops keep their random initial values until the
+  // first clock edge resets them, and the ports at that edge are random. In
+  // silicon the reset level holds those flops, so this is not a hazard.
   property p_no_read_during_write;
-    @(posedge clk_i) !(we_i && re_i && waddr_i == raddr_i);
+    @(posedge clk_i) disable iff (!rst_ni) !(we_i && re_i && waddr_i == raddr_i);
   endproperty
   a_no_read_during_write :
   assert property (p_no_read_during_write)

@@ -73,6 +73,7 @@ module rfl_sova_collect
       .Width(Lanes * LlrWidth)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write),
       .waddr_i(write_addr),
       .wdata_i(write_data),

@@ -92,6 +92,7 @@ module rfl_sova_dispatch
       .Width(EntryLanes * YWidth)
   ) u_ring (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (tick_q[0]),
       .waddr_i(tick_q[TickWidth-1:1]),
       .wdata_i(ring_wdata),

@@ -75,6 +75,7 @@ module rfl_sova_side_fifo
       .Width(SidePack * SideWidth)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (push_i && write_lane == LaneWidth'(SidePack - 1)),
       .waddr_i(write_ptr_q[LaneWidth+:AddrWidth]),
       .wdata_i(entry_wdata),

@@ -105,11 +105,14 @@ module rfl_sova_surv
   assign delay_wdata                  = {dec_i, delta_i};
   assign {delayed_dec, delayed_delta} = delay_rdata;
 
+  // The read address trails the write address from any state, so the RAM
+  // check also runs in reset
   rfl_rf_ram #(
       .Depth(DelayDepth),
       .Width(DelayWidth)
   ) u_delay_ram (
       .clk_i  (clk_i),
+      .rst_ni (1'b1),
       .we_i   (1'b1),
       .waddr_i(delay_waddr_i),
       .wdata_i(delay_wdata),

@@ -302,12 +302,18 @@ class rfl_tb_env;
 
   // Both resets are already low from the test top. No access is started
   // until the register block is out of reset.
+  //
+  // The releases are nonblocking because a random release time can fall on
+  // a rising edge of the synchronizer's clock. A blocking release there races
+  // the first stage, which may then take the new value at that edge while
+  // the assertions still sample the reset low. The nonblocking release lands
+  // after the edge, as a release that just misses it would in silicon.
   task reset_both();
     repeat (16) @(posedge apb_vif.pclk);
     #(rng.below(5000) * 1ps);
-    rst_vif.presetn = 1'b1;
+    rst_vif.presetn <= 1'b1;
     #(rng.below(20000) * 1ps);
-    rst_vif.rst_n = 1'b1;
+    rst_vif.rst_n <= 1'b1;
     repeat (ApbResetEdges + 1) @(posedge apb_vif.pclk);
     wait_chan_ready();
   endtask
