@@ -644,7 +644,9 @@ Assertion                    Module        Property
 ``a_written_once``           collect       every word written once before it is read
 ``a_no_underflow``           side_fifo     no pop before the sideband's entry is complete
 ``a_no_overflow``            side_fifo     no push into a full FIFO
-``a_no_read_during_write``   rf_ram        no read of the address written in the same tick
+``a_no_read_during_write``   rf_ram        no read of the address written in the same tick,
+                                           outside the driver's reset (always on for the
+                                           survivor delay RAM)
 ``a_output_known``           sova          no unknown LLR on a valid word
 ``a_no_zero_llr``            sova          no LLR of 0 on a valid word
 ===========================  ============  ==================================================
