@@ -679,14 +679,16 @@ the end of the sector, at 30 dB and also at 23.6 dB
 
 The detector takes the mean of the P DC-corrected samples of a word in ADC
 LSBs. A word is over the threshold when the magnitude of that mean is strictly
-above TA_THRESH. Detection runs from ACQ_TA bits after the gate rise. TA_ASSERT
-consecutive words over the threshold set ``ta``, TA_RELEASE consecutive words
-not over it clear ``ta``, and a ``ta`` that has lasted TA_MAX words is cleared
-by force while the DC estimate is reloaded from the word mean. ``ta`` is clear
-outside a fragment. When ``ta`` rises, the DC estimate and the gain are loaded
-back with the values they held before the first of the words over the
-threshold that set it, so the words of an asperity ahead of the flag do not
-move either loop.
+above TA_THRESH. Detection runs from ACQ_TA bits after the gate rise.
+TA_ASSERT consecutive words over the threshold set ``ta``, TA_RELEASE
+consecutive words not over it clear ``ta``, and a ``ta`` that has lasted
+TA_MAX words is cleared by force. If every word of that ``ta`` run was over
+the threshold, the DC estimate is reloaded from the word mean at the forced
+release. Otherwise the estimate is kept, because the mean of a data word also
+carries the data's own low-frequency content. ``ta`` is clear outside a
+fragment. When ``ta`` rises, the DC estimate and the gain are loaded back with
+the values they held before the first of the words over the threshold that set
+it, so the words of an asperity ahead of the flag do not move either loop.
 
 10.3 Detector
 -------------

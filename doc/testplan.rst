@@ -225,7 +225,7 @@ the detection rule of the datasheet from ACQ_TA bits after the rise: ``ta``
 rises after N = 4 words whose corrected mean has a magnitude above
 TA_THRESH, falls after M = 4 words not above it, and is cleared by force
 after TA_MAX words. The DC estimate is zero at the rise and takes the word
-mean at a forced release. Because a word mean close to the threshold may
+mean at a forced release that follows a run of words all above TA_THRESH. Because a word mean close to the threshold may
 fall either way, the rule is run at TA_THRESH and at 2 LSB either side. A
 word flagged in all three runs must carry ``ta`` and a word flagged in any
 run may carry it, with one word of slack at each end. A case whose
@@ -238,7 +238,8 @@ Bit signs are not checked from the asperity's first word until its tail has
 decayed below 2 LSB over 16 words, and for at least 256 words after the last
 possible ``ta`` word, because the DC loop only starts to follow the tail
 when ``ta`` falls. A DC offset released by TA_MAX leaves no tail, so only the
-possible ``ta`` words and 4 words after them are left unchecked.
+possible ``ta`` words and 4 words after them are left unchecked, starting
+from the first run of possible ``ta`` words that reaches the data field.
 
 3. Checks
 =========
@@ -438,8 +439,10 @@ rst_rise            ``rst_ni`` alone between reads, released one clock before a
 rst_rise_b,         further seeds of rst_rise
 rst_rise_c
 dc_offset           DC offset above TA_THRESH from the rise, ``ta`` in the
-                    preamble released by TA_MAX, TA event, CNT_TA of 1, no TA
-                    flag and every bit intact
+                    preamble released by TA_MAX, TA event, and every bit intact
+                    outside the words whose data may set ``ta`` itself
+dc_offset_b,        further seeds of dc_offset, dc_offset_b with a data run
+dc_offset_c         that sets ``ta`` and a forced release in the data field
 ta_sync             asperity over the sync mark, either the mark found and the
                     data intact or SYNC_TIMEOUT, then a restart read intact
 ta_sync_b           a further seed of ta_sync

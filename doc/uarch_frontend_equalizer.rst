@@ -298,9 +298,10 @@ counters. The detector counts as follows.
 
 * With ``ta`` clear, TA_ASSERT consecutive words over the threshold set ``ta``.
 * With ``ta`` set, TA_RELEASE consecutive words not over the threshold clear it.
-* With ``ta`` set for TA_MAX words, ``ta`` is cleared by force and the DC
-  accumulator is loaded with the raw mean of the last of those words (the
-  estimate it was corrected with plus S / 8P).
+* With ``ta`` set for TA_MAX words, ``ta`` is cleared by force. If every
+  word since ``ta`` rose was over the threshold, the DC accumulator is loaded
+  with the raw mean of the last of those words (the estimate it was corrected
+  with plus S / 8P). Otherwise the accumulator keeps its value.
 * The 4 words after a DC load are not counted as over the threshold, so the
   words corrected before a forced release cannot assert ``ta`` again.
 
@@ -323,6 +324,23 @@ ahead of it, and gain steps are dropped for 6 clocks after the restore, as
 after a gain load. The DC steps still in flight are dropped because ``ta``
 is set on the word in stage 3 from the clock after the restore on. A forced
 release at TA_MAX is unchanged.
+
+A forced release in the data field used to reload the estimate from the mean
+of a single data word. At TA_THRESH 8 the data itself can set ``ta``, because
+the 8-sample word means of random data at the testbench's level have a spread
+of about 4.4 ADC LSB and reach 13.75 LSB. In case dc_offset_b (14 LSB of DC)
+four words from data bit 6,660 of the read set ``ta`` and the estimate was
+restored to 13.97 LSB. TA_MAX then reloaded it from a word whose mean lay 9.62
+LSB below the offset, which gave 4.35 LSB. That error set ``ta`` again 11
+words later, and the next forced release loaded 20.40 LSB. The decisions then
+took one sign and the timing loop lost lock (72 bit errors). The reload is
+therefore made only after a run of words that were all over the threshold,
+which is how a DC offset above TA_THRESH looks. A run set by the data usually
+dips under the threshold within TA_MAX words, and the DC loops keep the
+estimate they had. The cost is an offset that appears in the data field so
+close to TA_THRESH that some of its words fall under it. Such an offset is not
+reloaded, and ``ta`` recurs on it. The figures were read from a trace of the
+accumulators in a scratch build of the testbench.
 
 Without the restore an asperity inside the preamble cost the read. In case
 ta_preamble_300 (64 bits of 60 LSB from preamble bit 160, 30 dB,

@@ -164,6 +164,7 @@ module rfl_frontend
   logic read_start;
   logic ta_release_forced;
   logic ta_restore;
+  logic dc_reload;
   logic signed [DcWidth-1:0] dc_before_ta;
   logic [GainAccWidth-1:0] gain_before_ta;
 
@@ -383,7 +384,7 @@ module rfl_frontend
       dc_pre_s3_q   <= 1'b0;
     end else begin
       ta_over_q     <= (TaLimitWidth'(diff_sum) > ta_limit) | (TaLimitWidth'(diff_sum) < -ta_limit);
-      dc_valid_s3_q <= (dc_pre_s2_q | dc_dd_s2_q) & ~read_start & ~ta_release_forced;
+      dc_valid_s3_q <= (dc_pre_s2_q | dc_dd_s2_q) & ~read_start & ~dc_reload;
       dc_pre_s3_q   <= dc_pre_s2_q;
     end
   end
@@ -406,7 +407,7 @@ module rfl_frontend
     if (!rst_ni) begin
       dc_valid_s4_q <= 1'b0;
     end else begin
-      dc_valid_s4_q <= dc_valid_s3_q & ~read_start & ~ta_release_forced;
+      dc_valid_s4_q <= dc_valid_s3_q & ~read_start & ~dc_reload;
     end
   end
 
@@ -422,7 +423,7 @@ module rfl_frontend
     end else begin
       if (read_start) begin
         dc_acc_q <= '0;
-      end else if (ta_release_forced) begin
+      end else if (dc_reload) begin
         dc_acc_q <= sat_dc(dc_reload_sum);
       end else if (ta_restore) begin
         dc_acc_q <= dc_before_ta;
@@ -430,7 +431,7 @@ module rfl_frontend
         dc_acc_q <= sat_dc(DcSumWidth'(dc_acc_q) + dc_step_q);
       end
 
-      if (read_start || ta_release_forced) begin
+      if (read_start || dc_reload) begin
         dc_hold_q <= DcHoldClocks;
       end else if (dc_hold_q != '0) begin
         dc_hold_q <= dc_hold_q - 3'd1;
@@ -523,6 +524,27 @@ module rfl_frontend
     end else if (ta_active && !side_o.ta && ta_over) begin
       dc_mark_q   <= dc_before_ta;
       gain_mark_q <= gain_before_ta;
+    end
+  end
+
+  // ===========================================================================
+  // DC reload at a forced release
+  // ===========================================================================
+
+  // The estimate is reloaded only when every word of the ta run was over the threshold. A data
+  // word's mean also carries the low-frequency content of the data, so a run that dipped under
+  // the threshold is left to the DC loops and the estimate is kept.
+  logic ta_steady_q;
+
+  assign dc_reload = ta_release_forced & ta_steady_q & ta_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ta_steady_q <= 1'b0;
+    end else if (ta_restore) begin
+      ta_steady_q <= 1'b1;
+    end else if (side_o.ta && !ta_over) begin
+      ta_steady_q <= 1'b0;
     end
   end
 
@@ -766,6 +788,7 @@ module rfl_frontend
   logic [GainAccWidth-1:0] gain_previous_q;
   logic [GainWidth-1:0] gain_init_previous_q;
   logic ta_restore_previous_q;
+  logic dc_kept_previous_q;
   logic signed [DcWidth-1:0] dc_before_ta_previous_q;
   logic [GainAccWidth-1:0] gain_before_ta_previous_q;
 
@@ -777,6 +800,7 @@ module rfl_frontend
     gain_previous_q           <= gain_acc_q;
     gain_init_previous_q      <= cfg_i.agc_gain_init;
     ta_restore_previous_q     <= ta_restore & ~read_start;
+    dc_kept_previous_q        <= ta_release_forced & ~dc_reload & ~read_start;
     dc_before_ta_previous_q   <= dc_before_ta;
     gain_before_ta_previous_q <= gain_before_ta;
   end
@@ -806,6 +830,10 @@ module rfl_frontend
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ta_restore_previous_q |-> dc_acc_q == dc_before_ta_previous_q
       && gain_acc_q == gain_before_ta_previous_q);
+
+  a_dc_kept_at_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dc_kept_previous_q |-> dc_acc_q == dc_previous_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

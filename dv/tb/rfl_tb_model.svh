@@ -692,14 +692,16 @@ class rfl_tb_model;
 
   // The detection rule is applied to the waveform's own word means, less a DC
   // estimate that is zero at the rise and reloaded from the word mean when
-  // TA_MAX forces ta off. A word is over when the magnitude of its corrected
-  // mean is above the threshold. Word means near the threshold may go either
-  // way, so the rule is run at the threshold and TaMargin either side. A word
-  // flagged in every run is sure to carry ta, a word flagged in any run may.
+  // TA_MAX forces ta off after a run of words that were all over. A word is
+  // over when the magnitude of its corrected mean is above the threshold. Word
+  // means near the threshold may go either way, so the rule is run at the
+  // threshold and TaMargin either side. A word flagged in every run is sure to
+  // carry ta, a word flagged in any run may.
   function int ta_detect(int k, real level, ref bit flags[], ref real corrected[]);
     rfl_tb_frag f;
     bit         on;
     bit         over;
+    bit         steady;
     int         run;
     int         held;
     int         count;
@@ -707,6 +709,7 @@ class rfl_tb_model;
     real        value;
     f         = sc.frags[k];
     on        = 0;
+    steady    = 0;
     run       = 0;
     held      = 0;
     count     = 0;
@@ -721,21 +724,23 @@ class rfl_tb_model;
       if (!on) begin
         run = over ? run + 1 : 0;
         if (run == TaAssertWords) begin
-          on   = 1;
-          run  = 0;
-          held = 0;
+          on     = 1;
+          steady = 1;
+          run    = 0;
+          held   = 0;
           count++;
         end
       end else begin
         held++;
-        run = over ? 0 : run + 1;
+        run    = over ? 0 : run + 1;
+        steady = steady && over;
         if (run == TaReleaseWords) begin
           on  = 0;
           run = 0;
         end else if (held == int'(sc.ta_max)) begin
-          on       = 0;
-          run      = 0;
-          estimate = sc.word_mean[w];
+          on  = 0;
+          run = 0;
+          if (steady) estimate = sc.word_mean[w];
         end
       end
       flags[w] = on;
@@ -764,6 +769,8 @@ class rfl_tb_model;
     int maybe_hi;
     int free_lo;
     int free_hi;
+    int run_lo;
+    int data_lo;
     real average;
     if (!frag_accepted.exists(k)) return;
     counts[0] = ta_detect(k, real'(sc.ta_thresh) - TaMargin, low, low_mean);
@@ -783,9 +790,13 @@ class rfl_tb_model;
     sure_hi  = -1;
     maybe_lo = -1;
     maybe_hi = -1;
+    run_lo   = -1;
+    data_lo  = -1;
     foreach (low[w]) begin
       if (low[w] || mid[w] || high[w]) begin
         if (maybe_lo < 0) maybe_lo = w;
+        if (maybe_lo == w || maybe_hi != w - 1) run_lo = w;
+        if (data_lo < 0 && word_to_bit(k, w + TaAssertWords) >= 0) data_lo = run_lo;
         maybe_hi = w;
       end
       if (low[w] && mid[w] && high[w]) begin
@@ -797,10 +808,13 @@ class rfl_tb_model;
     // Bits of an asperity pulse are unreliable from its first word until its
     // tail has decayed below an eighth of the threshold over 16 words, and
     // for at least TaRecoveryWords after the last ta word. A plain DC offset
-    // leaves nothing to follow once TA_MAX has reloaded the estimate.
+    // leaves nothing to follow once TA_MAX has reloaded the estimate, so a
+    // run whose last words end in the preamble frees no data bit and the
+    // range starts at the first run that reaches the data.
     free_lo = maybe_lo - TaAssertWords - 2;
     free_hi = maybe_hi;
     if (sc.frags[k].ta_start.size() == 0) begin
+      if (data_lo >= 0) free_lo = data_lo - TaAssertWords - 2;
       free_hi = maybe_hi + TaAssertWords;
     end else begin
       do begin
