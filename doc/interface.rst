@@ -688,6 +688,11 @@ back with the values they held before the first of the words over the
 threshold that set it, so the words of an asperity ahead of the flag do not
 move either loop.
 
+Every rise of ``ta`` is a TA event and is counted in CNT_TA. A decaying tail
+whose word means hover near TA_THRESH can clear ``ta`` and set it again, so
+one asperity can give more than one event, and its LLRs are erased only on
+the words that carry ``ta``.
+
 10.3 Detector
 -------------
 

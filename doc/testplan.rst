@@ -226,13 +226,16 @@ rises after N = 4 words whose corrected mean has a magnitude above
 TA_THRESH, falls after M = 4 words not above it, and is cleared by force
 after TA_MAX words. The DC estimate is zero at the rise and takes the word
 mean at a forced release. Because a word mean close to the threshold may
-fall either way, the rule is run at TA_THRESH and at 2 LSB either side. A
-word flagged in all three runs must carry ``ta`` and a word flagged in any
-run may carry it, with one word of slack at each end. A case whose
-asperity is flagged in none of the runs at TA_THRESH + 2 is rejected. A sector
-holding a sure ``ta`` bit must carry TA, a sector holding only possible
-``ta`` bits may carry it, and with TA_ERASE set the sure bits must be erased. CNT_TA must lie between the smallest and the
-largest count of the three runs.
+fall either way, the rule is run at every 1/16 LSB from TA_THRESH - 2 to
+TA_THRESH + 2. Three levels are not enough, because a tail that hovers near
+the threshold can clear ``ta`` and set it again at one level and not at the
+levels beside it. A word flagged in every run must carry ``ta`` and a word
+flagged in any run may carry it, with one word of slack at each end of every
+run of sure words. A case whose asperity is flagged in none of the runs at
+TA_THRESH + 2 is rejected. A sector holding a sure ``ta`` bit must carry TA,
+a sector holding only possible ``ta`` bits may carry it, and with TA_ERASE
+set the sure bits must be erased. CNT_TA and the count of TA events must lie
+between the smallest and the largest count of the runs.
 
 Bit signs are not checked from the asperity's first word until its tail has
 decayed below 2 LSB over 16 words, and for at least 256 words after the last
@@ -530,6 +533,9 @@ dibit_30db          a two-sector read at 30 dB, phase 0.41 and LMS_MU 15, every
                     training gave PDNP weights of 1.5)
 dibit_30db_b        fifo_full at 30 dB, phase 0.49 and LMS_MU 15, marked xfail
                     with one swapped pair of bits
+ta_twice            case ta on another seed, whose tail clears ``ta`` and sets it
+                    again at TA_THRESH, two TA events and CNT_TA 2 inside the
+                    range of the threshold sweep
 ==================  ==============================================================
 
 4.1 Error cases
@@ -934,6 +940,8 @@ throughput_p4        64 contiguous 32,768-bit sectors at ω = 1, LDPC always rea
                      on the 4-lane build with TA_THRESH 24 (below)
 dibit_30db_p4        eight 32,768-bit sectors at 30 dB on the 4-lane build, marked
                      xfail with one swapped pair of bits
+ta_erase_p4          case ta_erase on the 4-lane build, whose tail clears ``ta``
+                     for 17 words, LLRs erased on every sure run of ``ta`` words
 agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,       across the data field, or a 0.5 dB step at its middle: no bit
 agc_step             error, every adapted tap within 12 LSB of its value at the end

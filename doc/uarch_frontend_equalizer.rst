@@ -343,6 +343,16 @@ loop takes over, and none of the 20 reads slips (``make test-targets``). The
 estimates and gains in this paragraph were read from a trace of the
 accumulators in a scratch build of the testbench.
 
+The tail of an asperity can clear ``ta`` and set it again. In case ta_twice
+(60 LSB, 8 lanes) the corrected word means fell to between 13.0 and 15.6 LSB
+for four words, 48 words after the rise, and then stayed above 16 LSB for
+four words, so ``ta`` rose a second time. Case ta_erase_p4 (4 lanes) did the
+same about 100 words after the rise, with ``ta`` clear for 17 words. The
+restore had moved the DC estimate by at most 0.04 LSB at the first rise and
+played no part. Both runs follow the detector's rule, and the testbench
+model predicts them by running the rule at every 1/16 LSB within 2 LSB of
+TA_THRESH.
+
 1.9 Latency
 -----------
 

@@ -30,11 +30,16 @@ class rfl_tb_exp_sector;
   int          free_hi          = -1;
   int          erase_lo         = -1;
   int          erase_hi         = -1;
-  int          must_lo          = -1;
-  int          must_hi          = -1;
+  int          must_lo     [$];
+  int          must_hi     [$];
 
   function string image();
     return $sformatf("read %0d sector %0d", read_id, index);
+  endfunction
+
+  function bit must_erase(int index);
+    foreach (must_lo[r]) if (index >= must_lo[r] && index <= must_hi[r]) return 1;
+    return 0;
   endfunction
 endclass
 
@@ -694,8 +699,13 @@ class rfl_tb_model;
   // estimate that is zero at the rise and reloaded from the word mean when
   // TA_MAX forces ta off. A word is over when the magnitude of its corrected
   // mean is above the threshold. Word means near the threshold may go either
-  // way, so the rule is run at the threshold and TaMargin either side. A word
-  // flagged in every run is sure to carry ta, a word flagged in any run may.
+  // way, so the rule is run at every TaStep from TaMargin below the threshold
+  // to TaMargin above it. A word flagged in every run is sure to carry ta, a
+  // word flagged in any run may.
+  //
+  // The count of rises is not monotonic in the threshold. A tail that hovers
+  // near it can fall and rise again at one level and not at the levels on
+  // either side, so three levels do not bound the count.
   function int ta_detect(int k, real level, ref bit flags[], ref real corrected[]);
     rfl_tb_frag f;
     bit         on;
@@ -751,46 +761,68 @@ class rfl_tb_model;
   endfunction
 
   function void thermal_asperity(int k);
-    bit low[];
-    bit mid[];
-    bit high[];
-    real low_mean[];
+    bit flags[];
+    bit every[];
+    bit any[];
+    real means[];
     real mid_mean[];
-    real high_mean[];
-    int counts[3];
-    int sure_lo;
-    int sure_hi;
+    int steps;
+    int count;
+    int count_min;
+    int count_max;
+    int run_lo;
+    int sure_first[$];
+    int sure_last[$];
     int maybe_lo;
     int maybe_hi;
     int free_lo;
     int free_hi;
     real average;
     if (!frag_accepted.exists(k)) return;
-    counts[0] = ta_detect(k, real'(sc.ta_thresh) - TaMargin, low, low_mean);
-    counts[1] = ta_detect(k, real'(sc.ta_thresh), mid, mid_mean);
-    counts[2] = ta_detect(k, real'(sc.ta_thresh) + TaMargin, high, high_mean);
-    if (counts[0] == 0) return;
-    if (counts[2] == 0)
-      $fatal(1, "model: asperity near TA_THRESH, its detection cannot be predicted");
-    ta_count_min += counts.min() [0];
-    ta_count_max += counts.max() [0];
-    cnt_ta += counts.max() [0];
+
+    // Threshold sweep
+    steps = int'(2.0 * TaMargin / TaStep);
+    for (int i = 0; i <= steps; i++) begin
+      count = ta_detect(k, real'(sc.ta_thresh) - TaMargin + real'(i) * TaStep, flags, means);
+      if (i == 0) begin
+        if (count == 0) return;
+        every     = flags;
+        any       = flags;
+        count_min = count;
+        count_max = count;
+      end else begin
+        foreach (flags[w]) begin
+          every[w] &= flags[w];
+          any[w] |= flags[w];
+        end
+        if (count < count_min) count_min = count;
+        if (count > count_max) count_max = count;
+      end
+      if (i == steps / 2) mid_mean = means;
+      if (i == steps && count == 0)
+        $fatal(1, "model: asperity near TA_THRESH, its detection cannot be predicted");
+    end
+    ta_count_min += count_min;
+    ta_count_max += count_max;
+    cnt_ta += count_max;
     events[EvTa] = 1;
-    ev_count[EvTa] += counts.max() [0];
+    ev_count[EvTa] += count_max;
     if (!frag_read.exists(k)) return;
 
-    sure_lo  = -1;
-    sure_hi  = -1;
+    // A level at which ta falls and rises again leaves a gap between sure runs
     maybe_lo = -1;
     maybe_hi = -1;
-    foreach (low[w]) begin
-      if (low[w] || mid[w] || high[w]) begin
+    run_lo   = -1;
+    foreach (any[w]) begin
+      if (any[w]) begin
         if (maybe_lo < 0) maybe_lo = w;
         maybe_hi = w;
       end
-      if (low[w] && mid[w] && high[w]) begin
-        if (sure_lo < 0) sure_lo = w;
-        sure_hi = w;
+      if (every[w] && run_lo < 0) run_lo = w;
+      if (run_lo >= 0 && (!every[w] || w + 1 == every.size())) begin
+        sure_first.push_back(word_to_bit(k, run_lo + 2));
+        sure_last.push_back(word_to_bit(k, every[w] ? w - 1 : w - 2) - 1);
+        run_lo = -1;
       end
     end
 
@@ -814,22 +846,26 @@ class rfl_tb_model;
     end
 
     mark_ta(k, word_to_bit(k, free_lo), word_to_bit(k, free_hi), word_to_bit(k, maybe_lo - 1),
-            word_to_bit(k, maybe_hi + 3) - 1, sure_lo < 0 ? 1 : word_to_bit(k, sure_lo + 2),
-            sure_lo < 0 ? 0 : word_to_bit(k, sure_hi - 1) - 1);
+            word_to_bit(k, maybe_hi + 3) - 1, sure_first, sure_last);
   endfunction
 
   // Ranges are read bit indices, clipped to every sector they touch
   function void mark_ta(int k, int free_first, int free_last, int maybe_first, int maybe_last,
-                        int sure_first, int sure_last);
+                        int sure_first[$], int sure_last[$]);
     foreach (frag_read[k].sectors[s]) begin
       rfl_tb_exp_sector e;
       int               base;
       int               top;
+      bit               sure;
       e    = frag_read[k].sectors[s];
       base = e.read_offset;
       top  = base + e.len_bits - 1;
+      sure = 0;
+      foreach (sure_first[r]) begin
+        if (sure_first[r] <= sure_last[r] && sure_first[r] <= top && sure_last[r] >= base) sure = 1;
+      end
       if (maybe_first <= top && maybe_last >= base) begin
-        if (sure_first <= sure_last && sure_first <= top && sure_last >= base) e.ta = 1;
+        if (sure) e.ta = 1;
         else e.ta_may = 1;
       end
       if (free_first <= top && free_last >= base) begin
@@ -839,9 +875,11 @@ class rfl_tb_model;
       if (sc.ta_erase && maybe_first <= top && maybe_last >= base) begin
         e.erase_lo = (maybe_first > base ? maybe_first : base) - base;
         e.erase_hi = (maybe_last < top ? maybe_last : top) - base;
-        if (sure_first <= sure_last && sure_first <= top && sure_last >= base) begin
-          e.must_lo = (sure_first > base ? sure_first : base) - base;
-          e.must_hi = (sure_last < top ? sure_last : top) - base;
+        foreach (sure_first[r]) begin
+          if (sure_first[r] <= sure_last[r] && sure_first[r] <= top && sure_last[r] >= base) begin
+            e.must_lo.push_back((sure_first[r] > base ? sure_first[r] : base) - base);
+            e.must_hi.push_back((sure_last[r] < top ? sure_last[r] : top) - base);
+          end
         end
       end
     end

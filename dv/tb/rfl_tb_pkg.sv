@@ -114,6 +114,8 @@ package rfl_tb_pkg;
   localparam int TaPreambleBits = 64;
   // Margin in ADC LSB around the threshold where a word mean is ambiguous
   localparam real TaMargin = 2.0;
+  // Threshold step across the margin, half the finest word mean step of 1/8 LSB
+  localparam real TaStep = 0.0625;
   // Words after the asperity in which bit signs are not checked, because the
   // DC loop only starts to follow the decaying tail when ta falls
   localparam int TaRecoveryWords = 256;

@@ -295,7 +295,7 @@ class rfl_tb_scoreboard;
     missed      = 0;
     first_error = -1;
     for (int i = 0; i < count && i < obs.llr.size(); i++) begin
-      if (i >= exp.must_lo && i <= exp.must_hi) begin
+      if (exp.must_erase(i)) begin
         if (obs.llr[i] != 0) begin
           missed++;
           if (first_error < 0) first_error = i;
