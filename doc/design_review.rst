@@ -232,16 +232,16 @@ CR-26  36 reads of 40,960-bit sectors at 22.5 to     missed       None yet. The 
        the same waveforms (90 % interval 0.301 to                 where the free taps walk with the data-mode
        0.363 dB), against 0.25 dB                                 gain. LMS_MU from 10 to 15 and a slower
                                                                   data-mode gain do not close it. Open
-CR-27  Maximum-run data (alternating 16-bit runs)    data         SNR and pattern normalization of the loop     not met: make test-maxrun (5 of 400 reads
-       at 23.6 dB and ±1,000 ppm: 20 of 400 RTL      corruption   (DR-19 to DR-21) at the reset TIM_NORM        slip, all at -1,000 ppm, xfail), make
-       reads slipped, after bits 1,108 to 4,043 and               0x06005803                                    test-maxrun-300 (no slip in 400),
-       preset errors of -728 to +508 ppm (the float                                                             acquisition.py --data maxrun --latency 17
-       model 14)                                                                                                (5 of 400)
+CR-27  Maximum-run data (alternating 16-bit runs)    data         SNR and pattern normalization of the loop     make test-maxrun (0 of 400), make
+       at 23.6 dB and ±1,000 ppm: 20 of 400 RTL      corruption   (DR-19 to DR-21), then the detector lane      test-maxrun-300 (0 of 400)
+       reads slipped, after bits 1,108 to 4,043 and               mask (CR-44)
+       preset errors of -728 to +508 ppm (the float
+       model 14)
 CR-28  A 64-bit asperity at preamble bit 160,        data         The zero-phase start fits its line over the   make unit-timing (ta in the window at P 8
-       inside the DFT span: no jump and no preset,   corruption   longest run of at least 6 sub-windows that    and 4, fails on the former RTL); not met:
-       and the loop does not acquire on the 2T                    ta did not touch. The reads still slip, for   make test-targets (ta_preamble_236,
-       preamble (30 dB: 9 of 20 reads slip, every                 a cause outside the zero-phase start that     ta_preamble_300, xfail)
-       mark lost; 23.6 dB: 16 of 18 slip)                         was not found
+       inside the DFT span: no jump and no preset,   corruption   clean sub-windows. The slips that remained    and 4); make test-targets
+       and the loop does not acquire on the 2T                    came from the frontend's DC loop (CR-42) and  (ta_preamble_236, ta_preamble_300)
+       preamble (30 dB: 9 of 20 reads slip, every                 from the preset error of the run ahead of
+       mark lost; 23.6 dB: 16 of 18 slip)                         the asperity (CR-43)
 CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model piece starts with the block ahead  make ber-loss (0 of 18,022,400 differ),
        87 (in a rerun 102) of 18,022,400 bits                     of it, the block phase comes from the         make unit-sova-ref (model run in pieces,
        apart: the model ran in pieces that                        record, and any difference or missing model   fails with the former script)
@@ -273,11 +273,12 @@ CR-35  Unit layouts took their port delays from the  lesser       A virtual port
        clock at the port, so hold repair added                    unit's tree latency as source latency, from   the other units have no table entry yet
        2,136 buffers at the output buffer's inputs                a table in the constraints
        and 135 at the framer's
-CR-36  The mantissa of the normalization does not    missed       None yet. The stage is bypassed with both     make unit-timing (latency 16 and 17); not
-       fit the detector or loop-filter stages, and   target       factors off, which gives the former loop bit  met: make test-targets (jitter_zero,
-       its stage adds a loop clock (17 with a                     for bit                                       xfail)
-       factor on). jitter_zero rises from 0.0291 to
-       0.0303 T with the SNR factor alone
+CR-36  The mantissa of the normalization had a       missed       The phase detector's last stage forms (4 +    make unit-timing (16 clocks at codes 0 and
+       stage of its own, which added a loop clock    target       frac) times the word sum with two more LSBs,  3, P 8 and 4, bit-exact); make
+       (17 with a factor on). jitter_zero rose from               the code is registered ahead of it and the    test-targets (jitter_zero)
+       0.0291 to 0.0311 T                                         loop filter's shifts drop the two bits, so
+                                                                  the loop keeps 16 clocks. A new pattern code
+                                                                  reaches the loop two words into its block
 CR-37  A fragment's SNR code was written while the   data         Two code slots chosen by fragment parity      make unit-timing (two-fragment runs)
        previous fragment's words were still in the   corruption
        loop
@@ -285,8 +286,8 @@ CR-38  The coherent SNR measure loses tone power to  lesser       None yet. A su
        the frequency offset, so at +1,000 ppm and                 72 to 87 at 30 dB at every offset in the
        30 dB it reads 48 to 57 and the factor is                  model
        only 0 or -1
-CR-39  With the PDNP metric fixed at 20 units per    lesser       The training caps the weight at 1.5, and the  make test-py (PDNP weights)
-       nat, classes with a variance below 6.7 LSB²                self-check expects the cap
+CR-39  With the PDNP metric fixed at 20 units per    lesser       The training caps the weight, now at 1.0      make test-py (PDNP weights)
+       nat, classes with a variance below 6.7 LSB²                (CR-46), and the self-check expects the cap
        need a weight above the format's 1.5
 CR-40  The RTL's LLRs at 23.6 dB overstate their     missed       None yet                                      not met: make test-targets (llr, xfail)
        confidence: magnitudes 3 and 4 carry 2.5 and  target
@@ -294,6 +295,72 @@ CR-40  The RTL's LLRs at 23.6 dB overstate their     missed       None yet      
        implies, because the PDNP tables are trained
        on a record with less noise than the RTL's
        equalizer output
+CR-42  ta_preamble_300: 20 of 20 reads slipped at    data         When ta rises, the DC estimate and the gain   make test-targets (ta_preamble_300,
+       30 dB (127 slips). Over the TA_ASSERT words   corruption   are loaded back with their values from        ta_preamble_236); assertion a_ta_restores
+       before ta rose, the preamble DC loop                       before the first word over the threshold
+       followed the asperity by 5.35 LSB, and the
+       data DC loop, driven by the decisions, then
+       held the error beyond the decision margin
+CR-43  ta_preamble_236: 4 of 20 reads slipped at     data         The zero-phase start fits one line through    make unit-timing (clean-set slope against
+       23.6 dB after presets 577 ppm RMS off,        corruption   every clean sub-window, with the reciprocal   a floating-point fit); make test-targets
+       fitted over the 9 clean sub-windows ahead of               of its denominator from a 512-entry table     (ta_preamble_236)
+       the asperity                                               and one product; the jump keeps its clock
+CR-44  Maximum-run reads at 23.6 dB slipped 4 of     data         TIM_NORM.PD_MASK, set at reset: a lane whose  make test-maxrun and make test-maxrun-300
+       400, and soak seeds slipped random-data       corruption   level pair has TIM_SLOPE weight 0 adds        (0 of 400 each); make test-targets
+       reads at ±1,000 ppm. The integrator kept 215               nothing to the word sum                       (slip_minus_236_rand, slip_plus_236_rand);
+       to 520 ppm past bit 1,024, and the lanes of                                                              make unit-timing (mask on and off)
+       a level pair of weight 0 add noise and no
+       slope, so the maximum-run S-curve fell to
+       zero at 0.4 T
+CR-45  An asperity before preamble bit 128, the      data         Reset ACQ_TA of 16 bits                       acquisition.py --ta-preamble B,64,60 at
+       former reset ACQ_TA, was never flagged, so    corruption                                                 bits 16 to 200 (0 of 400 at each); no
+       its phases entered the fit: at bit 16, 148                                                               top-level case, the testbench's model
+       and 145 of 200 model reads slipped at 23.6                                                               refuses such an asperity
+       dB
+CR-46  dibit_30db: above about 25.5 dB the training  data         The training caps the weight at 1.0           make test-top (dibit_30db); make test-py
+       gave PDNP weights of 1.5, so the branch       corruption                                                 (PDNP weights)
+       metric reached its limit of 255 from a 13
+       LSB error, inside the 16 LSB of a swapped
+       pair, and bits 189 and 190 swapped
+CR-47  dibit_30db_b: the taps are trained at the     data         None yet (train the taps on interpolated      not met: make test-top (dibit_30db_b,
+       bit instants, and near half a sample y is up  corruption   samples)                                      xfail)
+       to 1.3 dB noisier than with least-squares
+       taps while LMS_MU 15 converges, so bits 1510
+       and 1511 of sector 3 swap, as in the
+       floating-point detector on the same y
+CR-48  dibit_30db_p4: at P = 4 and 30 dB the         data         None yet (fraction bits in the prediction     not met: make test-targets (dibit_30db_p4,
+       integer prediction and the 8-bit BRANCH_M     corruption   and in BRANCH_M)                              xfail)
+       turn a pair that the floating-point detector
+       keeps by 10 LSB² into a swap by 27 LSB²
+CR-49  dc_offset_b: random data set ta at TA_THRESH  data         The reload is made only after a run of words  make test-top (dc_offset, dc_offset_b,
+       8, and the TA_MAX release reloaded the DC     corruption   all over the threshold, otherwise the         dc_offset_c); assertion
+       estimate from one data word's mean, 9.62 LSB               estimate is kept; the testbench model         a_dc_kept_at_release
+       off, so ta cascaded and the loop lost lock                 follows the same rule
+       (87 bit errors)
+CR-50  dc_offset_c checked no data bit, and          test defect  The model frees bits only from the first run  make test-top (dc_offset, dc_offset_c)
+       dc_offset only 1,139 of 8,192, because the                 of possible ta words that reaches the data
+       model freed every bit from the preamble to                 field (8,087 bits checked)
+       the last possible ta word
+CR-51  ta_twice and ta_erase_p4: an asperity's tail  test defect  The model runs the rule at every 1/16 LSB     make test-top (ta_twice), make
+       cleared ta and set it again, as the                        within 2 LSB of TA_THRESH and keeps each run  test-targets (ta_erase_p4)
+       datasheet's rule requires, and the model,                  of sure words apart; the datasheet says
+       run at three thresholds and with one sure                  every rise is a TA event
+       span, expected one event and erased words in
+       the gap
+CR-52  ram_init: the RAM read-during-write           lesser       The RAM wrapper takes its driver's reset for  make test-top (ram_init), make unit-sova,
+       assertion fired at the first clock in reset,               the assertion only; the survivor delay RAM    make unit-sova-ref
+       because the channel reset synchronizer can                 keeps the check on in reset
+       power up low and the SOVA flops behind it
+       saw no reset edge before that clock
+CR-53  reset_sync_early: the testbench released      test defect  The start-up releases are nonblocking and     make test-top (reset_sync_early, regs,
+       rst_ni exactly at a clock edge, which raced                land after the edge; the assertion still      rst_chan)
+       the first synchronizer stage                               catches a one-stage synchronizer
+CR-54  The sequencer's layout had 2,802 port pins,   lesser       The sequencer is laid out at 20 %             make pnr UNIT=rfl_sequencer
+       more than its die edge held at 25 %                        utilization
+       utilization, after the configuration grew
+CR-55  With PD_MASK set and both normalization       missed       None yet                                      not met: make unit-timing (P = 4, XFAIL)
+       factors off, the P = 4 pull-in of a forced    target
+       750 ppm preset error holds 0.071 and 0.067 T
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
@@ -316,15 +383,17 @@ DR-19  A normalization that reads 1.5 times high at  missed       The SNR factor
        the operating point adds about 0.0017 T of    target       data at every offset (thresholds from 56,     0.0311 T, jitter_minus 0.0317 T, both
        jitter, past 0.03 T at 0 and -1,000 ppm                    highest measure 51) and only lowers the gain  xfail; the added loop clock costs 0.0012 T
                                                                   above it                                      at 0 ppm), CR-36
-DR-20  Transition density taken as the slope: a      data         The slope that the decided levels predict,    not met: make test-maxrun (5 of 400 reads
-       transition between long runs gives about 3.4  corruption   from a 64-entry table per lane, summed over   slip, 20 before, maxrun_minus_236_1, _2
-       times the detector sum of a random-data                    blocks of 32 words outside the recursion,     and _4 xfail), make test-maxrun-300 (no
-       transition, so a density gain over-drives                  within PAT_MIN 0 and PAT_MAX 6. Maximum runs  slip in 400), make unit-timing (codes
-       maximum-run data                                           keep 0.49 of random data's slope at 23.6 dB   bit-exact)
+DR-20  Transition density taken as the slope: a      data         The slope that the decided levels predict,    make test-maxrun and make test-maxrun-300
+       transition between long runs gives about 3.4  corruption   from a 64-entry table per lane, summed over   (0 of 400 each), make unit-timing (codes
+       times the detector sum of a random-data                    blocks of 32 words outside the recursion,     bit-exact)
+       transition, so a density gain over-drives                  within PAT_MIN 0 and PAT_MAX 6. Maximum runs
+       maximum-run data                                           keep 0.49 of random data's slope at 23.6 dB.
+                                                                  The slips that remained went with the lane
+                                                                  mask (CR-44)
 DR-21  Slicer error power as the SNR proxy: at 30    data         SNR measured on the preamble before the jump  make unit-timing (SNR code per fragment
        dB a phase swing after the jump reads as a    corruption   from the DFT tone and the power over the      bit-exact, ta in the window), make
-       low SNR, and before the jump the power means               same samples, held for the fragment, 0 when   test-maxrun-300. ta_preamble_236 and
-       nothing                                                    ta was seen in the window                     ta_preamble_300 still fail (xfail, CR-28)
+       low SNR, and before the jump the power means               same samples, held for the fragment, 0 when   test-maxrun-300, make test-targets
+       nothing                                                    ta was seen in the window                     (ta_preamble_236, ta_preamble_300)
 DR-22  LLR calibration had no unit, a 1e6-bit run    lesser       20 metric units per nat in the PDNP format,   make unit-sova-llr (model, 11.0 % at 31,
        could check only the lowest bins, and a fine               1.28 nats per LSB at the reset REL_SHIFT 5    within 1.55), not met: make test-targets
        scale after the 5-bit saturation caps the                  and LLR_SCALE 1.25, a 7-bit reliability, and  (llr: 12.9 % at 31, magnitudes 3 and 4 at
