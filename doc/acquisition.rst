@@ -1078,8 +1078,9 @@ PAT_REF 0x3E.
 
 The model adds an asperity to the readback (``--ta BIT,LENGTH,LSB``, from
 the start of the preamble) and sets ``ta`` on the words after four words
-whose mean exceeds 16 ADC LSB from bit 128 on, as the frontend does with
-its reset values. The asperity of 48 LSB at bit 130, 96 bits long, sets
+whose mean exceeds 16 ADC LSB from bit 16 on, as the frontend does with
+its reset values (from bit 128 before ACQ_TA's reset was lowered, when the
+figures of this section were taken). The asperity of 48 LSB at bit 130, 96 bits long, sets
 ``ta`` in the DFT window. The SNR code then falls back to 0 at 30 dB (10
 reads per offset, ``acquisition.py --codes --ta 130,96,48 --trials 10
 --ppm 1000,-1000 --snr 30``), and the measure itself is 0 because the

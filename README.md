@@ -10,9 +10,11 @@ sideband. Firmware configures it over APB4 and pushes one descriptor per
 fragment.
 
 The block is not yet released as 1.0, and its ID register reads version 01.
-A release needs no known data corruption, and the RTL still slips 5 of 400
-maximum-run reads at the BER operating point and loses reads with an
-asperity in the preamble (see the known issues).
+A release needs no known data corruption. No read slips in the maximum-run,
+random-data and preamble-asperity cases at the BER operating point any more,
+but at 30 dB a read can still swap two adjacent bits with LLRs of ±1, and a
+random soak on the other parameter builds found further bit errors (see the
+known issues).
 
 ```
               clk domain                                                        
@@ -32,19 +34,21 @@ asperity in the preamble (see the known issues).
 
 - Baseline-wander and DC correction, digital AGC with a phase-independent
   preamble power estimate that leaves out the residual DC, a zero-forcing
-  gain loop on the decisions through the data field, a fast DC trim of the equalizer output
-  beside the data DC loop, and thermal-asperity detection that freezes the
-  loops.
+  gain loop on the decisions through the data field, a fast DC trim of the
+  equalizer output beside the data DC loop, and thermal-asperity detection
+  from 16 bits after the gate rise that freezes the loops and takes back
+  what they learned from the asperity before it was flagged.
 - Interpolated timing recovery: NCO over P + 1 candidate positions, cubic
   Lagrange Farrow interpolator, Mueller-Muller phase detector that takes the
   midpoint at a slicer tie, second-order loop whose gains step down every
   256 bits counted at the phase detector, and a zero-phase start that fits a
-  least-squares line to the preamble phase, over the sub-windows that an
+  least-squares line to the preamble phase through every sub-window that an
   asperity left clean, and applies phase and frequency in one clock.
 - Loop normalization: an SNR code measured on each fragment's preamble
   lowers the loop gain above the operating point, and a pattern code from
   the slope that the decided levels predict raises it on low-density data,
-  both in quarter octaves through small register tables.
+  both in quarter octaves through small register tables. Lanes whose level
+  pair carries no slope are left out of the detector's word sum.
 - Adaptive FIR of 8 to 16 taps (12 by default), P-parallel, LMS toward a
   programmable three-tap target with the cursor and its two neighbours held
   and the other taps leaking slowly toward their loaded values.
