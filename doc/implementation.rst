@@ -88,7 +88,9 @@ macros, which are listed on their own. ``make synth`` writes the cells of
 each unit against its area budget to ``cells.txt`` and the timing to
 ``sta.log``, both in its build folder. It fails when a unit is missing from
 the netlist, when a setup slack at the slow corner, a clock-gate check or a
-crossing bound is negative, or when a section of the report is missing.
+crossing bound is negative, or when a section of the report is missing. The
+run of the present RTL took 37 minutes on three threads while layouts and
+simulations shared the machine.
 
 The figures are listed in the following table. Slacks are at the slow corner
 unless the row names the fast one.
@@ -96,19 +98,19 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          541,798
+cells, whole block                          610,022
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +845.7 ps, SOVA branch metrics (``u_bm``)
-worst setup slack, fast corner              +1,377.3 ps, sequencer ``reads_finished_o``
-recursions: NCO, loop filter, ACS, LMS,     +1,394.4, +1,264.0, +1,293.7, +1,096.7 and
-output buffer pointers                      +1,851.7 ps
+worst setup slack                           +812.7 ps, equalizer FIR lane product register
+worst setup slack, fast corner              +1,388.1 ps, output buffer ``sent_seq_q``
+recursions: NCO, loop filter, ACS, LMS,     +1,486.5, +1,302.8, +1,347.6, +1,447.4 and
+output buffer pointers                      +1,776.8 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
-clock gate enable, setup                    +1,660.1 ps, +2,179.3 ps at the fast corner
+clock gate enable, setup                    +1,555.9 ps, +2,142.2 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
 worst crossing, ``clk`` to ``pclk``         +2,333.0 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,626.2 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,648.9 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 ==========================================  ==================================================
 
@@ -120,25 +122,28 @@ both corners are given below, with the worst endpoint at the slow corner.
 ===============  ========  ========  =======  ========  ========  ==================================
 Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
 ===============  ========  ========  =======  ========  ========  ==================================
-frontend         16,184    17,361    +7.3 %   +1,265.7  +1,743.7  ``agc_error_q``
-timing           64,406    75,887    +17.8 %  +966.8    +1,764.6  phase detector ``prod_a_q``
-equalizer        75,287    77,209    +2.6 %   +905.3    +1,730.7  product pad register
-SOVA             343,925   340,689   -0.9 %   +845.7    +1,742.5  branch metric ``error_q`` of an
+frontend         16,184    17,589    +8.7 %   +1,266.3  +1,743.7  ``agc_level_square_q``
+timing           64,406    104,799   +62.7 %  +916.2    +1,743.3  least-squares solve
+                                                                  ``moment_lo_q``
+equalizer        75,287    81,966    +8.9 %   +812.7    +1,699.6  FIR lane product register
+SOVA             343,925   371,301   +8.0 %   +875.8    +1,753.9  branch metric ``error_q`` of an
                                                                   engine
-framer           4,300     4,248     -1.2 %   +1,083.2  +1,820.0  ``sector_left_q``
-output buffer    8,000     7,917     -1.0 %   +1,149.5  +1,464.6  prefetch data
-registers        11,500    11,522    +0.2 %   +1,188.6  +1,478.2  descriptor FIFO read pointer
-sequencer        5,700     5,624     -1.3 %   +966.1    +1,377.3  ``reads_finished_o``
-top level                  1,341
-ports                                         +1,598.4  +1,679.9  ``axis_req_o``
-total            530,646   541,798   +2.1 %
+framer           4,300     4,259     -1.0 %   +1,210.5  +1,876.1  ``beats_left_q``
+output buffer    8,000     8,016     +0.2 %   +991.5    +1,388.1  ``sent_seq_q``
+registers        11,500    13,265    +15.3 %  +1,960.1  +2,238.1  descriptor FIFO read pointer
+sequencer        5,700     7,111     +24.8 %  +1,147.9  +1,462.2  ``side_o``
+top level                  1,716
+ports                                         +1,608.9  +1,685.2  ``axis_req_o``
+total            530,646   610,022   +15.0 %
 ===============  ========  ========  =======  ========  ========  ==================================
 
-The timing unit is the only unit past its budget by more than 10 %, with the
-reason in section 7 of the Riffle-RDC Timing Recovery Unit note. The budgets of
-the four smaller units are the rounded figures of the datasheet. The counts
-leave out the 50 macros (41 in the SOVA, 9 in the output buffer), which the
-earlier counts of ``make synth`` included as cells.
+Three units are more than 10 % over their budgets, and the block 15.0 %
+over its own. The reasons are in section 7 of the Riffle-RDC Timing
+Recovery Unit note, section 9 of the Riffle-RDC Register Block and Clock
+Crossings note and section 4 of the Riffle-RDC Framer and Sequencer
+Datasheet. The budgets of the four smaller units are the rounded figures of
+the datasheet. The counts leave out the 50 macros (41 in the SOVA, 9 in the
+output buffer).
 
 4. Layout
 =========

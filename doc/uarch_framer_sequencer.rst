@@ -335,18 +335,19 @@ The design relies on the following, which register checks do not enforce.
 Neither unit holds a macro. The cell counts of the following table come
 from ``make synth``, which synthesizes the whole block at the default build,
 and from ``make pnr``, which lays each unit out on its own (Riffle-RDC
-Synthesis and Layout, sections 3 and 4.3). The sequencer's counts are those
-of the RTL before its descriptor pop was registered. The captured
-configuration is about 1,000 flops with load enables, which cost a
-multiplexer each on ASAP7.
+Synthesis and Layout, sections 3 and 4.3). The sequencer is 24.8 % over its
+budget because its captured configuration grew with the registers added
+after the budget was set (the loop normalization, LLR_SCALE and ACQ_GEAR).
+The captured configuration is now 1,353 flops with load enables, which
+cost a multiplexer each on ASAP7.
 
 ===============  ========  ===============  ==============  ============
 Unit             Budget    ``make synth``   ``make pnr``    Utilization
                                                             after layout
 ===============  ========  ===============  ==============  ============
-rfl_sequencer    5,700     5,624            5,616           34 %
-rfl_framer       4,300     4,248            4,390           43 %
+rfl_sequencer    5,700     7,111            {SEQ_CELLS}           {SEQ_UTIL}
+rfl_framer       4,300     4,259            4,390           43 %
 ===============  ========  ===============  ==============  ============
 
-The sequencer has 2,100 port bits, more than the die edge holds at 40 %
-core utilization, so it is laid out at 25 %.
+The sequencer has 2,802 port bits, more than the die edge holds at 40 % or
+25 % core utilization, so it is laid out at 20 %.

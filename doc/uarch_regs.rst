@@ -187,3 +187,26 @@ constants of the register package, and they equal the values of the
 interface datasheet, section 6.2. The regs case of ``make test-top`` reads
 every mapped register after reset and compares it with these values, apart
 from STATUS and BRANCH_M, whose fields it checks on their own.
+
+9. Area
+=======
+
+The register block synthesizes to 13,265 cells (``make synth``), 15.3 %
+over its budget of 11,500 cells. The growth is the configuration registers
+added after that budget was set: the loop normalization (TIM_NORM,
+TIM_SNR_THRESH, TIM_SNR_GAIN and the eight TIM_SLOPE words), LLR_SCALE and
+ACQ_GEAR, each held in flops with load enables, which cost a multiplexer per
+bit on ASAP7, and the wider read multiplexer. The cells of its modules are
+given in the following table.
+
+=======================  ========
+Module                   Cells
+=======================  ========
+``rfl_regs_cfg``         8,123
+``rfl_regs_snapshot``    2,931
+``rfl_regs_file``        1,116
+``rfl_regs_counters``    1,095
+=======================  ========
+
+The descriptor FIFO, its synchronizers and the command toggles make up the
+rest.

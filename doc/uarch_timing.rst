@@ -755,49 +755,47 @@ slipped at P = 4 (cases lock_plus_p4 and lock_minus_p4 of
 7. Area
 =======
 
-The timing unit synthesizes to 75,887 cells (``make synth``), 17.8 % over its
-budget of 64,406 cells, the count of the first complete synthesis. The
-growth comes from three parts, each needed to remove a failure seen in
+The timing unit synthesizes to 104,799 cells (``make synth``), 62.7 % over
+its budget of 64,406 cells, the count of the first complete synthesis. The
+growth comes from parts that were each added to remove a failure seen in
 simulation:
 
-* the zero-phase start's least-squares solve (its constant tables, chunk
-  products and 32-bit sums), which removed the preset error that slipped
-  reads at 30 dB,
-* the delay line into the interpolator, which grew from 11 to 16 words to
-  cover the longer solve,
+* the zero-phase start's least-squares solve (``rfl_tim_lsq``, 21,964
+  cells), with its constant tables, chunk products, 32-bit sums and the
+  fit through every clean sub-window after an asperity, whose reciprocal
+  table and clean-set products take most of the cells added last. The solve
+  removed the preset error that slipped reads at 30 dB, and the clean-set
+  fit the slips after an asperity in the preamble,
+* the loop normalization, that is the SNR code (``rfl_tim_snr``, 7,041
+  cells, mostly the squares and chunk products of its measure), the pattern
+  code (``rfl_tim_pattern``, 5,570 cells, the eight 64-entry table reads)
+  and the scaled word sum and lane mask of the phase detector, which
+  removed the maximum-run slips,
 * the phase detector's tie rule (four level magnitudes, and in each lane two
   absolute values, a difference, five compares and a decision multiplexer),
-  which removed the slips of long reads at a frequency offset. It added
-  3,526 cells, the difference between the runs before and after it.
+  which removed the slips of long reads at a frequency offset,
+* the delay line into the interpolator, which grew from 11 to 16 words to
+  cover the longer solve.
 
-The loop normalization is not yet in these figures. A Yosys map of its
-three modules alone onto the ASAP7 cells at P = 8, outside ``make synth``,
-gave 5,704 cells for ``rfl_tim_snr``, 4,509 for ``rfl_tim_pattern`` and 479
-for ``rfl_tim_norm`` with its former stage. Most of them are the squares
-and chunk products of the SNR measure and the eight 64-entry table reads of
-the pattern factor. With the mantissa in the phase detector, the flow's
-synthesis step maps ``rfl_tim_pd`` alone to 13,355 cells against 12,141
-before, and ``rfl_tim_norm`` to 200. The fit through every clean
-sub-window is not in these figures either. A Yosys map of ``rfl_tim_zps``
-alone at P = 8 onto the ASAP7 RVT cells of the slow corner, outside ``make
-synth``, gave 22,175 cells against 15,095 with the fit over the longest run.
-The reciprocal table accounts for about 800 of them, and most of the rest
-are the chunk products of the moment and the products of the clean-set
-scales.
-
-The cells of each submodule are given in the following table.
+The cells of each submodule are given in the following table, from the
+hierarchy report of ``make synth``.
 
 =========================  ========
 Submodule                  Cells
 =========================  ========
 Farrow (``u_horner``)      23,300
-zero-phase start           19,346
-of which CORDIC            5,774
-phase detector             11,652
-sub-filters                9,011
-NCO                        5,418
-repacker                   2,522
-loop filter                2,164
-unit top level             2,474
-total                      75,887
+least-squares solve        21,964
+phase detector             14,742
+sub-filters                8,911
+SNR code                   7,041
+NCO                        5,612
+pattern code               5,570
+CORDIC                     5,409
+zero-phase start           4,896
+repacker                   2,646
+unit top level             2,627
+loop filter                2,081
+total                      104,799
 =========================  ========
+
+The normalization's code register and gain fold sit in the unit top level.
