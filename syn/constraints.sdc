@@ -24,8 +24,8 @@ if {[llength [get_ports -quiet pclk_i]] > 0} {
 # the unit's own routed tree. A unit missing here, and the whole block, keep
 # their port delays on the clock edge at the port.
 set tree_latency {
-  rfl_framer  {clk {65 160}}
-  rfl_outbuf  {clk {154 382}}
+  rfl_framer    {clk {65 160}}
+  rfl_sequencer {clk {83 202}}
 }
 
 set design [current_design]
