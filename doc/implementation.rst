@@ -151,7 +151,7 @@ output buffer).
 4.1 Unit runs
 -------------
 
-The whole block, about 541,700 cells after synthesis, is beyond the build
+The whole block, about 610,000 cells after synthesis, is beyond the build
 machine's memory for layout, so it is laid out unit by unit. ``make pnr
 UNIT=<unit>`` runs the stock flow from synthesis to the final report on one
 module, with ``DESIGN_NAME`` set to that module and the same
@@ -166,8 +166,8 @@ A unit too large for the machine is laid out by its submodules. The
 equalizer is taken as its window, one FIR lane, slicer, LMS and DC trim
 (``rfl_eq_*``), and the timing unit as its zero-phase start and
 least-squares solve, sub-filters, Horner stages, NCO, repacker, phase
-detector, normalization (SNR, pattern and scaling) and loop filter
-(``rfl_tim_*``). ``make pnr`` also accepts the shell
+detector, normalization (SNR, pattern and code), loop filter and lock
+detector (``rfl_tim_*``). ``make pnr`` also accepts the shell
 ``rfl_equalizer_4lanes``, which sets the configuration to the four-lane
 parameter build, and a shell under ``syn/`` named after the unit is added to
 the file list of that run only. The SOVA is taken as one engine and its
@@ -429,20 +429,21 @@ the following table.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             541,798 standard cells and 50 macros, whole block
+cells simulated                             610,022 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             49 s, 5.9 GB
-run                                         78 s, 2.1 GB
+compile, Icarus                             66 s, 6.6 GB
+run                                         110 s, 2.4 GB
 result                                      passes
 ==========================================  ==================================================
 
-With ``rst_ni`` held unknown instead of asserted, the same bench reports
-``tvalid``, ``tlast`` and ``tuser`` unknown on every sampled cycle and fails.
+With ``rst_ni`` held unknown instead of asserted, the same bench reported
+``tvalid``, ``tlast`` and ``tuser`` unknown on every sampled cycle and
+failed, on the netlist of an earlier synthesis.
 
 5.2 One top-level case on unit netlists
 ---------------------------------------
