@@ -942,8 +942,9 @@ lock_plus_p4,        the lock cases on the 4-lane build, in the long set because
 lock_minus_p4        each runs for about five minutes
 throughput_p4        64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
                      on the 4-lane build with TA_THRESH 24 (below)
-dibit_30db_p4        eight 32,768-bit sectors at 30 dB on the 4-lane build, marked
-                     xfail with one swapped pair of bits
+dibit_30db_p4        eight 32,768-bit sectors at 30 dB on the 4-lane build, no bit
+                     error. It swapped a pair of bits before the reset ACQ_TA was
+                     lowered, and the rounding behind that swap is still open
 ta_erase_p4          case ta_erase on the 4-lane build, whose tail clears ``ta``
                      for 17 words, LLRs erased on every sure run of ``ta`` words
 agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
