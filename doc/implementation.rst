@@ -223,6 +223,9 @@ Unit (``UNIT``)     Clock    Early (ps)  Late (ps)  Source
 ==================  =======  ==========  =========  ==========================================
 ``rfl_framer``      ``clk``  65          160        routed tree, 66.4 ps (BC) to 157.4 ps
                                                     (WC), ``make pnr UNIT=rfl_framer``
+``rfl_sequencer``   ``clk``  83          202        routed tree, 82.5 ps (BC) to 201.9 ps
+                                                    (WC), first run of ``make pnr
+                                                    UNIT=rfl_sequencer``
 ==================  =======  ==========  =========  ==========================================
 
 The runs check each side of a path between two units against the budget that
@@ -246,60 +249,49 @@ register block, and the resets come from the reset synchronizers.
 The units laid out are listed in the following table. Cells are those of the
 unit's own synthesis in the run, macros not counted, and the utilization is
 the core utilization after layout, macros included. Slacks are the worst of
-each check, in ps. Every unit that passes has every net routed and no router
-DRC violation.
+each check, in ps, and the last column gives the buffers that hold repair
+added. Every unit in the table has every net routed and no router DRC
+violation, and passes.
 
 ===========================  =======  =====  ========  =======  ========  =======  ========
-Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Result
+Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Hold buf
 ===========================  =======  =====  ========  =======  ========  =======  ========
-``rfl_frontend``             16.0k    42 %   +675.7    +39.0    +1,279.9  +29.4    passes
-``rfl_sova_engine``          26,491   43 %   +655.1    +58.8    +844.8    +2.4     passes
-``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    passes
-``rfl_sequencer``            5,616    34 %   +450.7    +17.1    +762.9    +35.9    passes
-``rfl_outbuf``               8,113    51 %   +59.2     +83.1    +562.0    +8.4     passes
-``rfl_regs``                 13,701   46 %   +824.4    +24.8    +1,343.0  +23.7    passes
-``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     passes
-``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    passes
-``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    passes
-``rfl_tim_loop``             1,930    42 %   +388.8    +63.7    +1,151.6  +59.3    passes
-``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    passes
-``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    passes
-``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    passes
-``rfl_tim_pd``               12,141   41 %   +201.6    +45.0    +718.6    +30.7    passes
-``rfl_tim_pattern``          5,399    41 %   +463.4    +11.8    +1,136.2  +28.9    passes
-``rfl_tim_snr``              6,855    41 %   +832.7    +22.0    +929.8    +30.6    passes
-``rfl_tim_norm``             923      42 %   +639.1    +28.7    +838.1    +51.2    passes
+``rfl_frontend``             17,521   42 %   +722.5    +37.6    +1,298.1  +30.7    809
+``rfl_sova_engine``          28,188   43 %   +681.0    +56.0    +855.1    +5.6     2,225
+``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     0
+``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    0
+``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    321
+``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
+``rfl_outbuf``               8,264    51 %   +322.1    +71.3    +1,052.0  +6.0     1,664
+``rfl_sequencer``            7,352    26 %   +472.2    +50.1    +688.2    +35.7    1
+``rfl_tim_zps``              28,060   41 %   +338.7    +53.0    +1,128.2  +27.5    368
+``rfl_tim_lsq``              21,345   40 %   +325.1    +29.1    +1,114.3  +42.1    24
+``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    196
+``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356
+``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    2
+``rfl_tim_repack``           2,467    41 %   +1,113.3  +17.2    +1,460.5  +46.9    158
+``rfl_tim_pd``               12,141   41 %   +201.6    +45.0    +718.6    +30.7    4
+``rfl_tim_pattern``          5,579    42 %   +525.8    +12.2    +1,184.3  +30.8    0
+``rfl_tim_snr``              6,855    41 %   +832.7    +22.0    +929.8    +30.6    1
+``rfl_tim_norm``             200      48 %   +1,312.4  +51.4    +1,555.1  +50.6    0
+``rfl_tim_loop``             1,869    42 %   +334.4    +64.2    +1,127.4  +52.9    0
+``rfl_tim_lock``             481      44 %   +842.3    +67.5    +1,341.1  +40.7    0
+``rfl_eq_window``            437      52 %   +945.2    +49.0    +975.3    +47.9    0
+``rfl_eq_fir_lane``          7,907    41 %   +832.7    +74.7    +1,336.2  +58.9    0
+``rfl_eq_slicer``            4,523    43 %   +1,154.9  +15.8    +1,490.1  +26.2    131
+``rfl_eq_lms``               13,629   42 %   +545.2    +28.5    +791.5    +30.2    121
+``rfl_eq_trim``              766      45 %   +749.9    +20.5    +894.2    +30.6    1
+``rfl_regs``                 13,701   46 %   +824.4    +24.8    +1,343.0  +23.7    2
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
-The run time and peak memory of each run are given below. The build machine
-was shared with other jobs during every run.
-
-========================  ==========  ===========  ========
-Unit (``UNIT``)           Run time    Peak memory  Threads
-========================  ==========  ===========  ========
-``rfl_frontend``          38 min      5.9 GB       4
-``rfl_sova_engine``       not kept    not kept     not kept
-``rfl_framer``            13 min      2.2 GB       2
-``rfl_sequencer``         24 min      3.5 GB       3
-``rfl_outbuf``            43 min      12.8 GB      3
-``rfl_regs``              31 min      not kept     4
-``rfl_sova_side_fifo``    2 min       1.3 GB       3
-``rfl_sova_collect``      4 min       2.0 GB       3
-``rfl_sova_dispatch``     4 min       1.9 GB       3
-``rfl_tim_loop``          4 min       1.6 GB       3
-========================  ==========  ===========  ========
-
-The frontend was laid out from earlier RTL, before the equalizer's DC trim
-and the phase detector's tie rule, neither of which touches it. The SOVA
-engine was laid out before its reliability grew to 7 bits.
-The output buffer and the sequencer were laid out before the read end and
-the descriptor pop were registered. The framer, the register block, the
-SOVA's three shared parts and the timing submodules in the table were laid
-out from the present RTL. The timing sub-filters, Horner stages and NCO ran before the port
-clocks of section 4.2 and the others after, but only the framer has a
-latency entry, so every unit but the framer times its ports from the port
-edge. Hold repair added 196, 356 and 321 buffers to the sub-filters, the
-Horner stages and the dispatcher.
+The SOVA's sideband FIFO, collector and dispatcher were laid out before
+their RAM wrapper took a reset port that only its assertion uses and
+synthesis drops. The framer, the timing sub-filters, the Horner stages and
+the NCO were laid out from RTL that has not changed since. Every other row
+is of the present RTL. The rows of ``rfl_tim_pd`` and ``rfl_regs`` are of older RTL, because their runs on the present RTL had not finished when this note was written. The runs took from 4 minutes (lock
+detector) to 81 minutes (output buffer) while three or four layouts, a
+synthesis and simulations shared the machine, and the detailed router of
+the output buffer peaked at 12.4 GB.
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of
@@ -311,9 +303,9 @@ after global routing). The worst setup path at WC runs from ``frag_i`` to
 tree, against which the earlier run credited the unit's own tree of about
 150 ps.
 
-The sequencer has 2,100 port bits, more than the die edge holds at 40 %
-utilization, and pin placement stopped with PPL-0024. It is laid out at 25 %
-core utilization.
+The sequencer has 2,802 port bits, more than the die edge holds at 40 %
+or 25 % utilization, and pin placement stopped with PPL-0024. It is laid
+out at 20 % core utilization.
 
 The register block is laid out with both clocks, so its runs time the
 crossings of section 2.2 against their 2,500 ps bound, and its resets
@@ -350,9 +342,10 @@ clock port at the WC corner. In its last layout the earliest input arrival of
 input paths. Its worst setup path ran from ``tready`` through the unit to
 ``read_end_o`` without a register, and it crossed 19 of those hold buffers
 (about 490 ps) on its way. The read end and the sector statistics are now
-decoded from registers, and the port clocks of section 4.2 remove the cause
-of those hold buffers once the unit's own latency is listed there. The
-output buffer has not been laid out since.
+decoded from registers. The layout of the present RTL, still without a
+latency entry, passes with +322.1 ps of setup slack at WC, and hold repair
+added 1,664 buffers. Its tree reaches its sinks from 154.2 ps (BC) to
+381.6 ps (WC), the figures for its entry in section 4.2.
 
 4.4 Units not laid out
 ----------------------
@@ -364,20 +357,12 @@ block, is accepted by ``make pnr``.
 Unit                           Reason
 =============================  ==================================================
 whole block (``rfl_rdc``)      beyond the build machine's memory
-``rfl_tim_zps``,               not run in the time given to layout
-``rfl_tim_lsq``,
-``rfl_tim_repack``
-``rfl_eq_window``,             not run in the time given to layout
-``rfl_eq_fir_lane``,
-``rfl_eq_slicer``,
-``rfl_eq_lms``,
-``rfl_eq_trim``
 ``rfl_equalizer_4lanes``       not run, the submodules take its place
 =============================  ==================================================
 
-The timing unit's submodules leave out its lock detector (``rfl_tim_lock``)
-and its own glue logic, including the delay line. The equalizer at eight
-lanes and the timing unit whole are not laid out at all.
+The shells of the timing unit, the equalizer and the SOVA, with the timing
+unit's delay line, are not laid out as such, and neither the equalizer at
+eight lanes nor the timing unit is laid out whole.
 
 5. Gate-level simulation
 ========================

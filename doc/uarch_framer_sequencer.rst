@@ -345,7 +345,7 @@ cost a multiplexer each on ASAP7.
 Unit             Budget    ``make synth``   ``make pnr``    Utilization
                                                             after layout
 ===============  ========  ===============  ==============  ============
-rfl_sequencer    5,700     7,111            {SEQ_CELLS}           {SEQ_UTIL}
+rfl_sequencer    5,700     7,111            7,352           26 %
 rfl_framer       4,300     4,259            4,390           43 %
 ===============  ========  ===============  ==============  ============
 

@@ -106,12 +106,14 @@ with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
 
 `.ci/run` on a clean clone with an empty HOME, pinned to two cores
-(`taskset -c 0,1`), took 46.5 minutes of wall-clock time on an intermediate
-state of this tree, while layout, synthesis and simulation jobs ran on the
-other cores. The final tree took 30.5 minutes pinned to six cores
-(`taskset -c 0-5`, `make ci` passing with 12 expected failures) while a layout
-and the BER loss run used the other two. It was not run alone on all eight
-cores of the build machine.
+(`taskset -c 0,1`) while layout, synthesis and gate-level jobs ran on the
+other six cores, took 62.0 minutes of wall-clock time (3,721 s) on the tree
+before its last two table updates, where `make ci` failed only because
+dibit_30db_p4, then marked xfail, passed. On all eight cores, shared with
+three or four layouts and a gate-level build, the tree with those updates
+took 50.4 minutes (3,023 s), `make ci` passing with 11 expected failures.
+Later commits changed only documents, case reasons and layout constraints.
+Neither run had the machine to itself.
 
 The following targets run outside `make ci`.
 
@@ -157,71 +159,83 @@ reaches BER 1e-3 with ideal timing.
 | Figure | Result | Target | Make target |
 |--------|--------|--------|-------------|
 | Main path, 6 sectors of 4,096 bits and 2 of 32,768 bits, random backpressure | 0 bit errors, every sector full length, SOS and TLAST right | 0 | `make test-top` (main_4k, main_32k) |
+| Adjacent-bit swap cases at 30 dB found by a soak: main path at a PDNP weight of 1.5, and four lanes | 0 bit errors in 8,192 and 262,144 bits | 0 | `make test-top` (dibit_30db), `make test-targets` (dibit_30db_p4) |
+| DC offset of 14 LSB from the gate rise, TA_THRESH 8, three seeds | 0 bit errors, 8,087, 8,087 and 8,071 bits checked | 0 | `make test-top` (dc_offset, dc_offset_b, dc_offset_c) |
 | Sustained throughput, 64 sectors of 32,768 bits in one fragment, LDPC always ready | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-top` (throughput_4kib) |
 | The same at P = 4 | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-targets` (throughput_p4) |
 | ADC word to last beat of a sector, LDPC ready | 258 clocks at most | 320 | `make test-top` (throughput_4kib) |
 | Frequency offset ±1,000 ppm, 512-bit preamble | 0 bit errors | 0 | `make test-top` (offset_plus, offset_minus) |
 | Bit slips at ±1,000 ppm, 30 dB, 40 reads each with 18-bit runs mixed in, and two 40,960-bit reads of maximum runs | no slip, 0 bit errors | no slip | `make test-targets` (slip_plus, slip_minus, maxrun_plus, maxrun_minus) |
 | Bit slips at ±1,000 ppm, 23.6 dB, 40 reads each with 18-bit runs mixed in | no slip | no slip | `make test-targets` (slip_plus_236, slip_minus_236) |
-| Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | 5 of 400 reads slip, all at -1,000 ppm (20 of 400 before the loop normalization) | no slip | `make test-maxrun` |
-| The same at 30 dB | no slip in 400 reads, every mark found, 0 bit errors | no slip | `make test-maxrun-300` |
-| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 63 and 59 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
-| The same at P = 4, on a build with the four-lane LMS that was taken out again | 82 and 83 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
-| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0311 T, 0.0270 T and 0.0317 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
-| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.231 dB in the RTL and 23.944 dB in the model, 0.286 dB apart, 90 % interval 0.233 to 0.332 dB over sectors | 0.25 dB | `make test-targets` (ber) |
-| The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors | 0.346 dB, 0.314 to 0.379 dB | 0.25 dB | `make ber-loss` |
+| Bit slips in random data at 23.6 dB, two seeds that slipped before the lane mask, 32 reads at -1,000 ppm and 24 at +1,000 ppm | no slip | no slip | `make test-targets` (slip_minus_236_rand, slip_plus_236_rand) |
+| Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 276 and 235 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
+| Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads (5 of 400 before the detector lane mask) | no slip | `make test-maxrun` |
+| The same at 30 dB | no slip in 400 reads | no slip | `make test-maxrun-300` |
+| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 74 and 66 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
+| The same at P = 4 | 86 and 92 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
+| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0279 T, 0.0238 T and 0.0280 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
+| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.235 dB in the RTL and 23.951 dB in the model, 0.283 dB apart, 90 % interval 0.229 to 0.333 dB over sectors | 0.25 dB | `make test-targets` (ber) |
+| The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors, RTL before the 16-clock loop, the lane mask and the asperity fixes | 0.346 dB, 0.314 to 0.379 dB | 0.25 dB | `make ber-loss` |
 | SOVA model against the RTL's LLRs on the recorded equalizer output of the same 36 reads | 0 of 18,022,400 LLRs differ | 0 | `make ber-loss` |
-| LLR magnitudes against the written bits, 655,360 data bits at 23.6 dB, 1.28 nats per LSB | 12.9 % at 31, but \|LLR\| 3 and 4 carry 2.5 and 2.9 times the errors their magnitude implies | at most 20 % at 31, bins of 20 expected errors within a factor of 2 | `make test-targets` (llr) |
+| LLR magnitudes against the written bits, 655,360 data bits at 23.6 dB, 1.28 nats per LSB | 12.8 % at 31, but \|LLR\| 3 and 4 carry 2.1 and 2.7 times the errors their magnitude implies | at most 20 % at 31, bins of 20 expected errors within a factor of 2 | `make test-targets` (llr) |
 | The same on the SOVA model's own decisions, 1,999,360 bits at 23.6 dB | 11.0 % at 31, every checked bin within a factor of 1.55 | as above | `make unit-sova-llr` |
-| Timing lock at 24.5, 25 and 26 dB, 100 reads at each offset | 64 and 59, 62 and 58, 63 and 80 of 100 reads locked | 99 of 100 at some SNR | `make test-lock-snr` |
-| Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.9933 at 23.6 dB, 0.9985 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
+| Timing lock at 24.5, 25 and 26 dB, 100 reads at each offset, on a build with a four-lane LMS that was taken out again | 64 and 59, 62 and 58, 63 and 80 of 100 reads locked | 99 of 100 at some SNR | `make test-lock-snr` |
+| Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.9940 at 23.6 dB, 0.9985 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
 | Reads that lose their sync mark at SYNC_TOL 2 (1 at the former reset) | 1.8e-4 (7.1e-3) in the floating-point chain at 23.6 dB, 1.0e-3 (1.0e-2) from the RTL's errors at 24.0 dB | none stated | `make sync-mark` |
 | Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 7 LSB, phase drift at most 0.0111 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
 | Preamble gain over the initial sampling phase, 8 phases 1/8 T apart, read by the gain probe | within 1.02 % of the mean | ±2 % | `make test-targets` (agc_phase) |
 | Gain after a 0.5 dB amplitude step | 0.63 of the step made up within 2,048 bits, then within 0.150 dB of the expected gain | at least half, 0.2 dB | `make test-targets` (agc_step) |
 | Main path on the builds P 4, taps 8 and 16, D 16 and 64 | 0 bit errors | 0 | `make test-builds` |
 | Farrow interpolator against an independent Lagrange model | bit-exact at ω 1, 1.0012, 1.37 | bit-exact | `make unit-timing` |
-| Timing loop latency, NCO decision to correction | 16 clocks with the loop normalization off, 17 with a factor on | 18 | `make unit-timing` |
+| Timing loop latency, NCO decision to correction | 16 clocks with the loop normalization on or off | 18 | `make unit-timing` |
 | Loop normalization (SNR code per fragment, pattern code per block, scaled word sum and shifts) against an independent reference | bit-exact, 8,341 words at P = 8 and 4,151 at P = 4 | bit-exact | `make unit-timing` |
 | Zero-phase start frequency preset, noiseless preamble | within 20 ppm | none stated | `make unit-timing` |
 | Phase jump with the loop closed at once, noiseless 2T preamble at ±1,000 ppm, P 8 and 4 | one correction: landing within 0.004 T, at most 0.049 T of movement over the next 32 words | a quarter of the jump | `make unit-timing` |
-| Phase detector word sums against a reference with the slicer tie rule | bit-exact, 4,572 sums at P = 8 and 9,135 at P = 4 | bit-exact | `make unit-timing` |
+| Phase detector word sums against a reference with the slicer tie rule and the lane mask | bit-exact, 11,802 sums at P = 8 and 23,620 at P = 4, and the same with the mask off | bit-exact | `make unit-timing` |
 | SOVA against an independent fixed-point model, P 8 with D 16, 32, 64 and P 4, with the small-reliability and piecewise streams | bit-exact, 240 checks | bit-exact | `make unit-sova-ref` |
 | SOVA latency at the default build | 217 clocks | 224 (W + B/P + 16) | `make unit-sova-ref` |
 | SOVA block-edge LLRs against a continuous SOVA at BER 1e-3 | no LLR differs | at most 0.1 % in the edge bits | `make unit-sova-ref` |
 | Fixed-point detector against the floating-point PDNP Viterbi on the same FIR outputs, 22.5 to 25 dB, metric 20 units per nat | 0.068 dB mean loss | none stated | `make ber-detector` |
 | Output buffer: beat order and uniqueness in the beat FIFO, AXI4-Stream rules | proved unbounded | proved | `make formal-outbuf` |
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
-| Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 71 and 62 of 100 reads | 99 of 100 | `make test-acq` |
-| Residual jitter in the floating-point model, 23.6 dB | 2.42 % and 2.40 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 96.3 % (727 of 755) and 95.2 % (792 of 832), all 15 cover points of the test plan hit | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted, RTL before the loop normalization and the soft output | 541,798 (SOVA 340,689, equalizer 77,209, timing 75,887, frontend 17,361) | the first complete synthesis plus 10 %: 583,711 (SOVA 378,318, equalizer 82,816, timing 70,847, frontend 17,802) | `make synth` |
-| Memories, RTL before the loop normalization and the soft output | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
-| Worst setup slack before placement, 2,500 ps, RTL before the loop normalization and the soft output | +845.7 ps at the slow corner (SOVA branch metrics), +1,377.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
-| Recursions: NCO, loop filter, ACS, LMS, buffer pointers, RTL before the loop normalization and the soft output | +1,394.4, +1,264.0, +1,293.7, +1,096.7 and +1,851.7 ps of slack | 0 or more | `make synth` |
-| Clock-gate enables (37 ICGx1 cells), RTL before the loop normalization and the soft output | setup +1,660.1 ps (WC), +2,179.3 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
-| Worst clock-domain crossing against its 2,500 ps bound, RTL before the loop normalization and the soft output | +1,626.2 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
-| Layout of the frontend alone, 42 % utilization, RTL before the zero-forcing gain and the DC trim | every net routed, 0 DRC violations, setup +675.7 ps (WC), +1,279.9 ps (BC), hold +39.0 ps (WC), +29.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
-| Layout of one SOVA engine (26,491 cells), 43 % utilization, RTL before the 7-bit reliability | every net routed, 0 DRC violations, setup +655.1 ps (WC), +844.8 ps (BC), hold +58.8 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
-| Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), no hold buffer | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
-| Layout of the sequencer (5,616 cells), 34 % utilization, RTL before the registered read end and pop | every net routed, 0 DRC violations, setup +450.7 ps (WC), +762.9 ps (BC), hold +17.1 ps (WC), +35.9 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
-| Layout of the output buffer (8,113 cells and 9 macros), 51 % utilization, RTL before the registered read end and pop | every net routed, 0 DRC violations, setup +59.2 ps (WC), +562.0 ps (BC), hold +83.1 ps (WC), +8.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
-| Layout of the register block on pclk (13,701 cells), 46 % utilization | every net routed, 0 DRC violations, setup +824.4 ps (WC), +1,343.0 ps (BC), hold +24.8 ps (WC), +23.7 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
-| Layout of the SOVA sideband FIFO (352 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
-| Layout of the SOVA collector (510 cells), 24 % utilization | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
-| Layout of the SOVA dispatcher (746 cells), 45 % utilization | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
-| Layout of the timing loop filter (1,930 cells), 42 % utilization | every net routed, 0 DRC violations, setup +388.8 ps (WC), +1,151.6 ps (BC), hold +63.7 ps (WC), +59.3 ps (BC) | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_loop` |
+| Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
+| Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
+| RTL line and branch coverage over the top-level cases | 96.6 % (757 of 784) and 95.5 % (848 of 888), all 15 cover points of the test plan hit | 90 % | `make coverage` |
+| ASAP7 cells after synthesis, default build, macros not counted | 610,022 (SOVA 371,301, timing 104,799, equalizer 81,966, frontend 17,589, registers 13,265, output buffer 8,016, sequencer 7,111, framer 4,259) | the first complete synthesis per unit plus 10 %: timing, registers and sequencer over (+62.7, +15.3 and +24.8 %), block +15.0 % | `make synth` |
+| Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
+| Worst setup slack before placement, 2,500 ps | +812.7 ps at the slow corner (equalizer FIR lane), +1,388.1 ps at the fast corner, every unit positive | 0 or more | `make synth` |
+| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,486.5, +1,302.8, +1,347.6, +1,447.4 and +1,776.8 ps of slack | 0 or more | `make synth` |
+| Clock-gate enables (37 ICGx1 cells) | setup +1,555.9 ps (WC), +2,142.2 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
+| Worst clock-domain crossing against its 2,500 ps bound | +1,648.9 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
+| Layout of the frontend (17,521 cells), 42 % utilization | every net routed, 0 DRC violations, setup +722.5 ps (WC), +1,298.1 ps (BC), hold +37.6 ps (WC), +30.7 ps (BC), 809 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
+| Layout of one SOVA engine (28,188 cells), 43 % utilization | every net routed, 0 DRC violations, setup +681.0 ps (WC), +855.1 ps (BC), hold +56.0 ps (WC), +5.6 ps (BC), 2,225 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
+| Layout of the SOVA sideband FIFO (352 cells), 43 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
+| Layout of the SOVA collector (510 cells), 24 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
+| Layout of the SOVA dispatcher (746 cells), 45 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC), 321 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
+| Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
+| Layout of the output buffer (8,264 cells), 51 % utilization, 9 macros | every net routed, 0 DRC violations, setup +322.1 ps (WC), +1,052.0 ps (BC), hold +71.3 ps (WC), +6.0 ps (BC), 1,664 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
+| Layout of the sequencer (7,352 cells), 26 % utilization, port clocks with its tree latency (2,018 hold buffers without) | every net routed, 0 DRC violations, setup +472.2 ps (WC), +688.2 ps (BC), hold +50.1 ps (WC), +35.7 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
+| Layout of the zero-phase start (28,060 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +338.7 ps (WC), +1,128.2 ps (BC), hold +53.0 ps (WC), +27.5 ps (BC), 368 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
+| Layout of the least-squares solve (21,345 cells), 40 % utilization | every net routed, 0 DRC violations, setup +325.1 ps (WC), +1,114.3 ps (BC), hold +29.1 ps (WC), +42.1 ps (BC), 24 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
 | Layout of the timing sub-filters (8,817 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,195.7 ps (WC), +1,507.2 ps (BC), hold +25.4 ps (WC), +28.4 ps (BC), 196 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_subfilt` |
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
 | Layout of the NCO (5,332 cells), 42 % utilization | every net routed, 0 DRC violations, setup +671.7 ps (WC), +1,249.0 ps (BC), hold +28.1 ps (WC), +32.3 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_nco` |
-| Layout of the phase detector (12,141 cells), 41 % utilization | every net routed, 0 DRC violations, setup +201.6 ps (WC), +718.6 ps (BC), hold +45.0 ps (WC), +30.7 ps (BC), 4 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
-| Layout of the pattern code (5,399 cells), 41 % utilization | every net routed, 0 DRC violations, setup +463.4 ps (WC), +1,136.2 ps (BC), hold +11.8 ps (WC), +28.9 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pattern` |
+| Layout of the repacker (2,467 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,113.3 ps (WC), +1,460.5 ps (BC), hold +17.2 ps (WC), +46.9 ps (BC), 158 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_repack` |
+| Layout of the phase detector (12,141 cells), 41 % utilization, RTL before the scaled word sum and the lane mask | every net routed, 0 DRC violations, setup +201.6 ps (WC), +718.6 ps (BC), hold +45.0 ps (WC), +30.7 ps (BC), 4 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
+| Layout of the pattern code (5,579 cells), 42 % utilization | every net routed, 0 DRC violations, setup +525.8 ps (WC), +1,184.3 ps (BC), hold +12.2 ps (WC), +30.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pattern` |
 | Layout of the SNR code (6,855 cells), 41 % utilization | every net routed, 0 DRC violations, setup +832.7 ps (WC), +929.8 ps (BC), hold +22.0 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_snr` |
-| Layout of the normalization stage (923 cells), 42 % utilization | every net routed, 0 DRC violations, setup +639.1 ps (WC), +838.1 ps (BC), hold +28.7 ps (WC), +51.2 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_norm` |
-| Whole netlist from X in Icarus, 541,798 cells and 50 macros, netlist of the RTL before the loop normalization and the soft output | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
-| main_4k with eight units as gates (123,881 cells and 9 macros), netlist of the RTL before the loop normalization and the soft output | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
-| main_4k on the whole netlist (541,798 cells and 50 macros), the timing, gain and sync-mark probes not bound, netlist of the RTL before the loop normalization and the soft output | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
-| Mutants drawn across the units (deliberate test bugs) | 30 rows: 25 killed, 3 proved equivalent (m03, m04, m08), 2 waived (m32, m33). m35 left the table when the equalizer split removed its line, and m36 was drawn in its place | every row killed, equivalent or waived | `make mutants` |
+| Layout of the normalization code (200 cells), 48 % utilization | every net routed, 0 DRC violations, setup +1,312.4 ps (WC), +1,555.1 ps (BC), hold +51.4 ps (WC), +50.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_norm` |
+| Layout of the timing loop filter (1,869 cells), 42 % utilization | every net routed, 0 DRC violations, setup +334.4 ps (WC), +1,127.4 ps (BC), hold +64.2 ps (WC), +52.9 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_loop` |
+| Layout of the lock detector (481 cells), 44 % utilization | every net routed, 0 DRC violations, setup +842.3 ps (WC), +1,341.1 ps (BC), hold +67.5 ps (WC), +40.7 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lock` |
+| Layout of the equalizer window (437 cells), 52 % utilization | every net routed, 0 DRC violations, setup +945.2 ps (WC), +975.3 ps (BC), hold +49.0 ps (WC), +47.9 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_window` |
+| Layout of one FIR lane (7,907 cells), 41 % utilization | every net routed, 0 DRC violations, setup +832.7 ps (WC), +1,336.2 ps (BC), hold +74.7 ps (WC), +58.9 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_fir_lane` |
+| Layout of the slicer (4,523 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,154.9 ps (WC), +1,490.1 ps (BC), hold +15.8 ps (WC), +26.2 ps (BC), 131 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_slicer` |
+| Layout of the LMS (13,629 cells), 42 % utilization | every net routed, 0 DRC violations, setup +545.2 ps (WC), +791.5 ps (BC), hold +28.5 ps (WC), +30.2 ps (BC), 121 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_lms` |
+| Layout of the DC trim (766 cells), 45 % utilization | every net routed, 0 DRC violations, setup +749.9 ps (WC), +894.2 ps (BC), hold +20.5 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
+| Layout of the register block on pclk (13,701 cells), 46 % utilization, RTL before its split, PD_MASK and the ACQ_TA reset | every net routed, 0 DRC violations, setup +824.4 ps (WC), +1,343.0 ps (BC), hold +24.8 ps (WC), +23.7 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
+| Whole netlist from X in Icarus, 610,022 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
+| main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 50,240 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
+| Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
 
@@ -229,64 +243,74 @@ Each line is an open problem, a missed target or a part not built yet, with
 its reason. Expected failures are marked xfail in the cases files with the
 same reasons.
 
-- Bit slips at the BER operating point remain an open data-corruption
-  defect, so the block is not released. Over maximum-run data (alternating
-  16-bit runs) at 23.6 dB the RTL slips 5 of 400 reads, all at -1,000 ppm,
-  after bits 1,108 to 2,391 and preset errors of -728 to -45 ppm
-  (`make test-maxrun`; 20 of 400 before the loop normalization). The
-  floating-point model with the 17-clock loop slips 5 of 400 as well
-  (`acquisition.py --data maxrun --trials 200 --latency 17`). No read slips
-  at 30 dB (`make test-maxrun-300`) or in the random-data cases at 23.6 dB.
-  The pattern code raises the loop gain by at most 6 quarter octaves, and
-  the preset error of the zero-phase start (about 240 ppm RMS) is the rest.
-- An asperity inside the preamble before the loop closes costs the read.
-  The zero-phase start now fits its line over the longest run of clean
-  sub-windows and takes the jump and the preset, but the reads still slip:
-  20 of 20 reads at 30 dB and 18 of 19 measured reads at 23.6 dB (`make test-targets`,
-  ta_preamble_300 and ta_preamble_236, xfail). The cause lies outside the
-  zero-phase start and was not found. With the asperity after the loop has
-  closed no read slips. The zero-phase start assumes a TA_ASSERT of at most
-  4 words when it marks the sub-windows ahead of `ta`.
-- Timing lock within 256 preamble bits is missed at 23.6 dB: 63 and 59 of 100
-  RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`), 82
-  and 83 at P = 4 on a build with the four-lane LMS (`make
-  test-targets-long`), and 71 and 62 in the
-  floating-point model (`make test-acq`). The frequency estimate from a
-  256-bit preamble has about 225 ppm RMS error at this SNR. `make test-lock-snr` was run only on a build with the four-lane LMS that was taken out again, where no SNR of 24.5, 25 and 26 dB locked 99 of 100 reads at both offsets (at most 80).
-- RMS timing jitter at 23.6 dB is 0.0311 T, 0.0270 T and 0.0317 T at 0, +1,000 and -1,000 ppm
-  (`make test-targets`), so the 3 % target is missed at 0 and -1,000 ppm
-  (jitter_zero and jitter_minus, xfail). jitter_zero passed at 0.0291 T
-  before the loop normalization. The normalization's mantissa takes one
-  more loop clock (17 instead of 16 with a factor on), and with the SNR
-  factor alone the same case gives 0.0303 T, with both factors off 0.0291 T.
+- Adjacent-bit swaps at 30 dB remain an open data-corruption defect, so the
+  block is not released. dibit_30db_b (`make test-top`, xfail) swaps a pair
+  of neighbouring data bits with LLRs of ±1 where the floating-point chain
+  on the same waveform makes no error. The floating-point detector on the
+  RTL's own y makes the same swap: the FIR taps are trained at the bit
+  instants, and with the phase near half a sample y is up to about 1.3 dB
+  noisier than with least-squares taps until the LMS converges (equalizer
+  note, section 2.10). At P = 4 the detector's integer prediction and the
+  8-bit BRANCH_M turned a close call that the floating-point detector keeps
+  by 10 LSB² into a swap (dibit_30db_p4). That case passes since the reset
+  ACQ_TA was lowered, which changed its read, but the rounding is not
+  fixed. A third case (dibit_30db) was the branch metric's limit at a PDNP
+  weight of 1.5 and passes since the training caps the weight at 1.0.
+- A random soak of about 1,450 simulations (56.7 Mbit) with new seeds over
+  the six parameter builds, run before the lane mask, the weight cap and the
+  asperity fixes, also found 30 dB bit errors at D = 16 (about 1.9e-6 per
+  bit, single-bit errors among them), D = 64, 8 taps and 16 taps, a slip at
+  D = 16 and 23.6 dB (seed 29018, read 22, preset 854 ppm off), a failing
+  sync_timeout row at 16 taps, and 1 bit error in a DC offset read at D = 16
+  (seed 23092). The cases files run only the default and the four-lane
+  builds, so these have no case row, and they were not rerun on the present
+  RTL.
+- Timing lock within 256 preamble bits is missed at 23.6 dB: 74 and 66 of 100
+  RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
+  lock_plus and lock_minus), 86 and 92 at P = 4 (`make test-targets-long`), and
+  73 and 80 in the floating-point model (`make test-acq`). The frequency
+  estimate from a 256-bit preamble has about 225 ppm RMS error at this SNR.
+  `make test-lock-snr` was last run on a build with a four-lane LMS that was
+  taken out again, where no SNR of 24.5, 25 and 26 dB locked 99 of 100 reads
+  at both offsets (at most 80).
 - The BER target is missed. Over the 36 reads of `make ber-loss` the RTL
-  reaches BER 1e-3 0.346 dB after the floating-point chain replayed on the
-  same waveforms, with a 90 % interval of 0.314 to 0.379 dB, against
-  0.25 dB. The loss table puts 0.174 dB on the LMS (one lane per word 0.080,
-  leak 0.050, update start 0.037 and held taps 0.035 dB), 0.049 dB on the
-  FIR's tap and output rounding and 0.085 dB on the detector. A four-lane
-  LMS took the gap to 0.224 dB (0.263 dB with the PDNP metric fixed at 20
-  units per nat) but gave 2 bit errors at P = 4 in throughput_p4, so it was
-  taken out again (equalizer note, section 2.9). The `ber` line of `make
-  test-targets` is xfail for as long as `make ber-loss` misses the target.
-  On its 13 reads it gives 0.286 dB, 90 % interval 0.233 to 0.332 dB.
+  reached BER 1e-3 0.346 dB after the floating-point chain replayed on the
+  same waveforms, 90 % interval 0.314 to 0.379 dB, against 0.25 dB, on the
+  RTL before the 16-clock loop, the lane mask and the asperity fixes (not
+  rerun since). The loss table put 0.174 dB on the LMS (one lane per word
+  0.080, leak 0.050, update start 0.037 and held taps 0.035 dB), 0.049 dB on
+  the FIR's tap and output rounding and 0.085 dB on the detector. A
+  four-lane LMS took the gap to 0.224 dB but gave 2 bit errors at P = 4 in
+  throughput_p4, so it was taken out again (equalizer note, section 2.9).
+  The `ber` line of `make test-targets` is xfail for as long as `make
+  ber-loss` misses the target. On its 13 reads it gives 0.283 dB, 90 % interval 0.229 to 0.333 dB.
 - The RTL's LLRs overstate their confidence at 23.6 dB. At most 20 % sit at
-  31 (12.9 % measured), but |LLR| 3 and 4 carry 2.5 and 2.9 times the errors
-  that the datasheet's 1.28 nats per LSB implies (`make test-targets`, llr,
-  xfail). At 24 dB the RTL's LLRs fit 0.86 nats per LSB (`make ber-loss`).
-  The PDNP tables are trained on a record with less noise than the RTL's
-  equalizer output, so the metric differences overstate the nats. On the
-  SOVA model's own decisions the calibration holds (`make unit-sova-llr`,
-  11.0 % at 31, every checked bin within a factor of 1.55).
+  31 (12.8 % measured), but the lowest magnitudes carry more errors than
+  the datasheet's 1.28 nats per LSB implies (`make test-targets`, llr,
+  xfail). The PDNP tables are trained on a record with less noise than the
+  RTL's equalizer output, so the metric differences overstate the nats. On
+  the SOVA model's own decisions the calibration holds (`make
+  unit-sova-llr`, 11.0 % at 31, every checked bin within a factor of 1.55).
 - The SNR measure of the loop normalization uses the coherent DFT total,
-  which loses tone power to the frequency offset. At +1,000 ppm and 30 dB it
-  reads 48 to 57, so the SNR factor there is only 0 or -1 quarter octave,
-  and the acquisition shifts were not raised (timing acquisition note,
-  section 9.2).
-- With the reset normalization, a forced preset error of ±750 ppm on a
-  noiseless preamble peaks at 0.104 T in hold at P = 4, against the 0.06 T of
-  the loop's own shifts, because the SNR factor halves the gain of a
-  noiseless read (`make unit-timing`, expected failure printed as XFAIL).
+  which loses tone power to the frequency offset. At ω_nom 1.0012 and
+  +1,000 ppm it reads 52 to 54 even at 30 dB, below the first threshold of
+  56, so the SNR factor never acts in the +1,000 ppm target cases (timing
+  acquisition note, section 9.2).
+- In `make unit-timing` at P = 4, the pull-in of a forced ±750 ppm preset
+  error on a noiseless preamble holds 0.119 and 0.114 T with the reset
+  normalization, and holds 0.071 and 0.067 T with the lane mask and both
+  factors off, against the 0.06 T of the loop's own shifts (expected
+  failures printed as XFAIL).
+- An asperity that the testbench places near TA_THRESH before preamble bit
+  160 is refused by its model, which cannot predict whether `ta` rises, so
+  no top-level case has an asperity early in the preamble. The reset ACQ_TA
+  of 16 bits, which flags such an asperity, rests on the floating-point
+  model (timing acquisition note, section 8.8). Nine ta_sync seeds of the
+  soak were refused the same way.
+- A DC offset that appears in the data field so close to TA_THRESH that
+  some of its words fall under it is not reloaded at TA_MAX, because the
+  reload now needs a run of words all over the threshold, so `ta` recurs on
+  it. No case covers it.
 - At the reset SYNC_TOL of 2, 44 % of the reads that miss their mark match
   falsely inside the data and are misframed instead of timing out. Over all
   reads this is 4.4e-4 per read against 6.8e-4 at SYNC_TOL 1, from the RTL's
@@ -320,41 +344,43 @@ same reasons.
   of the zero-phase start's 16-word delay line. The end-to-end latency stays
   within its budget.
 - The zero-phase start's solve (`rfl_tim_lsq`) splits one product into two
-  13 x 6 products and uses 32-bit adds, past the plan's one-stage rule of a
-  10 x 10 multiply or two 16-bit adds.
-- Synthesis (`make synth`) was not run on the present RTL. A run on the
-  RTL with the four-lane LMS was stopped when that LMS was taken out, and the
-  synthesis, area and timing rows of the results are of the RTL before the
-  loop normalization, the soft output, the clean-run fit and the registered
-  read end and pop. The normalization adds about 10,700 cells to the timing
-  unit in a Yosys run outside the make targets, on a unit that was already
-  18 % over its budget (timing note, section 7), and the SOVA's reliability
-  grew from 5 to 7 bits in every engine. Both budgets must be checked by the
-  next synthesis.
-- Layout: `make pnr` passes on the present RTL for the SOVA sideband FIFO,
-  collector and dispatcher, the framer, and the timing unit's sub-filters,
-  Horner stages, NCO, phase detector, pattern, SNR and normalization
-  modules and loop filter, and the register block (implementation note,
-  section 4.3). The frontend, the SOVA engine, the sequencer and the output
-  buffer were laid out from earlier RTL. The zero-phase start, its least-squares
-  solve, the repacker, the lock detector and the equalizer's submodules
-  were not run, and the whole block is beyond the build machine's memory.
-  Only the framer has its clock-tree latency in the table of port clocks,
-  so the other units keep their port delays on the port edge, and hold
-  repair added 196, 356 and 321 buffers to the sub-filters, the Horner
-  stages and the dispatcher. The output buffer's read end is now
-  registered, but the unit has not been laid out since.
-- Gate-level: `make gls-reset`, `make gls-test` and `make gls-top` ran on
-  the netlist of the RTL before this release's changes, not on the present
-  RTL. `make gls-top` runs main_4k on the whole netlist only after Yosys has
-  expanded every cell into its logic, and a Verilator build with the cell
-  instances kept was stopped at 23 minutes for memory. The timing, gain and
-  sync-mark probes bind to RTL module names and are left out of the
-  gate-level runs, so no case that needs them (lock, jitter, BER, gain) has
-  run on gates. Verilator runs use the project's own models of the
-  sequential cells (`dv/gls/rfl_gls_seq_cells.sv`), because with the
-  platform's models the equalizer netlist ran one clock ahead of its RTL. No
-  run used delays (SDF) or a routed netlist.
+  13 x 6 products, forms n·Σy² as a 6 x 14 product and uses 32-bit adds,
+  past the plan's one-stage rule of a 10 x 10 multiply or two 16-bit adds.
+- Area: The block synthesizes to 610,022 cells against 530,646 (+15.0 %), and
+  the timing unit (+62.7 %), the register block (+15.3 %) and the sequencer
+  (+24.8 %) are more than 10 % over their budgets (`make synth`), each with
+  its reason in its note. The timing unit grew by the loop normalization,
+  the zero-phase start's clean-set fit and the detector's tie rule and lane
+  mask, the other two by the configuration registers added since the budget
+  was set.
+- Layout: Layout: `make pnr` passes for every unit listed in the results. The
+  SOVA's three shared parts were laid out before their RAM wrapper took an
+  assertion-only reset port, which synthesis drops, and the framer, the
+  timing sub-filters, the Horner stages and the NCO in an earlier run, from
+  RTL that has not changed since. The rows of `rfl_tim_pd` and `rfl_regs` are of older RTL, because their runs on the present RTL had not finished when this list was written. The whole block, the equalizer
+  and timing shells, the SOVA wrapper and the four-lane equalizer shell were
+  not laid out, and the whole block is beyond the build machine's memory.
+  Only the framer and the sequencer have their clock-tree latency in the
+  table of port clocks, which took the sequencer from 2,018 hold buffers to
+  1. Hold repair still adds 2,225 buffers at the SOVA engine's inputs and
+  1,664 at the output buffer's, whose second runs with their latency (about
+  60 and 80 minutes each on the shared machine) were not made.
+- Gate level: `make gls-reset` passes on the netlist of the present RTL. The
+  hierarchical synthesis now keeps the equalizer's lanes, slicer, LMS and
+  trim as modules but flattens the equalizer's own shell into the top, so
+  `make gls-test` with its default units and `make gls-top`, whose gate
+  shell and FIR check bind to `rfl_equalizer`, stop on this netlist.
+  `make gls-test` was run with the other seven units (`GLS_UNITS` set on
+  the command line, 50,240 cells) and passes main_4k. `make gls-top` last
+  passed on the netlist of the RTL before this release's changes, and two
+  builds of it on the present netlist were killed for memory (about 10 GB)
+  while layouts ran. Keeping `rfl_equalizer` as a module in synthesis (the
+  flow's SYNTH_KEEP_MODULES) would restore both and was not done. The
+  timing, gain and sync-mark probes bind to RTL module names and are left
+  out of the gate-level runs, so no case that needs them has run on gates.
+  Verilator runs use the project's own models of the sequential cells
+  (`dv/gls/rfl_gls_seq_cells.sv`). No run used delays (SDF) or a routed
+  netlist.
 - The reset of one FIFO side asserting inside the running side's setup
   window (review finding DR-17) is covered only in part: the edge cases
   sweep the reset over ten clock offsets around a pop, and a zero-delay
