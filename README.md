@@ -283,7 +283,8 @@ same reasons.
   four-lane LMS took the gap to 0.224 dB but gave 2 bit errors at P = 4 in
   throughput_p4, so it was taken out again (equalizer note, section 2.9).
   The `ber` line of `make test-targets` is xfail for as long as `make
-  ber-loss` misses the target. On its 13 reads it gives 0.283 dB, 90 % interval 0.229 to 0.333 dB.
+  ber-loss` misses the target. On its 13 reads it gives 0.283 dB, 90 %
+  interval 0.229 to 0.333 dB.
 - The RTL's LLRs overstate their confidence at 23.6 dB. At most 20 % sit at
   31 (12.8 % measured), but the lowest magnitudes carry more errors than
   the datasheet's 1.28 nats per LSB implies (`make test-targets`, llr,
@@ -346,39 +347,41 @@ same reasons.
 - The zero-phase start's solve (`rfl_tim_lsq`) splits one product into two
   13 x 6 products, forms n·Σy² as a 6 x 14 product and uses 32-bit adds,
   past the plan's one-stage rule of a 10 x 10 multiply or two 16-bit adds.
-- Area: The block synthesizes to 610,022 cells against 530,646 (+15.0 %), and
-  the timing unit (+62.7 %), the register block (+15.3 %) and the sequencer
-  (+24.8 %) are more than 10 % over their budgets (`make synth`), each with
-  its reason in its note. The timing unit grew by the loop normalization,
-  the zero-phase start's clean-set fit and the detector's tie rule and lane
-  mask, the other two by the configuration registers added since the budget
-  was set.
-- Layout: Layout: `make pnr` passes for every unit listed in the results. The
-  SOVA's three shared parts were laid out before their RAM wrapper took an
+- Area: the block synthesizes to 610,022 cells against 530,646 (+15.0 %),
+  and the timing unit (+62.7 %), the register block (+15.3 %) and the
+  sequencer (+24.8 %) are more than 10 % over their budgets (`make synth`),
+  each with its reason in its note. The timing unit grew by the loop
+  normalization, the zero-phase start's clean-set fit and the detector's tie
+  rule and lane mask, the other two by the configuration registers added
+  since the budget was set.
+- Layout: `make pnr` passes for every unit listed in the results. The SOVA's
+  three shared parts were laid out before their RAM wrapper took an
   assertion-only reset port, which synthesis drops, and the framer, the
   timing sub-filters, the Horner stages and the NCO in an earlier run, from
-  RTL that has not changed since. The rows of `rfl_tim_pd` and `rfl_regs` are of older RTL, because their runs on the present RTL had not finished when this list was written. The whole block, the equalizer
-  and timing shells, the SOVA wrapper and the four-lane equalizer shell were
-  not laid out, and the whole block is beyond the build machine's memory.
-  Only the framer and the sequencer have their clock-tree latency in the
-  table of port clocks, which took the sequencer from 2,018 hold buffers to
-  1. Hold repair still adds 2,225 buffers at the SOVA engine's inputs and
-  1,664 at the output buffer's, whose second runs with their latency (about
-  60 and 80 minutes each on the shared machine) were not made.
+  RTL that has not changed since. The rows of `rfl_tim_pd` and `rfl_regs`
+  are of older RTL, because their runs on the present RTL had not finished
+  when this list was written. The whole block, the equalizer and timing
+  shells, the SOVA wrapper and the four-lane equalizer shell were not laid
+  out, and the whole block is beyond the build machine's memory. Only the
+  framer and the sequencer have their clock-tree latency in the table of
+  port clocks, which took the sequencer from 2,018 hold buffers to 1. Hold
+  repair still adds 2,225 buffers at the SOVA engine's inputs and 1,664 at
+  the output buffer's, whose second runs with their latency (about 60 and 80
+  minutes each on the shared machine) were not made.
 - Gate level: `make gls-reset` passes on the netlist of the present RTL. The
   hierarchical synthesis now keeps the equalizer's lanes, slicer, LMS and
   trim as modules but flattens the equalizer's own shell into the top, so
   `make gls-test` with its default units and `make gls-top`, whose gate
-  shell and FIR check bind to `rfl_equalizer`, stop on this netlist.
-  `make gls-test` was run with the other seven units (`GLS_UNITS` set on
-  the command line, 50,240 cells) and passes main_4k. `make gls-top` last
-  passed on the netlist of the RTL before this release's changes, and two
-  builds of it on the present netlist were killed for memory (about 10 GB)
-  while layouts ran. Keeping `rfl_equalizer` as a module in synthesis (the
-  flow's SYNTH_KEEP_MODULES) would restore both and was not done. The
-  timing, gain and sync-mark probes bind to RTL module names and are left
-  out of the gate-level runs, so no case that needs them has run on gates.
-  Verilator runs use the project's own models of the sequential cells
+  shell and FIR check bind to `rfl_equalizer`, stop on this netlist. `make
+  gls-test` was run with the other seven units (`GLS_UNITS` set on the
+  command line, 50,240 cells) and passes main_4k. `make gls-top` last passed
+  on the netlist of the RTL before this release's changes, and two builds of
+  it on the present netlist were killed for memory (about 10 GB) while
+  layouts ran. Keeping `rfl_equalizer` as a module in synthesis (the flow's
+  SYNTH_KEEP_MODULES) would restore both and was not done. The timing, gain
+  and sync-mark probes bind to RTL module names and are left out of the
+  gate-level runs, so no case that needs them has run on gates. Verilator
+  runs use the project's own models of the sequential cells
   (`dv/gls/rfl_gls_seq_cells.sv`). No run used delays (SDF) or a routed
   netlist.
 - The reset of one FIFO side asserting inside the running side's setup
