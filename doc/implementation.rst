@@ -287,11 +287,13 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 The SOVA's sideband FIFO, collector and dispatcher were laid out before
 their RAM wrapper took a reset port that only its assertion uses and
 synthesis drops. The framer, the timing sub-filters, the Horner stages and
-the NCO were laid out from RTL that has not changed since. Every other row
-is of the present RTL. The rows of ``rfl_tim_pd`` and ``rfl_regs`` are of older RTL, because their runs on the present RTL had not finished when this note was written. The runs took from 4 minutes (lock
-detector) to 81 minutes (output buffer) while three or four layouts, a
-synthesis and simulations shared the machine, and the detailed router of
-the output buffer peaked at 12.4 GB.
+the NCO were laid out from RTL that has not changed since. The rows of
+``rfl_tim_pd`` and ``rfl_regs`` are of older RTL, because their runs on the
+present RTL did not finish in the time given to layout. Every other row is
+of the present RTL. The runs took from 4 minutes (lock detector) to 81
+minutes (output buffer) while three or four layouts, a synthesis and
+simulations shared the machine, and the detailed router of the output buffer
+peaked at 12.4 GB.
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of

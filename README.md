@@ -359,8 +359,8 @@ same reasons.
   assertion-only reset port, which synthesis drops, and the framer, the
   timing sub-filters, the Horner stages and the NCO in an earlier run, from
   RTL that has not changed since. The rows of `rfl_tim_pd` and `rfl_regs`
-  are of older RTL, because their runs on the present RTL had not finished
-  when this list was written. The whole block, the equalizer and timing
+  are of older RTL, because their runs on the present RTL did not finish in
+  the time given to layout. The whole block, the equalizer and timing
   shells, the SOVA wrapper and the four-lane equalizer shell were not laid
   out, and the whole block is beyond the build machine's memory. Only the
   framer and the sequencer have their clock-tree latency in the table of
