@@ -233,7 +233,8 @@ module rfl_cdc_fifo #(
   assert property (@(posedge r_clk_i) disable iff (!r_rst_ni) r_pop_i |-> r_valid_o)
   else $error("pop while empty or in combined reset");
 
-  assert property (@(posedge w_clk_i) disable iff (!w_rst_ni) 32'(w_level_o) <= Depth)
+  // A side in its combined reset may still see the other side's old pointer
+  assert property (@(posedge w_clk_i) disable iff (!w_rst_ni) !w_crst |-> 32'(w_level_o) <= Depth)
   else $error("write side level above depth");
 
   assert property (@(posedge w_clk_i) disable iff (!w_rst_ni) $onehot0(
