@@ -108,33 +108,56 @@ queue (section 1.1).
 
 An abort is taken in the cycle in which one of the following holds.
 
-=====================================  =================================================
-Source                                 Condition
-=====================================  =================================================
-framer failure                         ``frag_done_i`` with SYNC_TIMEOUT or RG_DROP
-``abort_cmd_i`` or ``preset_abort_i``  a read is active (``busy_o``) or ``desc_valid_i``
-``rate_err_i``                         a read is active (``busy_o``)
-NO_DESC in a read                      one cycle after the rise that found no descriptor
-=====================================  =================================================
+=====================  ===============================================================
+Source                 Condition
+=====================  ===============================================================
+framer failure         ``frag_done_i`` with SYNC_TIMEOUT or RG_DROP
+``abort_cmd_i``        a read is active (``busy_o``) or ``abort_count_i`` is above the
+                       number of pops in flight
+``preset_abort_i``     a read is active (``busy_o``)
+``rate_err_i``         a read is active (``busy_o``)
+NO_DESC in a read      one cycle after the rise that found no descriptor
+=====================  ===============================================================
 
 In the cycle *c* of an abort, ``abort_o`` is asserted unless the framer
 reported the failure itself, every in-flight entry is marked flushed, and
 the unflushed ``first`` entries are counted as finished reads. From *c* + 1
-the front half is in the discard state with no read active, and the
-descriptor FIFO is flushed by one pop every second clock while
-``desc_valid_i`` is high, because each pop leaves a clock later. The first
-clock without a descriptor and without a pop in flight ends the flush.
-Descriptors that arrive later are handled by the discard state.
+the front half is in the discard state with no read active.
 
-Two events can fall in the clock after a pop, when the FIFO head is not yet
-known, and both are judged one clock later. A rise during a flush raises
-NO_DESC in the next clock if no descriptor is left then. An ``abort_cmd_i``
-while no read is active is taken in the next clock if a descriptor is left
-then. A rise outside a flush cannot fall in that clock, because the gate
-must fall first.
+The abort also flushes the descriptors that the FIFO holds at the abort,
+and no others. A flush count gives the number of FIFO entries, from the
+head on, that are still to be removed. It is loaded in cycle *c* from one
+of the following inputs, and it keeps its value if that is larger.
+
+==================  ==============================================================
+Input               Value
+==================  ==============================================================
+``abort_count_i``   descriptors pushed before the ABORT write of ``abort_cmd_i``
+                    that are still in the FIFO (Riffle-RDC Register Block and
+                    Clock Crossings, section 7)
+``desc_count_i``    descriptors the read side sees in cycle *c*, taken by every
+                    other abort
+==================  ==============================================================
+
+Both inputs count a head whose pop leaves in cycle *c*. A descriptor pushed
+before the ABORT write but not yet visible at the read side is counted and
+is popped when it arrives. While the count is not zero, the front half pops
+the head whenever one is visible, one pop every second clock because each
+pop leaves a clock later, and each pop lowers the count by one. A FIFO reset
+clears the count. The presetn abort therefore flushes nothing itself, as the
+FIFO reset that comes with it has emptied the FIFO. Descriptors pushed after
+the abort stay in the FIFO and are handled by the discard state.
+
+A rise in the clock after a pop of the flush is judged one clock later,
+when the FIFO head is known. It raises NO_DESC then if no descriptor is
+visible. A visible descriptor is popped if the flush still counts it, and
+otherwise it stays for the next rise and the rise is ignored without an
+event. A rise outside a flush cannot fall in the clock after a pop, because
+the gate must fall first.
 
 Several sources in one cycle make a single abort. Sources in consecutive
-cycles repeat the actions harmlessly.
+cycles repeat the actions harmlessly, and the flush count then covers the
+union of their flushes.
 
 1.6 Finished-read count
 -----------------------

@@ -11,10 +11,10 @@ the count of pushed reads are kept in ``pclk``. The counters, pending events
 and the channel side of every crossing are kept in ``clk``. The block is
 split into the modules listed below.
 
-=======================  ======================  ==========================================
+=======================  ======================  =====================================================
 Module                   Domain                  Contents
-=======================  ======================  ==========================================
-``rfl_regs``             both                    crossings, command toggles, presetn abort
+=======================  ======================  =====================================================
+``rfl_regs``             both                    crossings, command toggles, abort mark, presetn abort
 ``rfl_regs_file``        ``pclk``                APB slave, decode, checks, registers, IRQ
 ``rfl_regs_cfg``         ``pclk``                CFG registers, decode and field rules
 ``rfl_regs_counters``    ``clk``                 the six CNT_* counters
@@ -22,7 +22,7 @@ Module                   Domain                  Contents
 ``rfl_cdc_fifo``         both                    descriptor FIFO with combined reset
 ``rfl_sync``             any                     level synchronizer, 2 flops by default
 ``rfl_reset_sync``       any                     reset synchronizer, 2 flops
-=======================  ======================  ==========================================
+=======================  ======================  =====================================================
 
 2. APB access
 =============
@@ -71,6 +71,9 @@ FIFO reset request, echo   both        ``rfl_sync`` levels                2
 CTRL.ENABLE                p to c      ``rfl_sync`` level                 2
 ABORT, FIR_RELOAD,         p to c      one toggle each, ``rfl_sync``      2
 CNT_CLEAR
+ABORT mark                 p to c      held stable until the ABORT        0
+                                       toggle is echoed
+ABORT echo                 c to p      ``rfl_sync`` level                 2
 snapshot request           c to p      toggle, ``rfl_sync``               2
 snapshot acknowledge       p to c      toggle, ``rfl_sync``               2
 snapshot data              c to p      held stable while the request is   0
@@ -106,6 +109,14 @@ shorter than a cycle of the other clock is not missed. Either side can leave
 the combined reset first. By then both pointers are zero, and a side's view
 of the other pointer has been zero for at least one cycle, so neither side
 sees a pointer step backwards.
+
+Inside the combined reset a side's view of the other pointer can still
+change. After a short ``presetn_ni`` pulse, for example, the ``pclk`` side
+can pick up the old read pointer before the ``clk`` side has cleared it. The
+level and full flags of a side are therefore not valid during its combined
+reset. DESC_LEVEL reads 0 and pushes and pops are refused then, and the
+FIFO's range checks are disabled in the combined reset of the side they
+check.
 
 The following durations were measured in a simulation with ``pclk`` at
 102.7 MHz and ``clk`` at 400 MHz. They are counted from the release of the
@@ -172,6 +183,34 @@ registered once more, and masked while ``desc_rst_o`` is asserted. A reset
 of either domain alone moves a toggle or its synchronizer without a command,
 and the mask drops that false edge because both resets raise the combined
 reset first.
+
+An abort flushes exactly the descriptors pushed before its ABORT write, so
+the write carries a mark. In the ``pclk`` cycle after the write, the FIFO
+write position is copied into the mark register and a separate abort
+request toggle is flipped. The request toggle, not the register file's
+toggle, crosses to ``clk``. The ``clk`` side copies the mark at the edge of
+the synchronized toggle, and its registered toggle returns to ``pclk`` as
+the echo. The mark register holds its value until the echo matches the
+request, so it is stable whenever ``clk`` samples it.
+
+An ABORT write while a request is in flight is held as a waiting request
+with its own mark. A later write replaces that mark with its newer
+position, which covers the earlier write as well. The waiting request is
+sent once the echo arrives, so back-to-back ABORT writes give at least one
+command each and never lose one. An ABORT write during the ``pclk`` side's
+combined reset is dropped, and a waiting request is cleared by that reset,
+because the reset has emptied the FIFO and either reset the channel or
+raised the presetn abort.
+
+With ``abort_cmd_o`` the block drives ``abort_count_o``, the distance from
+the read position to the mark. A distance above the FIFO depth means that
+the read side has already popped past the mark, and it gives a count of 0.
+The read side cannot pop a full FIFO depth of descriptors pushed after the
+write before the command arrives, because those pushes and pops take longer
+than the crossing. ``desc_count_o`` gives the number of entries the read
+side sees, 0 during its combined reset, for the aborts that the channel
+raises itself. The sequencer turns both into its flush (Riffle-RDC Framer
+and Sequencer Datasheet, section 1.5).
 
 ``preset_abort_o`` is a one-cycle pulse in ``clk`` at the rise of the FIFO's
 view of the ``pclk`` reset request while ``rst_ni`` is released. It is raised

@@ -13,6 +13,7 @@ module rfl_cdc_fifo #(
     input  entry_t                   w_data_i,
     output logic                     w_full_o,
     output logic   [$clog2(Depth):0] w_level_o,
+    output logic   [$clog2(Depth):0] w_ptr_o,
     output logic                     w_rst_o,
     output logic                     w_peer_rst_o,
     // Read side
@@ -21,6 +22,8 @@ module rfl_cdc_fifo #(
     output logic                     r_valid_o,
     output entry_t                   r_data_o,
     input  logic                     r_pop_i,
+    output logic   [$clog2(Depth):0] r_level_o,
+    output logic   [$clog2(Depth):0] r_ptr_o,
     output logic                     r_rst_o,
     output logic                     r_peer_rst_o
 );
@@ -54,6 +57,7 @@ module rfl_cdc_fifo #(
   ptr_t                   r_bin_q;
   ptr_t                   r_gray_q;
   ptr_t                   r_wgray_sync;
+  ptr_t                   r_level;
   logic                   r_pop;
   logic   [AddrWidth-1:0] r_addr;
 
@@ -183,6 +187,7 @@ module rfl_cdc_fifo #(
 
   assign w_full_o  = w_gray_q == {~w_rgray_sync[PtrWidth-1-:2], w_rgray_sync[PtrWidth-3:0]};
   assign w_level_o = w_bin_q - gray_to_bin(w_rgray_sync);
+  assign w_ptr_o   = w_bin_q;
 
   // ===========================================================================
   // Read side
@@ -202,6 +207,11 @@ module rfl_cdc_fifo #(
   assign r_pop     = r_pop_i & r_valid_o;
   assign r_addr    = r_bin_q[AddrWidth-1:0];
   assign r_data_o  = mem_q[r_addr];
+  assign r_ptr_o   = r_bin_q;
+
+  // Entries the read side sees, popped head included
+  assign r_level   = gray_to_bin(r_wgray_sync) - r_bin_q;
+  assign r_level_o = r_crst ? '0 : r_level;
 
   always_ff @(posedge r_clk_i or negedge r_rst_ni) begin
     if (!r_rst_ni) begin
@@ -248,9 +258,6 @@ module rfl_cdc_fifo #(
   else $error("read Gray pointer moved by more than one bit");
 
   // A peer pointer seen stepping back would show as a level above the depth
-  ptr_t r_level;
-  assign r_level = gray_to_bin(r_wgray_sync) - r_bin_q;
-
   assert property (@(posedge r_clk_i) disable iff (!r_rst_ni) !r_crst |-> 32'(r_level) <= Depth)
   else $error("write pointer seen out of range on the read side");
 

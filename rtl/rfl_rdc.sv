@@ -25,6 +25,7 @@ module rfl_rdc
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned DescCountWidth = rfl_reg_pkg::DescLevelWidth;
 
   // ===========================================================================
   // Resets
@@ -55,6 +56,8 @@ module rfl_rdc
   logic                                                desc_rst;
   logic                                                enable;
   logic                                                abort_cmd;
+  logic             [DescCountWidth-1:0]               abort_count;
+  logic             [DescCountWidth-1:0]               desc_count;
   logic                                                fir_reload;
   logic                                                preset_abort;
   rfl_run_cfg_t                                        cfg_regs;
@@ -84,8 +87,10 @@ module rfl_rdc
       .desc_o          (desc),
       .desc_pop_i      (desc_pop),
       .desc_rst_o      (desc_rst),
+      .desc_count_o    (desc_count),
       .enable_o        (enable),
       .abort_cmd_o     (abort_cmd),
+      .abort_count_o   (abort_count),
       .fir_reload_o    (fir_reload),
       .preset_abort_o  (preset_abort),
       .cfg_o           (cfg_regs),
@@ -121,9 +126,11 @@ module rfl_rdc
       .rd_gate_i         (rd_gate_i),
       .enable_i          (enable),
       .abort_cmd_i       (abort_cmd),
+      .abort_count_i     (abort_count),
       .preset_abort_i    (preset_abort),
       .desc_rst_i        (desc_rst),
       .desc_valid_i      (desc_valid),
+      .desc_count_i      (desc_count),
       .desc_i            (desc),
       .desc_pop_o        (desc_pop),
       .cfg_regs_i        (cfg_regs),

@@ -23,8 +23,10 @@ module rfl_regs
     output rfl_desc_t                                           desc_o,
     input  logic                                                desc_pop_i,
     output logic                                                desc_rst_o,
+    output logic             [DescLevelWidth-1:0]               desc_count_o,
     output logic                                                enable_o,
     output logic                                                abort_cmd_o,
+    output logic             [DescLevelWidth-1:0]               abort_count_o,
     output logic                                                fir_reload_o,
     output logic                                                preset_abort_o,
     output rfl_run_cfg_t                                        cfg_o,
@@ -53,6 +55,8 @@ module rfl_regs
   logic                            desc_full;
   logic      [$clog2(DescDepth):0] desc_level_raw;
   logic      [ DescLevelWidth-1:0] desc_level;
+  logic      [$clog2(DescDepth):0] desc_wptr;
+  logic      [$clog2(DescDepth):0] desc_rptr;
   logic                            desc_wrst;
   logic                            desc_rrst;
   logic                            desc_wpeer_rst;
@@ -68,6 +72,7 @@ module rfl_regs
       .w_data_i    (desc_push_data),
       .w_full_o    (desc_full),
       .w_level_o   (desc_level_raw),
+      .w_ptr_o     (desc_wptr),
       .w_rst_o     (desc_wrst),
       .w_peer_rst_o(desc_wpeer_rst),
       .r_clk_i     (clk_i),
@@ -75,6 +80,8 @@ module rfl_regs
       .r_valid_o   (desc_valid_o),
       .r_data_o    (desc_o),
       .r_pop_i     (desc_pop_i),
+      .r_level_o   (desc_count_o),
+      .r_ptr_o     (desc_rptr),
       .r_rst_o     (desc_rrst),
       .r_peer_rst_o(desc_rpeer_rst)
   );
@@ -143,6 +150,51 @@ module rfl_regs
   );
 
   // ===========================================================================
+  // Abort mark
+  // ===========================================================================
+
+  // An ABORT write marks the FIFO write position, so that its flush removes
+  // exactly the descriptors pushed before it. The mark travels with the abort
+  // toggle and is held until the clk side echoes the toggle. A write while a
+  // mark is in flight waits, and a later write moves the waiting mark.
+  // Writes in the FIFO's combined reset are dropped, because the reset that
+  // raised it has already flushed the FIFO and stopped the read.
+
+  logic                      abort_toggle_seen_q;
+  logic                      abort_write;
+  logic                      abort_req_q;
+  logic                      abort_ack;
+  logic                      abort_busy;
+  logic                      abort_wait_q;
+  logic                      abort_launch;
+  logic [DescLevelWidth-1:0] abort_mark_q;
+  logic [DescLevelWidth-1:0] abort_wait_mark_q;
+
+  assign abort_write  = (cmd_toggle[CmdAbort] ^ abort_toggle_seen_q) & ~desc_wrst;
+  assign abort_busy   = abort_req_q ^ abort_ack;
+  assign abort_launch = (abort_write | abort_wait_q) & ~abort_busy & ~desc_wrst;
+
+  always_ff @(posedge pclk_i or negedge prst_ni) begin
+    if (!prst_ni) begin
+      abort_toggle_seen_q <= 1'b0;
+      abort_req_q         <= 1'b0;
+      abort_wait_q        <= 1'b0;
+      abort_mark_q        <= '0;
+      abort_wait_mark_q   <= '0;
+    end else begin
+      abort_toggle_seen_q <= cmd_toggle[CmdAbort];
+      abort_wait_q        <= (abort_wait_q | abort_write) & ~abort_launch & ~desc_wrst;
+      if (abort_write) begin
+        abort_wait_mark_q <= desc_wptr;
+      end
+      if (abort_launch) begin
+        abort_req_q  <= ~abort_req_q;
+        abort_mark_q <= abort_write ? desc_wptr : abort_wait_mark_q;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Commands
   // ===========================================================================
 
@@ -151,10 +203,18 @@ module rfl_regs
   // dropped while the FIFO's combined reset is active, which both resets
   // raise before such an edge can get through.
 
-  logic [CommandBits-1:0] cmd_sync;
-  logic [CommandBits-1:0] cmd_prev_q;
-  logic [CommandBits-1:0] cmd_edge_q;
-  logic [CommandBits-1:0] cmd_pulse;
+  logic [   CommandBits-1:0] cmd_cross;
+  logic [   CommandBits-1:0] cmd_sync;
+  logic [   CommandBits-1:0] cmd_prev_q;
+  logic [   CommandBits-1:0] cmd_edge_q;
+  logic [   CommandBits-1:0] cmd_pulse;
+  logic [DescLevelWidth-1:0] abort_mark_seen_q;
+  logic [DescLevelWidth-1:0] abort_ahead;
+
+  always_comb begin
+    cmd_cross           = cmd_toggle;
+    cmd_cross[CmdAbort] = abort_req_q;
+  end
 
   rfl_sync #(
       .Width (CommandBits),
@@ -162,23 +222,43 @@ module rfl_regs
   ) u_cmd_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (cmd_toggle),
+      .d_i   (cmd_cross),
       .q_o   (cmd_sync)
   );
 
+  // The mark is taken with the toggle edge, while the pclk side still holds it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_prev_q <= '0;
-      cmd_edge_q <= '0;
+      cmd_prev_q        <= '0;
+      cmd_edge_q        <= '0;
+      abort_mark_seen_q <= '0;
     end else begin
       cmd_prev_q <= cmd_sync;
       cmd_edge_q <= cmd_sync ^ cmd_prev_q;
+      if (cmd_sync[CmdAbort] ^ cmd_prev_q[CmdAbort]) begin
+        abort_mark_seen_q <= abort_mark_q;
+      end
     end
   end
 
-  assign cmd_pulse    = desc_rrst ? '0 : cmd_edge_q;
-  assign abort_cmd_o  = cmd_pulse[CmdAbort];
-  assign fir_reload_o = cmd_pulse[CmdReload];
+  rfl_sync #(
+      .Width (1),
+      .Stages(2)
+  ) u_abort_ack_sync (
+      .clk_i (pclk_i),
+      .rst_ni(prst_ni),
+      .d_i   (cmd_prev_q[CmdAbort]),
+      .q_o   (abort_ack)
+  );
+
+  // Descriptors between the read position and the mark. A read position past
+  // the mark gives a distance above the depth and so a count of zero.
+  assign abort_ahead   = abort_mark_seen_q - desc_rptr;
+  assign abort_count_o = (32'(abort_ahead) <= DescDepth) ? abort_ahead : '0;
+
+  assign cmd_pulse     = desc_rrst ? '0 : cmd_edge_q;
+  assign abort_cmd_o   = cmd_pulse[CmdAbort];
+  assign fir_reload_o  = cmd_pulse[CmdReload];
 
   // ===========================================================================
   // presetn_ni alone while the channel runs
@@ -265,6 +345,13 @@ module rfl_regs
 
   assert property (@(posedge pclk_i) disable iff (!prst_ni) desc_wpeer_rst |-> desc_wrst)
   else $error("channel reset seen without the combined reset");
+
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) abort_launch |-> !abort_busy)
+  else $error("abort mark moved while in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_edge_q[CmdAbort] |-> !(cmd_sync[CmdAbort] ^ cmd_prev_q[CmdAbort]))
+  else $error("abort mark taken again before its command");
   // verilator lint_on SYNCASYNCNET
 `endif
 

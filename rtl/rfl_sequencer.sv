@@ -4,6 +4,7 @@
 
 module rfl_sequencer
   import rfl_pkg::*;
+  import rfl_reg_pkg::DescLevelWidth;
 #(
     parameter rfl_cfg_t Cfg = RflCfgDefault
 ) (
@@ -12,9 +13,11 @@ module rfl_sequencer
     input  logic                                  rd_gate_i,
     input  logic                                  enable_i,
     input  logic                                  abort_cmd_i,
+    input  logic             [DescLevelWidth-1:0] abort_count_i,
     input  logic                                  preset_abort_i,
     input  logic                                  desc_rst_i,
     input  logic                                  desc_valid_i,
+    input  logic             [DescLevelWidth-1:0] desc_count_i,
     input  rfl_desc_t                             desc_i,
     output logic                                  desc_pop_o,
     input  rfl_run_cfg_t                          cfg_regs_i,
@@ -53,17 +56,22 @@ module rfl_sequencer
   logic                            have_desc;
   logic                            pop_q;
   logic                            rise_late_q;
-  logic                            abort_late_q;
 
   logic                            active_q;
   logic                            discard_q;
-  logic                            flushing_q;
+  logic      [ DescLevelWidth-1:0] flush_left_q;
+  logic      [ DescLevelWidth-1:0] flush_start;
+  logic      [ DescLevelWidth-1:0] flush_now;
+  logic      [ DescLevelWidth-1:0] flush_left_d;
+  logic                            flush_head;
   logic                            nodesc_abort_q;
   logic                            fragment_on_q;
   logic                            first_q;
   logic      [  ScheduleWidth-1:0] schedule_q;
 
   logic                            framer_fail;
+  logic                            abort_marked;
+  logic                            local_abort;
   logic                            cmd_abort;
   logic                            rate_abort;
   logic                            abort_go;
@@ -95,11 +103,47 @@ module rfl_sequencer
   // Abort sources
   // ===========================================================================
 
-  assign framer_fail = frag_done_i && (frag_status_i != FragOk);
-  assign cmd_abort   = (abort_cmd_i || preset_abort_i || abort_late_q) && (busy || have_desc);
-  assign rate_abort  = rate_err_i && busy;
-  assign abort_go    = framer_fail || cmd_abort || rate_abort || nodesc_abort_q;
-  assign abort_o     = abort_go && !framer_fail;
+  // A command finds work when a read is active or a descriptor pushed before
+  // it is left once the pop in flight has gone. The presetn abort comes
+  // with a FIFO reset, so only a read counts for it.
+  assign framer_fail  = frag_done_i && (frag_status_i != FragOk);
+  assign abort_marked = abort_count_i > DescLevelWidth'(pop_q);
+  assign cmd_abort    = (abort_cmd_i && (busy || abort_marked)) || (preset_abort_i && busy);
+  assign rate_abort   = rate_err_i && busy;
+  assign local_abort  = framer_fail || rate_abort || nodesc_abort_q;
+  assign abort_go     = local_abort || cmd_abort;
+  assign abort_o      = abort_go && !framer_fail;
+
+  // ===========================================================================
+  // Flush count
+  // ===========================================================================
+
+  // The count holds the FIFO entries from the head that an abort removes.
+  // A command flushes up to the mark of its ABORT write, any other abort
+  // what the read side sees in its cycle. Both counts include a head popped
+  // in the same cycle. Later descriptors are left to the discard state.
+  always_comb begin
+    flush_start = '0;
+    if (local_abort) begin
+      flush_start = desc_count_i;
+    end
+    if (abort_cmd_i && (abort_count_i > flush_start)) begin
+      flush_start = abort_count_i;
+    end
+  end
+
+  assign flush_now  = (flush_start > flush_left_q) ? flush_start : flush_left_q;
+  assign flush_head = flush_left_q != '0;
+
+  always_comb begin
+    if (desc_rst_i) begin
+      flush_left_d = '0;
+    end else if (desc_pop_o && (flush_now != '0)) begin
+      flush_left_d = flush_now - DescLevelWidth'(1);
+    end else begin
+      flush_left_d = flush_now;
+    end
+  end
 
   // ===========================================================================
   // Front half decision
@@ -108,19 +152,22 @@ module rfl_sequencer
   // The pop leaves registered, so that rd_gate_i stops at the flops of this
   // unit. The FIFO still shows the popped head in the next clock, which is
   // therefore taken as one without a descriptor.
-  assign rise        = rd_gate_i && !gate_q;
-  assign have_desc   = desc_valid_i && !desc_rst_i && !pop_q;
+  assign rise      = rd_gate_i && !gate_q;
+  assign have_desc = desc_valid_i && !desc_rst_i && !pop_q;
 
-  // A rise in the cycle of an abort is ignored without an event. The flush
-  // that follows takes its descriptor. A rise during a flush in the clock
-  // after a pop is judged one clock later, when the FIFO head is known.
+  // A rise in the cycle of an abort is ignored without an event. A rise
+  // during a flush in the clock after a pop is judged one clock later, when
+  // the FIFO head is known. If the flush has ended by then, a descriptor
+  // found belongs to a later push and stays for the next rise.
   always_comb begin
     accept      = 1'b0;
     pop_discard = 1'b0;
     no_desc     = 1'b0;
-    if (flushing_q) begin
+    if (flush_head) begin
       pop_discard = have_desc;
       no_desc     = (rise || rise_late_q) && enable_i && !have_desc && !pop_q && !abort_go;
+    end else if (rise_late_q) begin
+      no_desc = enable_i && !have_desc && !abort_go;
     end else if (rise && enable_i && !abort_go) begin
       if (!have_desc) begin
         no_desc = 1'b1;
@@ -154,18 +201,16 @@ module rfl_sequencer
       gate_q         <= 1'b1;
       active_q       <= 1'b0;
       discard_q      <= 1'b0;
-      flushing_q     <= 1'b0;
+      flush_left_q   <= '0;
       nodesc_abort_q <= 1'b0;
       pop_q          <= 1'b0;
       rise_late_q    <= 1'b0;
-      abort_late_q   <= 1'b0;
     end else begin
       gate_q         <= rd_gate_i;
       nodesc_abort_q <= no_desc && active_q && !abort_go;
-      flushing_q     <= abort_go || (flushing_q && (have_desc || pop_q));
+      flush_left_q   <= flush_left_d;
       pop_q          <= accept || pop_discard;
-      rise_late_q    <= rise && enable_i && flushing_q && pop_q && !abort_go;
-      abort_late_q   <= abort_cmd_i && pop_q && !cmd_abort;
+      rise_late_q    <= rise && enable_i && flush_head && pop_q && !abort_go;
       if (abort_go) begin
         active_q  <= 1'b0;
         discard_q <= 1'b1;
@@ -317,7 +362,7 @@ module rfl_sequencer
     event_d              = '0;
     event_d.read_done    = read_end_i && !read_end_aborted_i;
     event_d.no_desc      = no_desc;
-    event_d.discard      = pop_discard && !flushing_q;
+    event_d.discard      = pop_discard && !flush_head;
     event_d.sync_timeout = frag_done_i && (frag_status_i == FragSyncTimeout);
     event_d.rg_drop      = frag_done_i && (frag_status_i == FragRgDrop);
     event_d.rate_err     = rate_err_i;
@@ -388,14 +433,24 @@ module rfl_sequencer
   assert property (p_no_pop_behind_pop);
 
   property p_no_rise_behind_pop;
-    @(posedge clk_i) disable iff (!rst_ni) pop_q && !flushing_q |-> !rise;
+    @(posedge clk_i) disable iff (!rst_ni) pop_q && !flush_head |-> !rise;
   endproperty
   assert property (p_no_rise_behind_pop);
 
-  property p_late_rise_in_flush;
-    @(posedge clk_i) disable iff (!rst_ni) rise_late_q |-> flushing_q && !pop_q;
+  property p_late_rise_after_pop;
+    @(posedge clk_i) disable iff (!rst_ni) rise_late_q |-> !pop_q && !rise;
   endproperty
-  assert property (p_late_rise_in_flush);
+  assert property (p_late_rise_after_pop);
+
+  property p_flush_within_depth;
+    @(posedge clk_i) disable iff (!rst_ni) 32'(flush_left_q) <= Cfg.desc_depth;
+  endproperty
+  assert property (p_flush_within_depth);
+
+  property p_no_accept_in_flush;
+    @(posedge clk_i) disable iff (!rst_ni) flush_head |-> !accept;
+  endproperty
+  assert property (p_no_accept_in_flush);
 
   property p_no_accept_in_discard_without_restart;
     @(posedge clk_i) disable iff (!rst_ni) accept && discard_q |-> desc_i.restart;

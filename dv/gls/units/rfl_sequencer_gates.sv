@@ -4,6 +4,7 @@
 
 module rfl_sequencer
   import rfl_pkg::*;
+  import rfl_reg_pkg::DescLevelWidth;
 #(
     parameter rfl_cfg_t Cfg = RflCfgDefault
 ) (
@@ -12,9 +13,11 @@ module rfl_sequencer
     input  logic                                  rd_gate_i,
     input  logic                                  enable_i,
     input  logic                                  abort_cmd_i,
+    input  logic             [DescLevelWidth-1:0] abort_count_i,
     input  logic                                  preset_abort_i,
     input  logic                                  desc_rst_i,
     input  logic                                  desc_valid_i,
+    input  logic             [DescLevelWidth-1:0] desc_count_i,
     input  rfl_desc_t                             desc_i,
     output logic                                  desc_pop_o,
     input  rfl_run_cfg_t                          cfg_regs_i,
@@ -40,9 +43,11 @@ module rfl_sequencer
       .rd_gate_i         (rd_gate_i),
       .enable_i          (enable_i),
       .abort_cmd_i       (abort_cmd_i),
+      .abort_count_i     (abort_count_i),
       .preset_abort_i    (preset_abort_i),
       .desc_rst_i        (desc_rst_i),
       .desc_valid_i      (desc_valid_i),
+      .desc_count_i      (desc_count_i),
       .desc_i            (desc_i),
       .desc_pop_o        (desc_pop_o),
       .cfg_regs_i        (cfg_regs_i),

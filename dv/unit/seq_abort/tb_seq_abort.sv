@@ -1,0 +1,390 @@
+// =============================================================================
+// tb_seq_abort.sv : register block and sequencer abort testbench
+// =============================================================================
+
+module tb_seq_abort;
+  import rfl_pkg::*;
+  import rfl_reg_pkg::*;
+
+  parameter int unsigned MaxDelay = 12;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  localparam rfl_cfg_t Cfg = RflCfgDefault;
+  localparam int unsigned ClkPs = 2500;
+  localparam int unsigned FlushClocks = 300;
+
+  // verilog_format: off
+  localparam logic [FragBitsWidth-1:0] WaitBits    = 24'd800;
+  localparam logic [FragBitsWidth-1:0] BetweenBits = 24'd2400;
+  localparam logic [FragBitsWidth-1:0] RestartBits = 24'd1600;
+  localparam logic [FragBitsWidth-1:0] ReadBits    = 24'd3200;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Clocks, resets and DUT
+  // ===========================================================================
+
+  logic                                            clk;
+  logic                                            pclk;
+  logic                                            rst_n;
+  logic                                            prst_n;
+  rfl_apb_req_t                                    apb_req;
+  rfl_apb_rsp_t                                    apb_rsp;
+  logic                                            irq;
+  logic                                            desc_valid;
+  rfl_desc_t                                       desc;
+  logic                                            desc_pop;
+  logic                                            desc_rst;
+  logic         [DescLevelWidth-1:0]               desc_count;
+  logic                                            enable;
+  logic                                            abort_cmd;
+  logic         [DescLevelWidth-1:0]               abort_count;
+  logic                                            fir_reload;
+  logic                                            preset_abort;
+  rfl_run_cfg_t                                    cfg_regs;
+  rfl_run_cfg_t                                    cfg;
+  rfl_side_t                                       side;
+  logic                                            rd_gate;
+  logic                                            frag_valid;
+  rfl_desc_t                                       frag;
+  logic                                            seq_abort;
+  rfl_event_t                                      seq_events;
+  logic         [ReadCountWidth-1:0]               reads_finished;
+  logic                                            busy;
+  logic         [       MaxTaps-1:0][TapWidth-1:0] taps;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPs / 2) clk = ~clk;
+  end
+
+  // The pclk period comes from +pclk_ps, so one build runs every ratio
+  int unsigned pclk_ps;
+
+  initial begin
+    if (!$value$plusargs("pclk_ps=%d", pclk_ps)) $fatal(1, "+pclk_ps=<period> is required");
+    pclk = 1'b0;
+    #(317);
+    forever begin
+      #(pclk_ps / 2) pclk = 1'b1;
+      #(pclk_ps - pclk_ps / 2) pclk = 1'b0;
+    end
+  end
+
+  assign taps = '0;
+
+  rfl_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .pclk_i          (pclk),
+      .prst_ni         (prst_n),
+      .apb_req_i       (apb_req),
+      .apb_rsp_o       (apb_rsp),
+      .irq_o           (irq),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .desc_valid_o    (desc_valid),
+      .desc_o          (desc),
+      .desc_pop_i      (desc_pop),
+      .desc_rst_o      (desc_rst),
+      .desc_count_o    (desc_count),
+      .enable_o        (enable),
+      .abort_cmd_o     (abort_cmd),
+      .abort_count_o   (abort_count),
+      .fir_reload_o    (fir_reload),
+      .preset_abort_o  (preset_abort),
+      .cfg_o           (cfg_regs),
+      .event_i         (seq_events),
+      .sector_stat_i   ('0),
+      .busy_i          (busy),
+      .lock_i          (1'b0),
+      .sync_errs_i     ('0),
+      .reads_finished_i(reads_finished),
+      .taps_i          (taps)
+  );
+
+  // The framer stand-in pops every in-flight entry as soon as it shows
+  rfl_sequencer #(
+      .Cfg(Cfg)
+  ) u_sequencer (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .rd_gate_i         (rd_gate),
+      .enable_i          (enable),
+      .abort_cmd_i       (abort_cmd),
+      .abort_count_i     (abort_count),
+      .preset_abort_i    (preset_abort),
+      .desc_rst_i        (desc_rst),
+      .desc_valid_i      (desc_valid),
+      .desc_count_i      (desc_count),
+      .desc_i            (desc),
+      .desc_pop_o        (desc_pop),
+      .cfg_regs_i        (cfg_regs),
+      .cfg_o             (cfg),
+      .side_o            (side),
+      .frag_valid_o      (frag_valid),
+      .frag_o            (frag),
+      .frag_pop_i        (frag_valid),
+      .frag_done_i       (1'b0),
+      .frag_status_i     (FragOk),
+      .abort_o           (seq_abort),
+      .rate_err_i        (1'b0),
+      .read_end_i        (1'b0),
+      .read_end_aborted_i(1'b0),
+      .event_o           (seq_events),
+      .reads_finished_o  (reads_finished),
+      .busy_o            (busy)
+  );
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+
+  rfl_desc_t taken    [$];
+  int        no_descs;
+  int        discards;
+  int        errors;
+
+  always @(posedge clk) begin
+    if (rst_n && frag_valid && frag.frag_bits != '0) begin
+      taken.push_back(frag);
+    end
+    if (rst_n && seq_events.no_desc) no_descs++;
+    if (rst_n && seq_events.discard) discards++;
+  end
+
+  // ===========================================================================
+  // APB and stimulus
+  // ===========================================================================
+
+  function automatic logic [ApbDataWidth-1:0] desc_word(logic [FragBitsWidth-1:0] bits, logic first,
+                                                        logic last, logic restart);
+    logic [ApbDataWidth-1:0] word;
+    word                                     = '0;
+    word[DescFragBitsLsb+:DescFragBitsWidth] = bits;
+    word[DescFirstLsb]                       = first;
+    word[DescLastLsb]                        = last;
+    word[DescRestartLsb]                     = restart;
+    return word;
+  endfunction
+
+  task automatic apb_write(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
+    apb_req.paddr   <= addr;
+    apb_req.pwrite  <= 1'b1;
+    apb_req.pwdata  <= data;
+    apb_req.pstrb   <= '1;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge pclk);
+    apb_req.penable <= 1'b1;
+    @(posedge pclk);
+    if (apb_rsp.pslverr) begin
+      $error("write of 0x%08h to 0x%03h refused", data, addr);
+      errors++;
+    end
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+  endtask
+
+  task automatic push(logic [FragBitsWidth-1:0] bits, logic first, logic last, logic restart);
+    apb_write(RegDescPush, desc_word(bits, first, last, restart));
+  endtask
+
+  task automatic abort_write();
+    apb_write(RegCtrl, (1 << CtrlEnableLsb) | (1 << CtrlAbortLsb));
+  endtask
+
+  task automatic pclk_wait(int unsigned cycles);
+    repeat (cycles) @(posedge pclk);
+  endtask
+
+  task automatic clk_wait(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic fragment();
+    @(posedge clk);
+    rd_gate <= 1'b1;
+    clk_wait(24);
+    rd_gate <= 1'b0;
+    clk_wait(24);
+  endtask
+
+  // Both domains from reset, channel enabled, the descriptor FIFO idle
+  task automatic restart_all();
+    rst_n  = 1'b0;
+    prst_n = 1'b0;
+    clk_wait(4);
+    @(posedge pclk);
+    prst_n <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    clk_wait(40);
+    pclk_wait(40);
+    apb_write(RegCtrl, 1 << CtrlEnableLsb);
+    clk_wait(8);
+    taken.delete();
+    no_descs = 0;
+    discards = 0;
+  endtask
+
+  task automatic expect_taken(string name, int unsigned delay, rfl_desc_t expected[$],
+                              int unsigned flushed_discards);
+    if (taken.size() != expected.size()) begin
+      $error("%s, delay %0d: %0d fragments accepted, %0d expected", name, delay, taken.size(),
+             expected.size());
+      errors++;
+    end else begin
+      foreach (expected[i]) begin
+        if (taken[i] != expected[i]) begin
+          $error("%s, delay %0d: fragment %0d took %0d bits, %0d expected", name, delay, i,
+                 taken[i].frag_bits, expected[i].frag_bits);
+          errors++;
+        end
+      end
+    end
+    if (no_descs != 0) begin
+      $error("%s, delay %0d: %0d NO_DESC events", name, delay, no_descs);
+      errors++;
+    end
+    if (discards != flushed_discards) begin
+      $error("%s, delay %0d: %0d DISCARD events, %0d expected", name, delay, discards,
+             flushed_discards);
+      errors++;
+    end
+  endtask
+
+  function automatic rfl_desc_t make_desc(logic [FragBitsWidth-1:0] bits, logic first, logic last,
+                                          logic restart);
+    rfl_desc_t value;
+    value.frag_bits = bits;
+    value.first     = first;
+    value.last      = last;
+    value.restart   = restart;
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  // A waiting descriptor, CTRL.ABORT, and a restart read pushed after it
+  task automatic case_abort_push(int unsigned delay);
+    rfl_desc_t expected[$];
+    restart_all();
+    push(WaitBits, 1'b1, 1'b0, 1'b0);
+    clk_wait(40);
+    abort_write();
+    pclk_wait(delay);
+    push(RestartBits, 1'b1, 1'b1, 1'b1);
+    clk_wait(FlushClocks);
+    fragment();
+    expected.push_back(make_desc(RestartBits, 1'b1, 1'b1, 1'b1));
+    expect_taken("abort then push", delay, expected, 0);
+  endtask
+
+  // Two ABORT writes with a descriptor between them, then a restart read
+  task automatic case_abort_twice(int unsigned delay);
+    rfl_desc_t expected[$];
+    restart_all();
+    push(WaitBits, 1'b1, 1'b0, 1'b0);
+    clk_wait(40);
+    abort_write();
+    pclk_wait(delay);
+    push(BetweenBits, 1'b1, 1'b1, 1'b0);
+    abort_write();
+    push(RestartBits, 1'b1, 1'b1, 1'b1);
+    clk_wait(FlushClocks);
+    fragment();
+    expected.push_back(make_desc(RestartBits, 1'b1, 1'b1, 1'b1));
+    expect_taken("two aborts", delay, expected, 0);
+  endtask
+
+  // A descriptor pushed just before CTRL.ABORT is flushed even if it is not
+  // yet visible to the channel when the abort arrives
+  task automatic case_push_abort(int unsigned delay);
+    rfl_desc_t expected[$];
+    restart_all();
+    push(WaitBits, 1'b1, 1'b1, 1'b0);
+    pclk_wait(delay);
+    abort_write();
+    clk_wait(FlushClocks);
+    fragment();
+    push(RestartBits, 1'b1, 1'b1, 1'b1);
+    clk_wait(40);
+    fragment();
+    expected.push_back(make_desc(RestartBits, 1'b1, 1'b1, 1'b1));
+    if (no_descs != 1) begin
+      $error("push then abort, delay %0d: %0d NO_DESC events, 1 expected", delay, no_descs);
+      errors++;
+    end
+    no_descs = 0;
+    expect_taken("push then abort", delay, expected, 0);
+  endtask
+
+  // CTRL.ABORT with an empty FIFO and no read, then a read
+  task automatic case_abort_empty(int unsigned delay);
+    rfl_desc_t expected[$];
+    restart_all();
+    abort_write();
+    pclk_wait(delay);
+    push(ReadBits, 1'b1, 1'b1, 1'b0);
+    clk_wait(FlushClocks);
+    fragment();
+    expected.push_back(make_desc(ReadBits, 1'b1, 1'b1, 1'b0));
+    expect_taken("abort on an empty FIFO", delay, expected, 0);
+  endtask
+
+  // presetn_ni alone for two pclk cycles after two reads, then a restart read
+  task automatic case_short_preset();
+    rfl_desc_t expected[$];
+    restart_all();
+    push(ReadBits, 1'b1, 1'b1, 1'b0);
+    clk_wait(40);
+    fragment();
+    push(ReadBits, 1'b1, 1'b1, 1'b0);
+    clk_wait(40);
+    fragment();
+    @(posedge clk);
+    #(100);
+    prst_n = 1'b0;
+    pclk_wait(2);
+    prst_n <= 1'b1;
+    clk_wait(60);
+    pclk_wait(20);
+    apb_write(RegCtrl, 1 << CtrlEnableLsb);
+    push(RestartBits, 1'b1, 1'b1, 1'b1);
+    clk_wait(40);
+    fragment();
+    repeat (2) expected.push_back(make_desc(ReadBits, 1'b1, 1'b1, 1'b0));
+    expected.push_back(make_desc(RestartBits, 1'b1, 1'b1, 1'b1));
+    expect_taken("short presetn_ni", 0, expected, 0);
+  endtask
+
+  initial begin
+    apb_req = '0;
+    rd_gate = 1'b0;
+    errors  = 0;
+    rst_n   = 1'b0;
+    prst_n  = 1'b0;
+    for (int unsigned delay = 0; delay <= MaxDelay; delay++) begin
+      case_abort_push(delay);
+      case_abort_twice(delay);
+      case_push_abort(delay);
+      case_abort_empty(delay);
+    end
+    case_short_preset();
+    if (errors != 0) $fatal(1, "TEST FAILED, pclk %0d ps, %0d errors", pclk_ps, errors);
+    $display("TEST PASSED, pclk %0d ps", pclk_ps);
+    $finish;
+  end
+
+  initial begin
+    #(200_000_000);
+    $fatal(1, "time-out");
+  end
+
+endmodule
