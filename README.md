@@ -160,7 +160,7 @@ reaches BER 1e-3 with ideal timing.
 |--------|--------|--------|-------------|
 | Main path, 6 sectors of 4,096 bits and 2 of 32,768 bits, random backpressure | 0 bit errors, every sector full length, SOS and TLAST right | 0 | `make test-top` (main_4k, main_32k) |
 | Adjacent-bit swap cases at 30 dB found by a soak: main path at a PDNP weight of 1.5, and four lanes | 0 bit errors in 8,192 and 262,144 bits | 0 | `make test-top` (dibit_30db), `make test-targets` (dibit_30db_p4) |
-| DC offset of 14 LSB from the gate rise, TA_THRESH 8, three seeds | 0 bit errors, 8,087, 8,087 and 8,071 bits checked | 0 | `make test-top` (dc_offset, dc_offset_b, dc_offset_c) |
+| DC offset of 14 LSB from the gate rise, TA_THRESH 8, TA_MAX 4, ACQ_TA 0, DC_CTRL.MU_PRE 8, ACQ_DFT 96 to 224, three seeds | 0 bit errors, 8,087, 8,087 and 8,071 bits checked | 0 | `make test-top` (dc_offset, dc_offset_b, dc_offset_c) |
 | Sustained throughput, 64 sectors of 32,768 bits in one fragment, LDPC always ready | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-top` (throughput_4kib) |
 | The same at P = 4 | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-targets` (throughput_p4) |
 | ADC word to last beat of a sector, LDPC ready | 258 clocks at most | 320 | `make test-top` (throughput_4kib) |
@@ -395,5 +395,5 @@ same reasons.
 - The formal proof of the whole output buffer is bounded at depth 15. A
   one-beat sector can take the flags of a later sector, which is outside the
   specified sector range (at least 512 beats) and is not reachable in use.
-- Rows m32 and m33 of the mutant table survive and are waived with their
-  reasons in the table.
+- Row m33 of the mutant table survives and is waived with its reason in the
+  table.
