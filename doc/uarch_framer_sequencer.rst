@@ -326,8 +326,11 @@ The design relies on the following, which register checks do not enforce.
   running fragment, and the new entry is popped and ignored. An assertion
   flags it.
 * SYNC_WIN_END is above P.
-* Accepted rises in flight between the frontend and the framer do not
-  exceed ``Cfg.inflight_depth``.
+
+The in-flight queue needs no such limit. A rise that finds it full is taken
+as one without a descriptor (section 1.1), so no more than
+``Cfg.inflight_depth`` accepted fragments are ever between the frontend and
+the framer.
 
 4. Area
 =======
