@@ -123,7 +123,8 @@ A read is a list of fragments, one per period in which ``rd_gate_i`` is high.
 Servo wedges split a read into fragments. A fragment on the medium is a 2T
 preamble (NRZ 1100 repeated), a sync mark of SYNC_LEN bits, FRAG_BITS data
 bits and a pad of at least D + U bits. ``rd_gate_i`` rises at the start of the
-preamble and falls after the pad. Written NRZ bit b maps to a = 2b - 1.
+preamble and falls after the pad, and it stays low for at least two clk
+cycles between fragments. Written NRZ bit b maps to a = 2b - 1.
 
 The data bits of a read are cut into sectors of SECTOR_BITS bits
 continuously across fragments. A fragment may hold many sectors or part of
@@ -152,7 +153,7 @@ Field          Bits    Meaning
 
 The front half of the sequencer sits at the frontend. On each rise of
 ``rd_gate_i`` while CTRL.ENABLE is set it pops one descriptor and acts as
-follows.
+follows, in this order.
 
 * No descriptor and no read active: the fragment is ignored (NO_DESC).
 * No descriptor while a read is active: the read is aborted (NO_DESC, the
@@ -162,17 +163,34 @@ follows.
   leaves the discard state and is handled as a ``first``.
 * A descriptor without ``first`` while no read is active is discarded
   (DISCARD) and the fragment is ignored.
+* Four accepted fragments in flight: the rise is handled as one without a
+  descriptor, and the descriptor stays in the FIFO.
 * A ``first`` descriptor captures the whole configuration and starts a read.
+  A read that is still active ends as aborted, with its open sector closed
+  as TRUNCATED, no event and no discard state.
 * Otherwise the descriptor continues the active read.
 
-A read gate that is already high when the channel leaves reset, two clk
-edges after ``rst_ni`` is released, is not a rise. The gate must be seen low
-first. The discard state is entered by every abort
-and left only by a ``restart`` descriptor. A discarded or flushed ``first`` descriptor counts as a finished
-read for the configuration lock. An accepted fragment's descriptor is pushed
-into the in-flight queue toward the framer, and the fragment's words carry
-``rg`` high in their sideband. An ignored fragment's words carry ``rg`` low,
-so every later unit sees it as a gap.
+A read is active from the acceptance of its ``first`` descriptor until a
+descriptor with ``last`` is accepted or the read is aborted. The discard
+state is entered by every abort and left only by a ``restart`` descriptor. A
+discarded or flushed ``first`` descriptor counts as a finished read for the
+configuration lock. An accepted fragment's descriptor is pushed into the
+in-flight queue toward the framer, and the fragment's words carry ``rg`` high
+in their sideband. An ignored fragment's words carry ``rg`` low, so every
+later unit sees it as a gap. An accepted fragment is in flight from its rise
+until its first word reaches the framer, also when an abort has dropped it,
+so at most four lie between the frontend and the framer.
+
+A descriptor serves a rise when its DESC_PUSH access phase ended at least
+four clk cycles before the clk edge that first samples the gate high. One
+whose access phase ended less than three cycles before that edge is left for
+the next rise.
+
+CTRL.ENABLE must stay set while a read is active. CTRL.ABORT stops a read. A
+rise while CTRL.ENABLE is clear pops nothing, so a fragment skipped that way
+pairs the next descriptor with the wrong fragment. After ``rst_ni`` alone, a
+gate first sampled high at the fifth clk edge after the release or later is
+a rise. A gate high at an earlier edge is not, and must be seen low first.
 
 The acquisition schedule is a set of bit counts from the rise of the read
 gate, all multiples of P. It drives the sideband bits listed in section 5.2.
@@ -186,18 +204,38 @@ shifts of step n = 1 + floor((b - ACQ_GEAR)/256), which are
 min(KI_ACQ + n, KI_TRK) and min(KP_ACQ + floor(n/2), KP_TRK). They hold once
 both reach their tracking values. When a normalization factor is enabled,
 its code moves these shifts and scales the word sums as given in section
-10.8.
+10.8. The figures stated for the timing loop hold for the reset values of
+LOOP_GAINS, ACQ_GEAR, TIM_NORM and TIM_SLOPE, and other settings carry no
+bound.
 
 4.4 Back half
 -------------
 
 The framer takes the next in-flight descriptor at each ``rg`` rise it sees.
 It searches for the sync mark from SYNC_WIN_START to SYNC_WIN_END bits after
-the rise (counted at its own input), counts FRAG_BITS data bits from the bit
-after the mark, and waits in PAD until ``rg`` falls. Sector boundaries fall
-every SECTOR_BITS data bits of the read. A read ends after the data of its
-``last`` fragment, and READ_DONE is raised when that read's last sector has
-left the AXI4-Stream port.
+the rise, counts FRAG_BITS data bits from the bit after the mark, and waits
+in PAD until ``rg`` falls. Sector boundaries fall every SECTOR_BITS data bits
+of the read. A read ends after the data of its ``last`` fragment.
+
+SYNC_WIN_START and SYNC_WIN_END count from the first bit of the interpolated
+word that carries ``rise``, taken at the framer input. The first written
+preamble bit falls at bit d of this count, where d changes from fragment to
+fragment with the place of the rise word in the interpolant stream (section
+10.4). With a preamble of L bits the mark's last bit is found at bit
+L + SYNC_LEN - 1 + d, and the window must hold it at every d with a margin at
+each end. The range of d is given in the following table. It was read from
+the framer's match against the written mark in reads at 23.6 dB with a
+256-bit preamble, at 0 and ±1,000 ppm.
+
+====  ========  =========  ====================================================
+P     d         Fragments  Cases
+====  ========  =========  ====================================================
+8     -3 to +5  190        jitter_zero, jitter_plus, jitter_minus and lock_plus
+                           (``make test-targets``)
+4     0 to +5   280        lock_plus_p4 and lock_minus_p4
+                           (``make test-targets-long``), and the three jitter
+                           cases built at P = 4
+====  ========  =========  ====================================================
 
 The sync mark is the last SYNC_LEN bits of SYNC_PATTERN, sent most
 significant bit first. The search compares the last SYNC_LEN hard decisions
@@ -207,14 +245,29 @@ distance of the match is shown in STATUS.SYNC_ERRS. The first data bit is the
 bit after the mark's last bit, and it becomes LLR 0 of the fragment's first
 beat.
 
+The search uses the detector's decisions and ignores ``ta``, so a mark under
+an asperity is found if at most SYNC_TOL of its bits are decided wrong.
+Otherwise the read times out or matches falsely later (section 4.6).
+
 4.5 Errors
 ----------
 
-Every error case of a read is handled as in the following table. An abort
-closes the open sector as TRUNCATED (the output buffer pads it to its
-length), flushes the descriptor FIFO and the in-flight queue, and enters the
-discard state. Sectors already in the buffer still drain. Descriptors removed
-by the flush raise no DISCARD and are not counted in CNT_DISCARD.
+An abort acts at the framer in the clock in which it is taken. The open
+sector keeps the data that has reached the framer and is closed as TRUNCATED
+(the output buffer pads it to its length). Accepted fragments still in the
+pipeline are dropped, and sectors already in the buffer still drain. The
+abort enters the discard state and flushes the descriptor FIFO, one
+descriptor every second clock. A CTRL.ABORT flushes the descriptors that the
+FIFO holds when the ABORT write completes. A rise during the flush that finds
+a descriptor pops it and is ignored without an event, and a rise that finds
+none raises NO_DESC. Descriptors removed by the flush raise no DISCARD and
+are not counted in CNT_DISCARD.
+
+CTRL.ABORT is taken while the channel is busy (STATUS.BUSY, section 6.2) or
+a descriptor waits in the FIFO, and otherwise has no effect. ``presetn_ni``
+alone aborts only while the channel is busy.
+
+Every error case of a read is handled as in the following table.
 
 ===========================================  ===============================  =========  ============
 Case                                         Action                           Flag       Event
@@ -431,19 +484,28 @@ Offset    Name              Access  Reset        Fields
                                                  [10:8] REL_SHIFT
 0x0E0+4r  TIM_SLOPE[r]      CFG     see text     [4j+3:4j] slope entry 8r + j, unsigned, r 0 to 7
 0x100+4i  FIR_TAP[i]        CFG     see text     [9:0] initial tap i, signed 2.8, i below N
-0x140+4i  FIR_ADAPT[i]      RO      FIR_TAP      [9:0] adapted tap i, i below N
+0x140+4i  FIR_ADAPT[i]      RO      0x0          [9:0] adapted tap i, i below N
 0x200+4c  PDNP_PRED[c]      CFG     0x0          [7:0] P1, [15:8] P2, signed 1.6
 0x220+4c  PDNP_WEIGHT[c]    CFG     0x2          [2:0] WSHIFT, [3] WADD, [15:8] BIAS
 0x280+4t  BRANCH_M[t]       CFG     see text     [7:0] signed branch constant of branch t
 ========  ================  ======  ===========  =============================================
 
 FIR_TAP[i] resets to 256 (1.0) at the cursor tap C = N/2 - 1 and to 0
-elsewhere. FIR_ADAPT[i] shows the equalizer's current tap, which holds the
-FIR_TAP reset values after ``rst_ni``. The counters CNT_* are cleared by
-``rst_ni``, by ``presetn_ni`` and by CTRL.CNT_CLEAR. BRANCH_M[t] resets to the noiseless target level of branch t with
-the reset target and zero predictors. The held taps are C - 1, C and C + 1.
-TIM_SLOPE[0], [1], [4] and [5] reset to 0x000000F0, 0x00F0007E, 0x00F00080
-and 0x007E00EF and the other four to 0.
+elsewhere. FIR_ADAPT[i] reads 0 until the first status snapshot after either
+reset, and then shows the equalizer's current tap, which holds the FIR_TAP
+reset values after ``rst_ni``. The counters CNT_* are cleared by ``rst_ni``,
+by ``presetn_ni`` and by CTRL.CNT_CLEAR. BRANCH_M[t] resets to the noiseless
+target level of branch t with the reset target and zero predictors. The held
+taps are C - 1, C and C + 1. TIM_SLOPE[0], [1], [4] and [5] reset to
+0x000000F0, 0x00F0007E, 0x00F00080 and 0x007E00EF and the other four to 0.
+
+STATUS.BUSY is set while a read is active, an accepted fragment that no abort
+has dropped is in flight, or a read has sectors still to send. STATUS.LOCK
+is set once the mean of min(abs(err)/16, 255), where err is the phase
+detector's word sum, has stayed below LOCK_THRESH for more than LOCK_COUNT
+words. The mean takes each word that the timing loop takes with a weight of
+1/8 and restarts at 255 with every fragment. LOCK is cleared by a word whose
+mean is at or above LOCK_THRESH, and by the next fragment.
 
 6.3 Refused accesses
 --------------------
@@ -455,8 +517,9 @@ An access ends with PSLVERR and changes nothing in the following cases.
 * A write to a CFG register while STATUS.CFG_LOCKED is set.
 * A write with a bad field value: SECTOR_BITS outside 4,096 to 40,960 or not
   a multiple of P, SYNC_LEN outside 8 to 32, SYNC_TOL above 2, SYNC_WIN_START
-  not below SYNC_WIN_END, ACQ_DFT_START not below ACQ_DFT_END, a bit count
-  of the acquisition schedule that is not a multiple of P.
+  not below SYNC_WIN_END, ACQ_DFT_START not below ACQ_DFT_END, or
+  ACQ_DFT_START, ACQ_DFT_END, ACQ_TRACK, ACQ_LMS, ACQ_TA or ACQ_GEAR not a
+  multiple of P.
 * A write to DESC_PUSH with ``pstrb`` not 0xF, with ``frag_bits`` zero or not
   a multiple of P, with ``restart`` but not ``first``, while the FIFO is full,
   or while the descriptor FIFO's combined reset is active.
@@ -478,16 +541,22 @@ IRQ_STATUS and IRQ_ENABLE. The bits are listed below.
 =====  ==============  =============================================================
 Bit    Event           Raised when
 =====  ==============  =============================================================
-0      READ_DONE       a read that was not aborted has its last sector sent
-1      NO_DESC         the read gate rose with no descriptor
+0      READ_DONE       a read whose data all passed the framer before any abort
+                       has its last sector sent
+1      NO_DESC         the read gate rose with no descriptor or with four
+                       fragments in flight
 2      DISCARD         a descriptor was discarded
 3      SYNC_TIMEOUT    no sync mark in the window
 4      RG_DROP         the read gate fell before FRAG_BITS
 5      TA              ``ta`` rose during a fragment
 6      OVERFLOW        a sector began to be refused by the output buffer
 7      RATE_ERR        the repacker overflowed
-8      ABORT           CTRL.ABORT, or ``presetn_ni`` alone, aborted a read
+8      ABORT           CTRL.ABORT, or ``presetn_ni`` alone, was taken (section 4.5)
 =====  ==============  =============================================================
+
+A CTRL.ABORT or ``presetn_ni`` abort taken while a read whose data all
+passed the framer still has sectors waiting at the port raises ABORT, and
+that read raises READ_DONE as well, because its sectors leave whole.
 
 6.5 Configuration lock and capture
 ----------------------------------
@@ -526,6 +595,10 @@ Reset               Effect
 alone               flushed. A read in progress is aborted (ABORT). The channel keeps
                     its captured configuration until the next read.
 ==================  ==================================================================
+
+A reset of one domain alone may be of any length. A pulse shorter than a
+clock period of the other domain still flushes the descriptor FIFO, and a
+``presetn_ni`` pulse also aborts a read in progress.
 
 The descriptor FIFO has a combined reset. In each domain it is that domain's
 own reset, or the other domain's reset brought through a synchronizer, so it
@@ -568,10 +641,11 @@ ADC word to frontend output                 4         4 by design, registered in
 frontend to timing output                   8         26 by design, 16 of them the delay line
 timing to equalizer output                  5         5 by design
 timing loop, NCO decision to correction     18        16 (make unit-timing)
-SOVA input to output                        256       217 (make unit-sova-ref)
+SOVA input to output, W + B/P + 16          224       217 (make unit-sova-ref)
 SOVA output to output buffer                3         3 by design
 output buffer, cut-through                  2         2 (make unit-outbuf)
-ADC word to AXI4-Stream, LDPC ready         320       253 at most (make test-top)
+ADC word to AXI4-Stream, LDPC ready         320       258 at most (make test-top,
+                                                      throughput_4kib)
 ==========================================  ========  ========================================
 
 9. Area
@@ -581,29 +655,34 @@ The budget of each unit is its cell count in the first complete synthesis of
 the block. The bottom-up budgets set before the arithmetic was sized
 (240,000 cells in all) were replaced by these figures. A unit may grow past
 its budget by at most 10 % without a reason in its microarchitecture note.
-The table gives the budgets and the count from the OpenROAD flow at the slow
-corner (make synth), macros not counted. The timing unit is 18 % over its
-budget, with the reason in its microarchitecture note.
+The following table gives the budgets and the cell counts of ``make synth``
+(the OpenROAD flow's synthesis at the slow corner), macros not counted. The
+timing unit, the register block and the sequencer are more than 10 % over
+their budgets, each with the reason in its microarchitecture note.
 
-===============  ========  ========  ==============================================
-Unit             Budget    make      Main items
+===============  ========  ========  =======  ============================================
+Unit             Budget    make      Growth   Main items
                            synth
-===============  ========  ========  ==============================================
-frontend         16.2k     17.4k     multiplies for gain and power, loops, TA
-timing           64.4k     75.9k     9 Farrow outputs with 3 multiplies each,
-                                     repacker, NCO candidates, DFT, CORDIC,
-                                     16-word delay line
-equalizer        75.3k     77.2k     96 multiplies 10x8, 8 adder trees, LMS
-SOVA             343.9k    340.7k    12 engines of branch metrics (16.6k each),
-                                     ACS (5.7k), register exchange and
-                                     reliability (5.0k), plus 41 fakeregfile
-framer           4.3k      4.2k      8 Hamming distances of 32 bits, aligner
-outbuf           8.0k      7.9k      staging, sector queue, plus 9 fakeram7_2048x39
-regs             11.5k     11.5k     about 1,000 configuration bits, snapshot,
-                                     counters
-sequencer        5.7k      5.6k      captured configuration (about 1,000 bits)
-total            530.6k    541.8k
-===============  ========  ========  ==============================================
+===============  ========  ========  =======  ============================================
+frontend         16,184    17,589    +8.7 %   multiplies for gain and power, loops, TA
+timing           64,406    104,799   +62.7 %  9 Farrow outputs with 3 multiplies each,
+                                              repacker, NCO candidates, DFT, CORDIC,
+                                              least-squares solve, loop normalization,
+                                              16-word delay line
+equalizer        75,287    81,966    +8.9 %   96 multiplies 10x8, 8 adder trees, LMS,
+                                              DC trim
+SOVA             343,925   371,301   +8.0 %   12 engines of branch metrics, ACS, register
+                                              exchange and reliability, plus 41
+                                              fakeregfile
+framer           4,300     4,259     -1.0 %   8 Hamming distances of 32 bits, aligner
+output buffer    8,000     8,016     +0.2 %   staging, sector queue, plus 9
+                                              fakeram7_2048x39
+registers        11,500    13,265    +15.3 %  configuration registers, snapshot, counters,
+                                              descriptor FIFO
+sequencer        5,700     7,111     +24.8 %  captured configuration
+top level                  1,716
+total            530,646   610,022   +15.0 %
+===============  ========  ========  =======  ============================================
 
 10. Signal processing rules
 ===========================
@@ -689,11 +768,20 @@ carries the data's own low-frequency content. ``ta`` is clear outside a
 fragment. When ``ta`` rises, the DC estimate and the gain are loaded back with
 the values they held before the first of the words over the threshold that set
 it, so the words of an asperity ahead of the flag do not move either loop.
+The DC estimate starts each read at 0, so a DC offset above TA_THRESH at the
+gate rise raises ``ta``, which holds for TA_MAX words until the forced
+release reloads the estimate.
 
 Every rise of ``ta`` is a TA event and is counted in CNT_TA. A decaying tail
 whose word means hover near TA_THRESH can clear ``ta`` and set it again, so
 one asperity can give more than one event, and its LLRs are erased only on
 the words that carry ``ta``.
+
+.. Placeholder, recovery span of an asperity. To be measured on the frontend
+   with its loops mended after a short asperity: the data bits that may be
+   wrong, from before the first word of an asperity to after the last word
+   with ta, for an asperity that ends before TA_MAX and for one that
+   outlasts it, with the make target that measured it.
 
 10.3 Detector
 -------------
@@ -853,10 +941,14 @@ the four words after it, because the frontend flags an asperity only after
 TA_ASSERT words over its threshold. With a dirty sub-window in the window,
 the line is fitted through every clean sub-window, each clean φ_i unwrapped
 from the clean one before it, and extrapolated to the last word of the
-window. The jump keeps its clock. With no clean run of at least 6
-sub-windows the jump is zero, ω is not preset and the loop closes at ω_nom. The four words match the reset
-TA_ASSERT. A larger TA_ASSERT leaves the first words of an asperity in the
-fit.
+window. The jump keeps its clock. A window with a dirty sub-window and no
+clean run of at least 6 sub-windows gets a zero jump, ω is not preset and the
+loop closes at ω_nom. A wholly clean window is fitted at any K from 2. The
+four words match the reset TA_ASSERT. A larger TA_ASSERT leaves the first
+words of an asperity in the fit.
+
+K below 6, or ACQ_DFT_START below 16 bits, is outside the range for which
+the figures of this datasheet hold.
 
 10.7 LLR calibration
 --------------------
