@@ -28,6 +28,8 @@ class rfl_tb_mark_check;
   int             found;
   int             by_distance     [3];
   int             detector_errors;
+  int             offset_min;
+  int             offset_max;
 
   function new(rfl_tb_scenario sc);
     this.sc = sc;
@@ -65,6 +67,8 @@ class rfl_tb_mark_check;
     found           = 0;
     by_distance     = '{0, 0, 0};
     detector_errors = 0;
+    offset_min      = 0;
+    offset_max      = 0;
     foreach (rfl_tb_mark_log::start[f]) begin
       int b;
       int d;
@@ -73,20 +77,29 @@ class rfl_tb_mark_check;
       d = distance(f, b, sc.sync_pattern);
       found++;
       by_distance[d]++;
-      if (f < sc.frags.size()) detector_errors += distance(f, b, sc.frags[f].mark());
+      if (f < sc.frags.size()) begin
+        int offset;
+        detector_errors += distance(f, b, sc.frags[f].mark());
+        offset = b - int'(sc.frags[f].preamble_bits + sc.sync_len - 1);
+        if (found == 1 || offset < offset_min) offset_min = offset;
+        if (found == 1 || offset > offset_max) offset_max = offset;
+      end
       result = d;
     end
     rfl_tb_log::info($sformatf(
                      {
                        "SYNC marks in the framer's decisions: %0d of %0d fragments, ",
-                       "%0d/%0d/%0d at distance 0/1/2, %0d detector errors in them"
+                       "%0d/%0d/%0d at distance 0/1/2, %0d detector errors in them, ",
+                       "preamble start at window bit %0d to %0d"
                      },
                      found,
                      rfl_tb_mark_log::start.size(),
                      by_distance[0],
                      by_distance[1],
                      by_distance[2],
-                     detector_errors
+                     detector_errors,
+                     offset_min,
+                     offset_max
                      ));
     return result;
   endfunction
