@@ -300,6 +300,9 @@ Clock  Step
 The expected phase is ``u_exp = -1/2 + 4(arg G - arg H) + ZPS_TRIM/256`` UI,
 with G = (g0 - g2) - j·g1 and H = Σ w_i·exp(-jπi/2), both put through the
 same CORDIC. Tap i is taken to weight the sample i bits before the newest.
+H is formed from the four class sums c_k of the taps with i ≡ k (mod 4) as
+``(c0 - c2) + j·(c3 - c1)``. Each class sum is a signed 13-bit value, and a
+negative one is sign-extended into the CORDIC input.
 The error of the NCO lattice at the first instant of the jump cycle is
 
 ``e = τ + u_c - u_exp + ρ·(8S + 16g + 1 - P) + 2P·(ω - 1)``   (modulo 1)
@@ -594,6 +597,11 @@ Check                                           Result
 Farrow, open loop, ω 1, 1.0012, 1.37, random    bit-exact, instants from i·ω in the testbench
 Farrow, closed loop, all ZPS runs               bit-exact, including the jump cycle
 Rate error at ω 0.998                           one pulse in the fragment
+FIR angle arg H, every ZPS run                  within 24 of atan2 of the taps in 2^-16
+                                                turn (2 at the reset taps)
+ZPS with negative tap class sums, ω = 1, 2      error after the jump below 0.013 T, arg H
+runs                                            -89.8° (FIR_TAP[C+1] and [C+2] at -1/256)
+                                                and 90.2° (classes 0 and 1 negative)
 ZPS at ω = 1, 8 initial phases                  error after the jump below 0.015 T
 ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.003 T
 ZPS frequency preset, every closed-loop run     within 20 ppm of ω (largest 12.4 ppm)

@@ -72,8 +72,10 @@ module rfl_sova
   // ===========================================================================
 
   // P1, P2 and P1 + P2 of each class in offset binary, for every engine
-  logic signed [PdnpClasses-1:0][MultipleWidth-1:0] pair_sum_q;
-  multiples_t  [PdnpClasses-1:0]                    multiples;
+  typedef logic signed [MultipleWidth-1:0] twos_multiple_t;
+
+  twos_multiple_t [PdnpClasses-1:0] pair_sum_q;
+  multiples_t     [PdnpClasses-1:0] multiples;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < PdnpClasses; c++) begin
@@ -83,7 +85,7 @@ module rfl_sova
 
   always_comb begin
     for (int unsigned c = 0; c < PdnpClasses; c++) begin
-      logic signed [2:0][MultipleWidth-1:0] values;
+      twos_multiple_t [2:0] values;
       values = {pair_sum_q[c], MultipleWidth'(cfg_i.pdnp[c].p2), MultipleWidth'(cfg_i.pdnp[c].p1)};
       for (int unsigned v = 0; v < 3; v++) begin
         multiples[c][v] = {~values[v][MultipleWidth-1], values[v][MultipleWidth-2:0]};

@@ -45,6 +45,7 @@ module rfl_tim_snr
   localparam int unsigned WideWidth = 36;
   localparam int unsigned LogWidth = 11;
   localparam int unsigned SnrMax = 255;
+  localparam int unsigned CodeWidth = 8;
 
   // The code stage settles this many cycles after the last window word has
   // entered the energy sum, well ahead of the jump
@@ -54,6 +55,7 @@ module rfl_tim_snr
   typedef logic signed [TotalWidth-1:0] total_t;
   typedef logic signed [WideWidth-1:0] wide_t;
   typedef logic signed [LogWidth-1:0] log_t;
+  typedef logic signed [CodeWidth-1:0] code_t;
 
   // ===========================================================================
   // Sample energy
@@ -218,12 +220,12 @@ module rfl_tim_snr
   // SNR and gain code
   // ===========================================================================
 
-  log_t              tone_log_q;
-  log_t              noise_log_q;
-  logic              noise_pos_q;
-  logic        [7:0] snr_q;
-  logic signed [7:0] code_q;
-  log_t              difference;
+  log_t        tone_log_q;
+  log_t        noise_log_q;
+  logic        noise_pos_q;
+  logic  [7:0] snr_q;
+  code_t       code_q;
+  log_t        difference;
 
   assign difference = tone_log_q - noise_log_q;
 
@@ -253,8 +255,8 @@ module rfl_tim_snr
 
   // Two slots, one per fragment parity, so that a fragment's code can be
   // written while the words of the fragment before are still in the loop
-  logic                   frag_q;
-  logic signed [1:0][7:0] slot_q;
+  logic        frag_q;
+  code_t [1:0] slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -305,15 +305,19 @@ module rfl_tim_zps
   // G = (g0 - g2) - j g1, H = sum of w_i exp(-j pi i / 2)
   localparam int unsigned TapSumWidth = TapWidth + $clog2(MaxTaps / 4) + 1;
 
-  logic signed [3:0][TapSumWidth-1:0] tap_class_q;
-  cordic_t                            eq_re_q;
-  cordic_t                            eq_im_q;
-  cordic_t                            target_re;
-  cordic_t                            target_im;
+  // The element type carries the sign, so that a select of one class sum is
+  // signed and sign-extends into the CORDIC width
+  typedef logic signed [TapSumWidth-1:0] tap_sum_t;
+
+  tap_sum_t [3:0] tap_class_q;
+  cordic_t        eq_re_q;
+  cordic_t        eq_im_q;
+  cordic_t        target_re;
+  cordic_t        target_im;
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < 4; c++) begin
-      logic signed [TapSumWidth-1:0] sum;
+      tap_sum_t sum;
       sum = '0;
       for (int i = c; i < MaxTaps; i += 4) begin
         sum = sum + TapSumWidth'($signed(taps_i[i]));

@@ -46,6 +46,11 @@ module tb_timing;
   localparam int TaLookahead = 4;
   localparam int ZpsMinRun = 6;
 
+  // FIR response angle out of the CORDIC: its tag and the tolerance in
+  // 2^-16 turn (about twice the residual of 11 iterations)
+  localparam logic [1:0] ZpsTagEq = 2'd2;
+  localparam int FirAngleTolerance = 24;
+
   // The longest passing run is about 14,000 clocks (P = 4)
   localparam int WatchdogCycles = 100_000;
 
@@ -354,6 +359,11 @@ module tb_timing;
   bit     pd_mask = 1;
   int     pd_masked = 0;
 
+  // FIR response angle of the last zero-phase start
+  int     fir_angle_checks = 0;
+  int     fir_angle_seen = 0;
+  real    fir_angle_want = 0.0;
+
   // ===========================================================================
   // Normalization reference
   // ===========================================================================
@@ -573,6 +583,31 @@ module tb_timing;
     else gear_mid_words++;
   endtask
 
+  // Angle of H = sum of w_i (-j)^i in 2^-16 turn, from the taps in floating
+  // point
+  function automatic void fir_angle_check();
+    real re = 0.0;
+    real im = 0.0;
+    int  error;
+    for (int i = 0; i < MaxTaps; i++) begin
+      real w = real'($signed(cfg.fir_tap[i]));
+      case (i % 4)
+        0: re += w;
+        1: im -= w;
+        2: re -= w;
+        default: im += w;
+      endcase
+    end
+    fir_angle_want = $atan2(im, re) / (2.0 * 3.141592653589793) * 65536.0;
+    if (fir_angle_want < 0.0) fir_angle_want += 65536.0;
+    fir_angle_seen = int'(u_dut.u_zps.angle);
+    error = int'($signed(16'(fir_angle_seen - int'($floor(fir_angle_want + 0.5)))));
+    fir_angle_checks++;
+    if (error > FirAngleTolerance || error < -FirAngleTolerance) begin
+      fail($sformatf("FIR angle %0d, expected %0.1f (2^-16 turn)", fir_angle_seen, fir_angle_want));
+    end
+  endfunction
+
   function automatic real phase_error(longint pos);
     real t = (real'(pos) / real'(One) - offset_now) / omega_now;
     return t - $floor(t + 0.5);
@@ -720,6 +755,7 @@ module tb_timing;
         zps_rho_seen    = longint'(u_dut.u_zps.u_lsq.rho_q);
       end
       if (u_dut.u_zps.jump_valid_o) zps_jump_seen = longint'(u_dut.u_zps.jump_o);
+      if (u_dut.u_zps.angle_valid && u_dut.u_zps.angle_tag[2:1] == ZpsTagEq) fir_angle_check();
       if (u_dut.u_loop.preset_i) begin
         preset_ppm = ((real'(cfg.omega_nom) + real'(u_dut.u_loop.preset_freq_i)) / real'(One)
                       / omega_now - 1.0) * 1.0e6;
@@ -984,6 +1020,7 @@ module tb_timing;
     gear_acq_words   = 0;
     gear_mid_words   = 0;
     gear_trk_words   = 0;
+    fir_angle_checks = 0;
     trace_pos.delete();
     trace_word.delete();
     probe_word = -1;
@@ -1118,6 +1155,10 @@ module tb_timing;
     // The fitted sub-windows measure the slope sqrt(Sxx(K) / Sxx) times less
     // precisely than the whole window, with Sxx the sum of their squared
     // distances from their mean, so the preset tolerance grows by that factor
+    $display("zps FIR angle: %0d against %0.1f (2^-16 turn)", fir_angle_seen, fir_angle_want);
+    if (fir_angle_checks != 1)
+      fail($sformatf("%0d FIR angles checked, expected 1", fir_angle_checks));
+
     zps_run_reference(rise_word, run_subs, run_best, run_last);
     zps_fit_reference(rise_word, fit_slope, fit_spread);
     if (run_best >= 2 && fit_spread > 0.0) begin
@@ -1531,6 +1572,27 @@ module tb_timing;
   endtask
 
   // ===========================================================================
+  // Test 5: zero-phase start with negative tap class sums
+  // ===========================================================================
+
+  logic [MaxTaps-1:0][TapWidth-1:0] reset_taps;
+
+  // Classes 2 and 3 negative, then classes 0 and 1. arg H lies within a
+  // quarter of a degree of that of the reset taps, modulo 180 degrees, so the
+  // jump must land on the bit instants as with the reset taps.
+  task automatic test_tap_classes();
+    cfg.fir_tap[Cfg.fir_taps/2]   = 10'h3FF;
+    cfg.fir_tap[Cfg.fir_taps/2+1] = 10'h3FF;
+    test_zps(0.3, 1.0, 320, 1600, 0);
+    cfg.fir_tap                   = reset_taps;
+    cfg.fir_tap[Cfg.fir_taps/2-1] = '0;
+    cfg.fir_tap[Cfg.fir_taps/2-2] = 10'h3FF;
+    cfg.fir_tap[Cfg.fir_taps/2-5] = 10'h300;
+    test_zps(0.6, 1.0, 320, 1600, 0);
+    cfg.fir_tap = reset_taps;
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1538,6 +1600,7 @@ module tb_timing;
     build_basis();
     if ($value$plusargs("pd_mask=%d", pd_mask)) $display("PD_MASK %0d", pd_mask);
     cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+    reset_taps = cfg.fir_tap;
     cfg.pd_mask_en = pd_mask;
 
     test_farrow(1.0, 300, 0, 0);
@@ -1651,6 +1714,9 @@ module tb_timing;
     test_zps(0.3, 1.001, 320, 1600, 0);
     zps_reject_case = 0;
     ta_bits         = 0;
+
+    // FIR tap classes with negative sums
+    test_tap_classes();
 
     $display("normalization: %0d words clamped low, %0d clamped high, %0d blocks with S = 0",
              norm_low, norm_high, norm_empty);
