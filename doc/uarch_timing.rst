@@ -125,6 +125,18 @@ interpolants exceed 3P the newest are dropped, and ``rate_err_o`` pulses if
 the dropping word is inside a fragment. It pulses at most once per fragment
 (the flag clears at the NCO word that carries ``rise``).
 
+After reset the repacker holds fewer than P interpolants between words. An
+overflow leaves it holding 2P, and because the NCO keeps its ω below 1
+through the gap that follows, the next fragment would start full. Its first
+word with P + 1 interpolants (a backward jump, or loop noise at ω = 1) would
+then overflow again and abort a read at the correct rate. The word that
+carries ``rise`` therefore takes in only the held interpolants beyond whole
+words (the fill modulo P), and the newest whole words are dropped. With at
+least two words of ``rg`` low before the rise, the dropped interpolants all
+come from those words. Whole words are dropped so that every later
+interpolant keeps its lane. The mask sits on the upper fill bits, one gate
+in front of the merge.
+
 3.4 Output sideband
 -------------------
 
@@ -132,7 +144,9 @@ A word takes the sideband of the input word of its first interpolant, except
 ``rise``, which is set on the first output word with ``rg`` high after a word
 with ``rg`` low. The input word that carries ``rise`` may give P-1 or P+1
 interpolants, so its rise could otherwise be lost or doubled. Fragments must
-be separated by at least two words with ``rg`` low.
+be separated by at least two words with ``rg`` low. A drop of whole words at
+the rise (section 3.3) counts as a word with ``rg`` low, because the dropped
+interpolants may never have led an output word.
 
 3.5 Phase detector
 ------------------
@@ -597,6 +611,9 @@ Check                                           Result
 Farrow, open loop, ω 1, 1.0012, 1.37, random    bit-exact, instants from i·ω in the testbench
 Farrow, closed loop, all ZPS runs               bit-exact, including the jump cycle
 Rate error at ω 0.998                           one pulse in the fragment
+Restart after a rate error: a fragment at ω     one pulse in the first fragment, none in
+0.995, then one at ω 0.9995 (4,000 bits each)   the second, at most P held after its rise
+                                                word (none held at P = 8 and P = 4)
 FIR angle arg H, every ZPS run                  within 24 of atan2 of the taps in 2^-16
                                                 turn (2 at the reset taps)
 ZPS with negative tap class sums, ω = 1, 2      error after the jump below 0.013 T, arg H

@@ -46,6 +46,8 @@ module rfl_tim_repack
 
   entry_t [     Hold-1:0] hold_q;
   logic   [FillWidth-1:0] fill_q;
+  logic                   flush;
+  logic   [FillWidth-1:0] fill_used;
   entry_t [    Total-1:0] merged;
   logic   [ NumWidth-1:0] in_count;
   logic   [ NumWidth-1:0] total;
@@ -54,6 +56,14 @@ module rfl_tim_repack
   entry_t [     Hold-1:0] hold_next;
   logic   [FillWidth-1:0] fill_next;
 
+  // A fragment starts with fewer than P held interpolants, as after reset.
+  // P or more are left at a rise only by an overflow or a run at omega below
+  // one, and the first word of P + 1 interpolants would then overflow again.
+  // The newest whole words of them, all from words with rg low, are dropped
+  // at the rise, so that every later interpolant keeps its lane.
+  assign flush     = in_side_i.rise && fill_q >= FillWidth'(Lanes);
+  assign fill_used = in_side_i.rise ? fill_q & FillWidth'(Lanes - 1) : fill_q;
+
   always_comb begin
     in_count = '0;
     for (int k = 0; k < Outs; k++) begin
@@ -61,17 +71,17 @@ module rfl_tim_repack
         in_count = NumWidth'(k + 1);
       end
     end
-    total    = NumWidth'(fill_q) + in_count;
+    total    = NumWidth'(fill_used) + in_count;
     emit     = total >= NumWidth'(Lanes);
     overflow = total > NumWidth'(Total);
 
     for (int j = 0; j < Total; j++) begin
       merged[j] = '0;
-      if (j < Hold && NumWidth'(j) < NumWidth'(fill_q)) begin
+      if (j < Hold && NumWidth'(j) < NumWidth'(fill_used)) begin
         merged[j] = hold_q[j%Hold];
       end else begin
         for (int k = 0; k < Outs; k++) begin
-          if (NumWidth'(j) == NumWidth'(fill_q) + NumWidth'(k)) begin
+          if (NumWidth'(j) == NumWidth'(fill_used) + NumWidth'(k)) begin
             merged[j].data = in_data_i[k];
             merged[j].post = in_post_i;
             merged[j].side = in_side_i;
@@ -102,15 +112,19 @@ module rfl_tim_repack
 
   // The word takes the sideband of its first interpolant. rise is rebuilt
   // from rg so that a fragment start gives exactly one rise, whatever the
-  // interpolant count of the input word that carried it.
+  // interpolant count of the input word that carried it. A flush counts as a
+  // word with rg low, because the dropped words may never have led a word out.
   logic      all_post;
+  logic      last_rg;
   logic      last_rg_q;
   logic      last_post_q;
   rfl_side_t side_out;
 
+  assign last_rg = last_rg_q && !flush;
+
   always_comb begin
     side_out      = merged[0].side;
-    side_out.rise = merged[0].side.rg && !last_rg_q;
+    side_out.rise = merged[0].side.rg && !last_rg;
     all_post      = 1'b1;
     for (int j = 0; j < Lanes; j++) begin
       all_post = all_post && merged[j].post;
@@ -141,6 +155,8 @@ module rfl_tim_repack
         settled_o   <= all_post && last_post_q;
         last_rg_q   <= merged[0].side.rg;
         last_post_q <= all_post;
+      end else if (flush) begin
+        last_rg_q <= 1'b0;
       end
     end
   end
@@ -169,6 +185,11 @@ module rfl_tim_repack
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (Lanes == 2 ** $clog2(Lanes))
+    else $error("rfl_tim_repack: lanes must be a power of two");
+  end
+
   property p_fill_range;
     @(posedge clk_i) disable iff (!rst_ni) fill_q <= FillWidth'(Hold);
   endproperty
@@ -181,28 +202,38 @@ module rfl_tim_repack
   a_prefix :
   assert property (p_prefix);
 
-  // Every interpolant taken in is held or sent, until the first overflow
+  // Every interpolant taken in is held, sent or dropped
   longint in_total_q;
   longint out_total_q;
-  logic   lost_q;
+  longint drop_total_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_total_q  <= 0;
-      out_total_q <= 0;
-      lost_q      <= 1'b0;
+      in_total_q   <= 0;
+      out_total_q  <= 0;
+      drop_total_q <= 0;
     end else begin
-      in_total_q  <= in_total_q + longint'(in_count);
+      in_total_q <= in_total_q + longint'(in_count);
       out_total_q <= out_total_q + (emit ? longint'(Lanes) : 0);
-      lost_q      <= lost_q || overflow;
+      drop_total_q <= drop_total_q + longint'(fill_q) - longint'(fill_used)
+                      + (overflow ? longint'(total) - longint'(Total) : 0);
     end
   end
 
   property p_no_loss;
-    @(posedge clk_i) disable iff (!rst_ni) !lost_q |-> in_total_q == out_total_q + longint'(fill_q);
+    @(posedge clk_i) disable iff (!rst_ni)
+    in_total_q == out_total_q + drop_total_q + longint'(fill_q);
   endproperty
   a_no_loss :
   assert property (p_no_loss);
+
+  // Every fragment starts as one after reset, with at most P held after
+  // its rise word
+  property p_rise_fill;
+    @(posedge clk_i) disable iff (!rst_ni) in_side_i.rise |=> fill_q <= FillWidth'(Lanes);
+  endproperty
+  a_rise_fill :
+  assert property (p_rise_fill);
 
   property p_rate_once;
     @(posedge clk_i) disable iff (!rst_ni) rate_err_o |=> !rate_err_o;

@@ -1081,6 +1081,57 @@ module tb_timing;
     probe_positions = 1;
   endtask
 
+  // A fragment at omega_first below one overflows the repacker. The next one
+  // must start as after reset, with fewer than P held interpolants before its
+  // rise word and at most P after it. It gains fewer interpolants at
+  // omega_second than the hold has room for, so it must give no rate error.
+  // omega_second applies once the NCO is in the gap.
+  task automatic test_rate_restart(real omega_first, real omega_second, int frag_bits);
+    int lead_words = 8;
+    int gap_words = 64;
+    int frag_words = frag_bits / Lanes;
+    int rise_first = lead_words;
+    int end_first = rise_first + frag_words;
+    int rise_second = end_first + gap_words;
+    int end_second = rise_second + frag_words;
+    int total_words = end_second + 16;
+    int gained = int'($ceil(real'(frag_bits) * (1.0 / omega_second - 1.0))) + 1;
+    int rate_first;
+    int fill_at_rise;
+    reset_dut();
+    cfg.omega_nom = OmegaWidth'($rtoi(omega_first * real'(One)));
+    for (int i = 0; i < total_words * Lanes; i++) samples.push_back($urandom_range(255) - 128);
+    for (int w = 0; w < total_words; w++) begin
+      rfl_side_t s = '0;
+      if ((w >= rise_first && w < end_first) || (w >= rise_second && w < end_second)) begin
+        s.rg    = 1'b1;
+        s.rise  = w == rise_first || w == rise_second;
+        s.first = 1'b1;
+      end
+      word_side.push_back(s);
+    end
+    if (int'(Lanes) - 1 + gained > 2 * int'(Lanes)) fail("second fragment gains too much");
+
+    wait (feed_index >= end_first + 24);
+    rate_first    = rate_errs;
+    cfg.omega_nom = OmegaWidth'($rtoi(omega_second * real'(One)));
+    @(posedge clk iff u_dut.u_repack.in_side_i.rise);
+    @(negedge clk);
+    fill_at_rise = int'(u_dut.u_repack.fill_q);
+    run_until_drained(40);
+    cfg.omega_nom = OmegaWidth'(One);
+
+    $display("rate restart omega %f then %f: %0d rate errors, then %0d, %0d held after the rise",
+             omega_first, omega_second, rate_first, rate_errs - rate_first, fill_at_rise);
+    if (rate_first != 1)
+      fail($sformatf("%0d rate errors at omega %f, expected 1", rate_first, omega_first));
+    if (rate_errs != rate_first) fail("rate error in the fragment after the overflow");
+    if (fill_at_rise > int'(Lanes)) begin
+      fail($sformatf(
+           "%0d interpolants held after the rise, expected at most %0d", fill_at_rise, Lanes));
+    end
+  endtask
+
   // ===========================================================================
   // Test 2: zero-phase start and hold, closed loop
   // ===========================================================================
@@ -1714,6 +1765,9 @@ module tb_timing;
     test_zps(0.3, 1.001, 320, 1600, 0);
     zps_reject_case = 0;
     ta_bits         = 0;
+
+    // Restart after a rate error
+    test_rate_restart(0.995, 0.9995, 4000);
 
     // FIR tap classes with negative sums
     test_tap_classes();
