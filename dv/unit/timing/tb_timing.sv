@@ -46,6 +46,11 @@ module tb_timing;
   localparam int TaLookahead = 4;
   localparam int ZpsMinRun = 6;
 
+  // FIR response angle out of the CORDIC: its tag and the tolerance in
+  // 2^-16 turn (about twice the residual of 11 iterations)
+  localparam logic [1:0] ZpsTagEq = 2'd2;
+  localparam int FirAngleTolerance = 24;
+
   // The longest passing run is about 14,000 clocks (P = 4)
   localparam int WatchdogCycles = 100_000;
 
@@ -354,6 +359,11 @@ module tb_timing;
   bit     pd_mask = 1;
   int     pd_masked = 0;
 
+  // FIR response angle of the last zero-phase start
+  int     fir_angle_checks = 0;
+  int     fir_angle_seen = 0;
+  real    fir_angle_want = 0.0;
+
   // ===========================================================================
   // Normalization reference
   // ===========================================================================
@@ -573,6 +583,31 @@ module tb_timing;
     else gear_mid_words++;
   endtask
 
+  // Angle of H = sum of w_i (-j)^i in 2^-16 turn, from the taps in floating
+  // point
+  function automatic void fir_angle_check();
+    real re = 0.0;
+    real im = 0.0;
+    int  error;
+    for (int i = 0; i < MaxTaps; i++) begin
+      real w = real'($signed(cfg.fir_tap[i]));
+      case (i % 4)
+        0: re += w;
+        1: im -= w;
+        2: re -= w;
+        default: im += w;
+      endcase
+    end
+    fir_angle_want = $atan2(im, re) / (2.0 * 3.141592653589793) * 65536.0;
+    if (fir_angle_want < 0.0) fir_angle_want += 65536.0;
+    fir_angle_seen = int'(u_dut.u_zps.angle);
+    error = int'($signed(16'(fir_angle_seen - int'($floor(fir_angle_want + 0.5)))));
+    fir_angle_checks++;
+    if (error > FirAngleTolerance || error < -FirAngleTolerance) begin
+      fail($sformatf("FIR angle %0d, expected %0.1f (2^-16 turn)", fir_angle_seen, fir_angle_want));
+    end
+  endfunction
+
   function automatic real phase_error(longint pos);
     real t = (real'(pos) / real'(One) - offset_now) / omega_now;
     return t - $floor(t + 0.5);
@@ -720,6 +755,7 @@ module tb_timing;
         zps_rho_seen    = longint'(u_dut.u_zps.u_lsq.rho_q);
       end
       if (u_dut.u_zps.jump_valid_o) zps_jump_seen = longint'(u_dut.u_zps.jump_o);
+      if (u_dut.u_zps.angle_valid && u_dut.u_zps.angle_tag[2:1] == ZpsTagEq) fir_angle_check();
       if (u_dut.u_loop.preset_i) begin
         preset_ppm = ((real'(cfg.omega_nom) + real'(u_dut.u_loop.preset_freq_i)) / real'(One)
                       / omega_now - 1.0) * 1.0e6;
@@ -984,6 +1020,7 @@ module tb_timing;
     gear_acq_words   = 0;
     gear_mid_words   = 0;
     gear_trk_words   = 0;
+    fir_angle_checks = 0;
     trace_pos.delete();
     trace_word.delete();
     probe_word = -1;
@@ -1042,6 +1079,57 @@ module tb_timing;
       fail($sformatf("%0d rate errors, expected %0d", rate_errs, expect_rate_errs));
     end
     probe_positions = 1;
+  endtask
+
+  // A fragment at omega_first below one overflows the repacker. The next one
+  // must start as after reset, with fewer than P held interpolants before its
+  // rise word and at most P after it. It gains fewer interpolants at
+  // omega_second than the hold has room for, so it must give no rate error.
+  // omega_second applies once the NCO is in the gap.
+  task automatic test_rate_restart(real omega_first, real omega_second, int frag_bits);
+    int lead_words = 8;
+    int gap_words = 64;
+    int frag_words = frag_bits / Lanes;
+    int rise_first = lead_words;
+    int end_first = rise_first + frag_words;
+    int rise_second = end_first + gap_words;
+    int end_second = rise_second + frag_words;
+    int total_words = end_second + 16;
+    int gained = int'($ceil(real'(frag_bits) * (1.0 / omega_second - 1.0))) + 1;
+    int rate_first;
+    int fill_at_rise;
+    reset_dut();
+    cfg.omega_nom = OmegaWidth'($rtoi(omega_first * real'(One)));
+    for (int i = 0; i < total_words * Lanes; i++) samples.push_back($urandom_range(255) - 128);
+    for (int w = 0; w < total_words; w++) begin
+      rfl_side_t s = '0;
+      if ((w >= rise_first && w < end_first) || (w >= rise_second && w < end_second)) begin
+        s.rg    = 1'b1;
+        s.rise  = w == rise_first || w == rise_second;
+        s.first = 1'b1;
+      end
+      word_side.push_back(s);
+    end
+    if (int'(Lanes) - 1 + gained > 2 * int'(Lanes)) fail("second fragment gains too much");
+
+    wait (feed_index >= end_first + 24);
+    rate_first    = rate_errs;
+    cfg.omega_nom = OmegaWidth'($rtoi(omega_second * real'(One)));
+    @(posedge clk iff u_dut.u_repack.in_side_i.rise);
+    @(negedge clk);
+    fill_at_rise = int'(u_dut.u_repack.fill_q);
+    run_until_drained(40);
+    cfg.omega_nom = OmegaWidth'(One);
+
+    $display("rate restart omega %f then %f: %0d rate errors, then %0d, %0d held after the rise",
+             omega_first, omega_second, rate_first, rate_errs - rate_first, fill_at_rise);
+    if (rate_first != 1)
+      fail($sformatf("%0d rate errors at omega %f, expected 1", rate_first, omega_first));
+    if (rate_errs != rate_first) fail("rate error in the fragment after the overflow");
+    if (fill_at_rise > int'(Lanes)) begin
+      fail($sformatf(
+           "%0d interpolants held after the rise, expected at most %0d", fill_at_rise, Lanes));
+    end
   endtask
 
   // ===========================================================================
@@ -1118,6 +1206,10 @@ module tb_timing;
     // The fitted sub-windows measure the slope sqrt(Sxx(K) / Sxx) times less
     // precisely than the whole window, with Sxx the sum of their squared
     // distances from their mean, so the preset tolerance grows by that factor
+    $display("zps FIR angle: %0d against %0.1f (2^-16 turn)", fir_angle_seen, fir_angle_want);
+    if (fir_angle_checks != 1)
+      fail($sformatf("%0d FIR angles checked, expected 1", fir_angle_checks));
+
     zps_run_reference(rise_word, run_subs, run_best, run_last);
     zps_fit_reference(rise_word, fit_slope, fit_spread);
     if (run_best >= 2 && fit_spread > 0.0) begin
@@ -1531,6 +1623,27 @@ module tb_timing;
   endtask
 
   // ===========================================================================
+  // Test 5: zero-phase start with negative tap class sums
+  // ===========================================================================
+
+  logic [MaxTaps-1:0][TapWidth-1:0] reset_taps;
+
+  // Classes 2 and 3 negative, then classes 0 and 1. arg H lies within a
+  // quarter of a degree of that of the reset taps, modulo 180 degrees, so the
+  // jump must land on the bit instants as with the reset taps.
+  task automatic test_tap_classes();
+    cfg.fir_tap[Cfg.fir_taps/2]   = 10'h3FF;
+    cfg.fir_tap[Cfg.fir_taps/2+1] = 10'h3FF;
+    test_zps(0.3, 1.0, 320, 1600, 0);
+    cfg.fir_tap                   = reset_taps;
+    cfg.fir_tap[Cfg.fir_taps/2-1] = '0;
+    cfg.fir_tap[Cfg.fir_taps/2-2] = 10'h3FF;
+    cfg.fir_tap[Cfg.fir_taps/2-5] = 10'h300;
+    test_zps(0.6, 1.0, 320, 1600, 0);
+    cfg.fir_tap = reset_taps;
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1538,6 +1651,7 @@ module tb_timing;
     build_basis();
     if ($value$plusargs("pd_mask=%d", pd_mask)) $display("PD_MASK %0d", pd_mask);
     cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+    reset_taps = cfg.fir_tap;
     cfg.pd_mask_en = pd_mask;
 
     test_farrow(1.0, 300, 0, 0);
@@ -1651,6 +1765,12 @@ module tb_timing;
     test_zps(0.3, 1.001, 320, 1600, 0);
     zps_reject_case = 0;
     ta_bits         = 0;
+
+    // Restart after a rate error
+    test_rate_restart(0.995, 0.9995, 4000);
+
+    // FIR tap classes with negative sums
+    test_tap_classes();
 
     $display("normalization: %0d words clamped low, %0d clamped high, %0d blocks with S = 0",
              norm_low, norm_high, norm_empty);
