@@ -287,6 +287,34 @@ DC sum and the AGC products in the same clock. Words whose frontend side is
 in the preamble never use feedback, so a preamble and the tail of the previous
 fragment cannot mix.
 
+The feedback of a word is registered here at most 34 clocks after the word
+was on ``data_o``. The bound is made up as given in the following table. None
+of the delays depends on P. At ω other than 1 the timing unit leaves out a
+word in some clocks, but its pipeline and the equalizer run in clocks and
+never stall, so only the wait in the repacker varies.
+
+==================================================  ======
+Part of the feedback path                           Clocks
+==================================================  ======
+timing unit, ``data_i`` to the NCO and on to the    26
+output word
+wait in the repacker, which holds at most 2P        2
+interpolants and sends one word per clock
+equalizer                                           5
+feedback register                                   1
+==================================================  ======
+
+A data step is dropped for 46 clocks after a restore on a data word
+(section 1.8). That is the 34 clocks of the path, 4 more from the feedback
+register to the gain accumulator, and a margin of 8. An assertion checks that
+every usable data feedback word that is registered between such a restore
+and the first feedback word with ``ta`` still finds more than 4 clocks of the
+hold left. In scratch runs of asperities in the data field at P = 8 and
+P = 4, the last of those words was registered 32 or 33 clocks after the
+restore at ω = 1 and with ω above 1 by 1,000 and 3,000 ppm, where the timing
+unit leaves out words. It took 34 clocks with ω below 1 by 1,000 ppm, where
+the repacker fills up.
+
 1.8 TA detector
 ---------------
 
@@ -324,6 +352,15 @@ ahead of it, and gain steps are dropped for 6 clocks after the restore, as
 after a gain load. The DC steps still in flight are dropped because ``ta``
 is set on the word in stage 3 from the clock after the restore on. A forced
 release at TA_MAX is unchanged.
+
+In the data field the loops step on the equalizer feedback, so the errors of
+the words ahead of the flag reach them only after the restore. An asperity
+shorter than the feedback path has cleared ``ta`` again by then, and its
+leading words carry no ``ta`` to exclude them. A restore on a data word
+therefore also drops every data step for the next 46 clocks, whether ``ta``
+is still set or not, which covers the feedback of the words ahead of the flag
+and the steps in flight at the restore (section 1.7). The preamble steps are
+not held, because the feedback of preamble words is never used.
 
 A forced release in the data field used to reload the estimate from the mean
 of a single data word. At TA_THRESH 8 the data itself can set ``ta``, because
@@ -384,6 +421,8 @@ stage 1 register to DC accumulator          4
 stage 2 register to gain accumulator        6
 ``eq_*_i`` sampled to DC accumulator        4
 ``eq_*_i`` sampled to gain accumulator      5
+``data_o`` to the feedback register, bound  34
+data steps dropped after a restore          46
 DC loop delay, in words                     5
 AGC loop delay, in words                    7
 ==========================================  ======

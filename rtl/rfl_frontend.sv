@@ -91,6 +91,19 @@ module rfl_frontend
   localparam logic [HoldWidth-1:0] DcHoldClocks   = 3'd4;
   localparam logic [HoldWidth-1:0] GainHoldClocks = 3'd6;
 
+  // equalizer feedback of a word, from data_o to the feedback register, in clocks
+  localparam int unsigned TimingClocks     = 26;
+  localparam int unsigned RepackWaitClocks = 2;
+  localparam int unsigned EqualizerClocks  = 5;
+  localparam int unsigned FeedbackClocks   = TimingClocks + RepackWaitClocks + EqualizerClocks + 1;
+
+  // data steps dropped after a restore, in clocks
+  localparam int unsigned FeedbackStepClocks = 4;
+  localparam int unsigned LeadMarginClocks   = 8;
+  localparam int unsigned LeadHoldClocks     = FeedbackClocks + FeedbackStepClocks
+                                             + LeadMarginClocks;
+  localparam int unsigned LeadHoldWidth      = $clog2(LeadHoldClocks + 1);
+
   localparam int unsigned TaCountWidth = 8;
   localparam int unsigned TaRunWidth   = 16;
 
@@ -167,6 +180,7 @@ module rfl_frontend
   logic dc_reload;
   logic signed [DcWidth-1:0] dc_before_ta;
   logic [GainAccWidth-1:0] gain_before_ta;
+  logic lead_hold;
 
   // ===========================================================================
   // Stage 0: ADC register
@@ -396,6 +410,7 @@ module rfl_frontend
   logic signed [DcSumWidth-1:0] dc_step_q;
   logic signed [DcSumWidth-1:0] dc_reload_sum;
   logic dc_valid_s4_q;
+  logic dc_pre_s4_q;
   logic dc_update;
 
   always_ff @(posedge clk_i) begin
@@ -406,15 +421,17 @@ module rfl_frontend
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_valid_s4_q <= 1'b0;
+      dc_pre_s4_q   <= 1'b0;
     end else begin
       dc_valid_s4_q <= dc_valid_s3_q & ~read_start & ~dc_reload;
+      dc_pre_s4_q   <= dc_pre_s3_q;
     end
   end
 
   // A forced release loads the raw word mean, the estimate used for the word plus its residual.
   assign dc_reload_sum = (DcSumWidth'(dc_used_s3_q) <<< (DcFracWidth - DiffFracWidth))
                        + (DcSumWidth'(diff_sum_q) <<< DcStepShift);
-  assign dc_update = dc_valid_s4_q & ~side_o.ta & (dc_hold_q == '0);
+  assign dc_update = dc_valid_s4_q & ~side_o.ta & (dc_hold_q == '0) & (dc_pre_s4_q | ~lead_hold);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,6 +541,29 @@ module rfl_frontend
     end else if (ta_active && !side_o.ta && ta_over) begin
       dc_mark_q   <= dc_before_ta;
       gain_mark_q <= gain_before_ta;
+    end
+  end
+
+  // ===========================================================================
+  // Data loop hold after a restore
+  // ===========================================================================
+
+  // The data loops take a word's error FeedbackClocks after the word left, so the errors of the
+  // words ahead of the flag arrive after the restore, and after ta has fallen when the asperity
+  // is short. Data steps are dropped for LeadHoldClocks from the restore on, which covers those
+  // words and the steps in flight at the restore, whatever the length of the ta run. A restore
+  // on a preamble word needs no hold, because the feedback of preamble words is never used.
+  logic [LeadHoldWidth-1:0] lead_hold_q;
+
+  assign lead_hold = lead_hold_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_hold_q <= '0;
+    end else if (ta_restore && !side_o.pre) begin
+      lead_hold_q <= LeadHoldWidth'(LeadHoldClocks);
+    end else if (lead_hold) begin
+      lead_hold_q <= lead_hold_q - LeadHoldWidth'(1);
     end
   end
 
@@ -718,6 +758,7 @@ module rfl_frontend
   logic signed [AgcStepWidth-1:0] agc_step_q;
   logic signed [GainSumWidth-1:0] gain_sum;
   logic agc_valid_s4_q;
+  logic agc_pre_s4_q;
   logic gain_update;
 
   // Preamble power error limited to one target either way, to avoid a deep undershoot when the
@@ -741,13 +782,16 @@ module rfl_frontend
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agc_valid_s4_q <= 1'b0;
+      agc_pre_s4_q   <= 1'b0;
     end else begin
       agc_valid_s4_q <= agc_valid_s3_q & ~read_start;
+      agc_pre_s4_q   <= agc_pre_s3_q;
     end
   end
 
-  assign gain_sum    = GainSumWidth'($signed({1'b0, gain_acc_q})) + GainSumWidth'(agc_step_q);
-  assign gain_update = agc_valid_s4_q & ~side_o.ta & (gain_hold_q == '0);
+  assign gain_sum = GainSumWidth'($signed({1'b0, gain_acc_q})) + GainSumWidth'(agc_step_q);
+  assign gain_update = agc_valid_s4_q & ~side_o.ta & (gain_hold_q == '0)
+                     & (agc_pre_s4_q | ~lead_hold);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -791,6 +835,9 @@ module rfl_frontend
   logic dc_kept_previous_q;
   logic signed [DcWidth-1:0] dc_before_ta_previous_q;
   logic [GainAccWidth-1:0] gain_before_ta_previous_q;
+  logic ta_first_previous_q;
+  logic ta_run_short;
+  logic lead_pending_q;
 
   always_ff @(posedge clk_i) begin
     ta_previous_q             <= side_o.ta;
@@ -803,6 +850,21 @@ module rfl_frontend
     dc_kept_previous_q        <= ta_release_forced & ~dc_reload & ~read_start;
     dc_before_ta_previous_q   <= dc_before_ta;
     gain_before_ta_previous_q <= gain_before_ta;
+    ta_first_previous_q       <= side_o.ta & ~ta_previous_q;
+  end
+
+  // A restore in the data field waits for the first feedback word with ta. A ta run shorter
+  // than two words can leave no timing word of its own, so it is not followed.
+  assign ta_run_short = (ta_restore_previous_q | ta_first_previous_q) & ~side_o.ta;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_pending_q <= 1'b0;
+    end else if (ta_restore && !side_o.pre) begin
+      lead_pending_q <= 1'b1;
+    end else if ((eq_valid_q && eq_ta_q) || read_start || ta_run_short) begin
+      lead_pending_q <= 1'b0;
+    end
   end
 
   // verilator lint_off SYNCASYNCNET
@@ -834,6 +896,11 @@ module rfl_frontend
   a_dc_kept_at_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dc_kept_previous_q |-> dc_acc_q == dc_previous_q);
+
+  a_lead_feedback_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_pending_q && eq_valid_q && eq_rg_q && !eq_pre_q && !eq_ta_q
+      |-> lead_hold_q > LeadHoldWidth'(FeedbackStepClocks));
   // verilator lint_on SYNCASYNCNET
 `endif
 
