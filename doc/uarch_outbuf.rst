@@ -17,8 +17,8 @@ The unit has three parts:
 
 * a beat FIFO (``rfl_ob_data``) made of an input register, a hold register,
   the RAM and a six-beat prefetch FIFO,
-* the sector queue and the read-end records, which describe what the port
-  must send and when a read has ended,
+* the sector queue, the read-end records and the truncated-sector groups,
+  which describe what the port must send and when a read has ended,
 * the issue logic and the port register, which form the AXI4-Stream beats.
 
 Stored beats leave the beat FIFO in order. The issue logic decides for each
@@ -103,9 +103,12 @@ beat per clock.
 4.1 Entries
 -----------
 
-The queue has ``sector_queue_depth`` entries. An entry is made at the first
-beat of a sector and describes that sector (its own sector) and a run of
-zero sectors that follow it. The fields are listed in the following table.
+The queue has ``sector_queue_depth`` entries and two spill entries. An entry
+is made at the first beat of a sector and describes that sector (its own
+sector) and a run of zero sectors that follow it. A stored sector can only
+make an entry while fewer than ``sector_queue_depth`` entries are in use. The
+spill entries take only sectors refused from their first beat, and only at a
+length change (section 5.3). The fields are listed in the following table.
 
 ==============  ==========  ===================================================
 Field           Bits        Meaning
@@ -126,13 +129,28 @@ last sector's tlast beat is first presented on the port.
 --------------------
 
 Read ends are kept apart from the entries, in a FIFO of
-``sector_queue_depth`` records. A record is written for a closing operation
-with ``read_end``, for ``ObEnd``, and for a run sector closed with ``trunc``.
-It holds the number of sectors opened before the end (a tag that wraps, 20
-bits at the default queue depth of 8), ``aborted``, and whether the sector
-just before it is a truncated run sector. Because a record is tied to a
-sector count and not to an entry, a run of zero sectors can continue across
-a read end.
+``sector_queue_depth`` records. A read end is a closing operation with
+``read_end`` or an ``ObEnd``. A record holds a tag, which is the number of
+sectors opened before its ends (it wraps, 21 bits at the default queue depth
+of 8), and two 8-bit counts, one of ends that were not aborted and one of
+aborted ends. Because a record is tied to a sector count and not to an
+entry, a run of zero sectors can continue across a read end.
+
+A read end makes a new record while a record is free at the start of its
+clock or one is released in that clock. Otherwise it joins the newest
+record, which then takes the new end's tag. The ends already in that record
+are then reported after the later sectors, so they are late but never early,
+and no end is lost however many reads end while the port is stalled.
+
+4.3 Truncated run sectors
+-------------------------
+
+A run sector has no entry to hold its TRUNCATED flag. Its tag is written
+instead to a FIFO of ``sector_queue_depth`` groups when it is closed with
+``trunc``. A group holds the first and the last tag of consecutive truncated
+run sectors, so a series of reads that are all aborted inside refused
+sectors takes one group. The head group gives up its first tag when the tlast
+beat of that sector is issued, and is released with its last tag.
 
 5. Admission
 ============
@@ -163,7 +181,8 @@ the occupancy and the queue state at the start of its clock.
 
 A sector whose first beat is refused takes no entry when the newest entry has
 the same length. It adds one to that entry's run. With a different length it
-makes a new entry with no stored beat, if the queue has room.
+makes a new entry with no stored beat, in a spill entry if
+``sector_queue_depth`` entries are in use.
 
 5.3 Refused sectors
 -------------------
@@ -177,19 +196,37 @@ A run of refused sectors can cross a read end. The end is reported after the
 sector that closed the read, and the next read's refused sectors join the
 same run. A length change starts a new entry. Within the configuration lock
 of the interface datasheet, section 6.5, a length change finds the queue
-empty of the previous read.
+empty of the previous read. The lock counts are cleared by ``presetn_ni``
+alone, however, while sectors of the previous read may still fill the
+queue. A refused sector of the new length then takes a spill entry and
+leaves with its own length.
 
 5.4 Limits
 ----------
 
-The following cases are outside the supported range and are caught by
-assertions in simulation:
+The limits are given in the following table. Each is caught by an
+assertion in simulation. Beyond it the data of every sector is still sent
+with its count of beats, but the effect given in the table follows.
 
-* a refused first beat with a new length while the queue is full, which
-  joins the run and leaves with the old length,
-* more than 65,535 run sectors behind one entry,
-* more than ``sector_queue_depth`` read ends waiting to be reported, in
-  which case a later record is lost.
+=========================================  ==================================
+Limit                                      Beyond the limit
+=========================================  ==================================
+two length changes among the waiting       a refused sector joins the run
+sectors while ``sector_queue_depth``       of the newest entry and leaves
+entries are in use                         with its length
+65,535 run sectors behind one entry        the run count wraps
+255 read ends waiting to be reported       a record's count wraps
+``sector_queue_depth`` groups of           a truncated run sector loses
+truncated run sectors waiting              TRUNCATED
+=========================================  ==================================
+
+In the terms of the interface datasheet, the first limit holds while
+SECTOR_BITS is changed at most twice under ``presetn_ni`` alone before the
+port has sent the sectors of the earlier reads. The third holds while at
+most 255 reads are pushed ahead of the finished count, which the 8-bit lock
+counts require in any case. The last holds while at most eight reads end
+inside a refused sector before the first of those sectors has left, unless
+they follow each other.
 
 6. Output
 =========
@@ -229,6 +266,12 @@ Read ends are reported in order, at most one per clock. An end that becomes
 due in the same clock as an earlier one is reported in the next clock.
 ``read_end_aborted_o`` is set with ``read_end_o`` when the read was aborted.
 
+An end that joined a record (section 4.2) is due with the newest end of that
+record, that is one clock after the tlast handshake of the last sector
+opened before the newest end, or for an ``ObEnd`` as newest end once that
+handshake lies a clock back. The ends of a record are reported in
+consecutive clocks, those that were not aborted first.
+
 8. Timing
 =========
 
@@ -245,31 +288,44 @@ RAM read to the beat in prefetch            1 clock
 ==========================================  ======================================
 
 The RAM enables and address depend on registers only. ``tready`` reaches the
-prefetch FIFO, the port register and the queue head within the clock, and no
-output.
+prefetch FIFO, the port register, the queue head and the head group of
+truncated run sectors within the clock, and no output.
 
 ``make synth`` counts 7,917 ASAP7 cells for the unit at the default build,
 plus the nine macros, on the RTL before the read end and the sector
 statistics were taken from registers. The layout of that RTL (``make pnr
 UNIT=rfl_outbuf``) holds 8,113 cells, and its worst setup path, +59.2 ps at
 the WC corner, ran from ``tready`` to ``read_end_o``. The registers now end
-that path inside the unit. The unit has not been laid out since.
+that path inside the unit. The spill entries, the counts of the read-end
+records and the truncated-sector groups came later still, and the unit has
+not been synthesized or laid out since.
 
 9. Verification
 ===============
 
 The unit testbench drives framer operations, checks every port beat against a
 reference model of the rules in sections 5 to 7, and applies random and long
-backpressure. It runs for P = 8 and P = 4 with ``make unit-outbuf``. The
-assertions of the unit cover the AXI4-Stream rules, the framer protocol, the
+backpressure. Directed phases hold ``tready`` low while more reads end than
+there are records, while reads are aborted inside refused sectors, and while
+the sector length changes with the queue full. It runs for P = 8 and P = 4
+with ``make unit-outbuf``. The assertions of the unit cover the AXI4-Stream rules, the framer protocol, the
 beat accounting (occupancy equals the beats held in the beat FIFO) and the
 limits of section 5.4. Each assertion is one expression over registers, so
 that the same properties can be proved.
 
 ``make formal-outbuf`` proves them on a reduced build (P = 4, 16-bit
-sectors, two queue entries). The AXI4-Stream rules, the refusals, the
-overflow pulse, the sector statistics and the unit's own assertions are
-proved unbounded, as is the beat FIFO, which keeps every stored beat in
-order and with its data. Trackers of every beat, sector and read end, which
-must leave once and in order, are proved to a depth of 15 clocks, and every
-tracked case is covered within 14.
+sectors, two queue entries). The framer may change the length while sectors
+wait and may end up to five reads ahead of the port, inside the limits of
+section 5.4. The AXI4-Stream rules, the refusals, the overflow pulse, the
+sector statistics and the unit's own assertions are proved unbounded, as is
+the beat FIFO, which keeps every stored beat in order and with its data.
+Trackers of every beat, sector and read end are proved to a depth of 15
+clocks, in one task for beats and sectors and one for read ends. A beat or
+sector must leave once, in order and with its length and flags. A read end
+must never be reported before its sectors have left, and must be reported
+when due unless a later end joined its record. The ends held in the records
+must equal the ends not yet reported, aborted ones counted apart, and every
+end must be reported once the port has sent every sector. A clock that
+reports a read end does not count as an idle port clock, since the tlast
+beat waits for it. Every tracked case, a joined record, a spill entry and a
+group of truncated run sectors included, is covered within 14 clocks.

@@ -3,9 +3,9 @@
 # =============================================================================
 #
 # The proofs run on a reduced build (P = 4, 16-bit sectors, two queue entries).
-# The local and fifo tasks are unbounded, the trackers task is a bounded proof
-# of depth 15, and the reach task requires every cover within depth 14. A task
-# that fails, times out or ends undecided fails the target.
+# The local and fifo tasks are unbounded, the sectors and ends tasks are
+# bounded proofs of depth 15, and the reach task requires every cover within
+# depth 14. A task that fails, times out or ends undecided fails the target.
 
 FORMAL_OUTBUF_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_OUTBUF_ROOT  := $(abspath $(FORMAL_OUTBUF_DIR)/../../..)
@@ -25,7 +25,7 @@ FORMAL_OUTBUF_SOURCES := \
 FORMAL_OUTBUF_VFLAGS := --binary --timing --assert -j 2 --top-module rfl_ob_formal_tb \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
-FORMAL_OUTBUF_TASKS := local fifo reach trackers
+FORMAL_OUTBUF_TASKS := local fifo reach sectors ends
 FORMAL_OUTBUF_PROOFS := $(addprefix formal-outbuf-proof-,$(FORMAL_OUTBUF_TASKS))
 FORMAL_OUTBUF_RUNS   := $(foreach s,$(FORMAL_OUTBUF_SEEDS),formal-outbuf-sva-p4-$(s) formal-outbuf-sva-p8-$(s))
 

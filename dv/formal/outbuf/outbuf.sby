@@ -6,13 +6,16 @@
 #           sector statistics and the design's own assertions
 # fifo      unbounded (k-induction, 6 steps): the beat FIFO keeps every
 #           stored beat, in order and with its data, and offers it in time
-# trackers  bounded, depth 15: every property, the trackers included
+# sectors   bounded, depth 15: every property with the beat and sector trackers
+# ends      bounded, depth 15: every property with the read-end tracker and
+#           the port progress
 # reach     cover, depth 14: every tracked case is reachable
 
 [tasks]
 local
 fifo
-trackers
+sectors trackers
+ends trackers
 reach
 
 [options]
@@ -34,7 +37,8 @@ reach: smtbmc bitwuzla
 [script]
 local: read_slang -D FORMAL -G Trackers=0 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
 fifo: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_ob_data_formal.sv --top rfl_ob_data_formal
-trackers: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
+sectors: read_slang -D FORMAL -G Trackers=3 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
+ends: read_slang -D FORMAL -G Trackers=12 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
 reach: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
 fifo: prep -top rfl_ob_data_formal
 ~fifo: prep -top rfl_ob_formal

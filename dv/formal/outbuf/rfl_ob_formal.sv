@@ -10,6 +10,8 @@ module rfl_ob_formal
     parameter int unsigned       LengthMin  = 2,
     parameter int unsigned       QueueDepth = 2,
     parameter int unsigned       SectorsMax = 6,
+    parameter int unsigned       EndsMax    = 5,
+    parameter int unsigned       ChangesMax = 2,
     parameter int unsigned       IdleMax    = 2,
     parameter logic        [3:0] Trackers   = 4'hf
 ) (
@@ -27,7 +29,7 @@ module rfl_ob_formal
     output logic        [$clog2(SectorBits/Lanes+1)-1:0]               last_len_o,
     output logic                                                       have_len_o,
     output logic        [      $clog2(SectorsMax+1)-1:0]               outstanding_o,
-    output logic        [      $clog2(QueueDepth+1)-1:0]               ends_o
+    output logic        [         $clog2(EndsMax+1)-1:0]               ends_o
 );
 
   // ===========================================================================
@@ -50,7 +52,10 @@ module rfl_ob_formal
   localparam int unsigned LenWidth = $clog2(SectorBeatsMax + 1);
   localparam int unsigned SectorCntWidth = $clog2(SectorsMax + 1);
   localparam int unsigned EndDepth = QueueDepth;
-  localparam int unsigned EndCntWidth = $clog2(EndDepth + 1);
+  localparam int unsigned EndCntWidth = $clog2(EndsMax + 1);
+  localparam int unsigned ChangeWidth = $clog2(ChangesMax + 1);
+  localparam int unsigned TruncDepth = QueueDepth;
+  localparam int unsigned TruncCntWidth = $clog2(TruncDepth + 1);
   localparam int unsigned IdleWidth = $clog2(IdleMax + 1);
 
   typedef logic [Lanes-1:0][LlrWidth-1:0] beat_t;
@@ -107,6 +112,11 @@ module rfl_ob_formal
   logic      [SectorCntWidth-1:0] outstanding_q;
   logic      [      LenWidth-1:0] port_beat_q;
   logic      [   EndCntWidth-1:0] ends_q;
+  logic      [   EndCntWidth-1:0] aborted_q;
+  logic      [   ChangeWidth-1:0] changes_q;
+  logic                           first_refused_q;
+  logic      [    SectorsMax-1:0] refused_truncs_q;
+  logic      [ TruncCntWidth-1:0] truncs;
   logic                           overflow_due_q;
   logic                           stall_q;
   axis_req_t                      prev_req_q;
@@ -120,6 +130,8 @@ module rfl_ob_formal
   logic                           op_end;
   logic                           op_eos;
   logic                           end_write;
+  logic                           length_change;
+  logic                           refused_trunc;
   logic      [      LenWidth-1:0] new_len;
   logic                           accept;
   logic                           refuse;
@@ -135,11 +147,13 @@ module rfl_ob_formal
   assign op_eos          = (op_beat && ob_ctl_i.eos) || op_close;
   assign end_write       = op_end || (op_eos && ob_ctl_i.read_end);
   assign new_len         = ob_ctl_i.len_beats[LenWidth-1:0];
+  assign length_change   = op_sos && have_len_q && (new_len != last_len_q) && (outstanding_q != '0);
 
   // Admission is taken from the design. The trackers check what follows from it.
   assign accept          = u_outbuf.beat_accept;
   assign refuse          = op_beat && !accept;
   assign refuse_first    = refuse && (op_sos || !refusing_q);
+  assign refused_trunc   = op_close && ob_ctl_i.trunc && first_refused_q;
 
   assign handshake       = axis_req.tvalid && tready_i;
   assign tlast_handshake = handshake && axis_req.tlast;
@@ -148,23 +162,34 @@ module rfl_ob_formal
   // Framer and port state
   // ===========================================================================
 
+  always_comb begin
+    truncs = '0;
+    for (int unsigned i = 0; i < SectorsMax; i++) begin
+      truncs = truncs + TruncCntWidth'(refused_truncs_q[i]);
+    end
+  end
+
   // Sectors on the port that are closed and still to leave
-  assign closed_waiting  = outstanding_q > SectorCntWidth'(open_q);
+  assign closed_waiting = outstanding_q > SectorCntWidth'(open_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q         <= 1'b0;
-      written_q      <= '0;
-      last_len_q     <= '0;
-      have_len_q     <= 1'b0;
-      refusing_q     <= 1'b0;
-      outstanding_q  <= '0;
-      port_beat_q    <= '0;
-      ends_q         <= '0;
-      overflow_due_q <= 1'b0;
-      stall_q        <= 1'b0;
-      prev_req_q     <= '0;
-      idle_q         <= '0;
+      open_q           <= 1'b0;
+      written_q        <= '0;
+      last_len_q       <= '0;
+      have_len_q       <= 1'b0;
+      refusing_q       <= 1'b0;
+      outstanding_q    <= '0;
+      port_beat_q      <= '0;
+      ends_q           <= '0;
+      aborted_q        <= '0;
+      changes_q        <= '0;
+      first_refused_q  <= 1'b0;
+      refused_truncs_q <= '0;
+      overflow_due_q   <= 1'b0;
+      stall_q          <= 1'b0;
+      prev_req_q       <= '0;
+      idle_q           <= '0;
     end else begin
       if (op_sos) begin
         open_q     <= !ob_ctl_i.eos;
@@ -185,13 +210,28 @@ module rfl_ob_formal
       if (handshake) begin
         port_beat_q <= axis_req.tlast ? '0 : port_beat_q + 1'b1;
       end
-      ends_q         <= ends_q + EndCntWidth'(end_write) - EndCntWidth'(read_end);
-      overflow_due_q <= refuse_first;
-      stall_q        <= axis_req.tvalid && !tready_i;
-      prev_req_q     <= axis_req;
+      ends_q <= ends_q + EndCntWidth'(end_write) - EndCntWidth'(read_end);
+      aborted_q <= aborted_q + EndCntWidth'(end_write && ob_ctl_i.aborted) -
+          EndCntWidth'(read_end_aborted);
 
+      // Length changes since the port was idle
+      changes_q <= (outstanding_q == '0) ? '0 : changes_q + ChangeWidth'(length_change);
+
+      // Waiting sectors, oldest in bit 0, that were refused from their first
+      // beat and truncated
+      if (op_sos) begin
+        first_refused_q <= !accept;
+      end
+      refused_truncs_q <= (refused_truncs_q |
+          (SectorsMax'(refused_trunc) << (outstanding_q - 1'b1))) >> tlast_handshake;
+      overflow_due_q <= refuse_first;
+      stall_q <= axis_req.tvalid && !tready_i;
+      prev_req_q <= axis_req;
+
+      // A tlast waits while older read ends are reported one per clock, so
+      // a clock that reports an end does not count as idle
       if (closed_waiting && !axis_req.tvalid) begin
-        if (idle_q != IdleWidth'(IdleMax)) begin
+        if ((idle_q != IdleWidth'(IdleMax)) && !read_end) begin
           idle_q <= idle_q + 1'b1;
         end
       end else begin
@@ -296,6 +336,7 @@ module rfl_ob_formal
   logic                      sector_first_q;
   logic                      sector_ta_q;
   logic                      sector_trunc_q;
+  logic                      sector_spill_q;
   logic                      sector_writing;
   logic                      sector_on_port;
   logic                      sector_last;
@@ -316,6 +357,7 @@ module rfl_ob_formal
       sector_first_q   <= 1'b0;
       sector_ta_q      <= 1'b0;
       sector_trunc_q   <= 1'b0;
+      sector_spill_q   <= 1'b0;
     end else if (sector_arm) begin
       sector_armed_q   <= 1'b1;
       sector_len_q     <= new_len;
@@ -326,6 +368,7 @@ module rfl_ob_formal
       sector_first_q   <= accept;
       sector_ta_q      <= ob_ctl_i.eos && ob_ctl_i.ta && accept;
       sector_trunc_q   <= 1'b0;
+      sector_spill_q   <= u_outbuf.empty_alloc && u_outbuf.queue_full;
     end else if (sector_armed_q) begin
       if (sector_writing && op_more) begin
         sector_written_q <= sector_written_q + 1'b1;
@@ -349,20 +392,29 @@ module rfl_ob_formal
   // Read-end tracker
   // ===========================================================================
 
+  localparam int unsigned EndIdxWidth = $clog2(EndDepth);
+
   logic                      end_arm;
   logic                      end_armed_q;
   logic                      end_closing_q;
   logic                      end_aborted_q;
   logic [SectorCntWidth-1:0] end_sectors_q;
   logic [   EndCntWidth-1:0] end_ahead_q;
+  logic [   EndIdxWidth-1:0] end_slot_q;
+  logic                      end_joined_q;
+  logic                      end_moved_q;
   logic                      end_turn;
   logic                      end_due;
   logic                      end_report;
+  logic                      end_join_later;
 
   assign end_arm = end_write && pick_end_i && !end_armed_q;
   assign end_turn = end_armed_q && (end_ahead_q == '0);
   assign end_due    = end_turn && (end_sectors_q == '0);
   assign end_report = end_turn && read_end;
+
+  // A later end joined to the tracked end's record delays it to a later tag
+  assign end_join_later = end_armed_q && u_outbuf.end_join && (u_outbuf.end_last_q == end_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,15 +423,25 @@ module rfl_ob_formal
       end_aborted_q <= 1'b0;
       end_sectors_q <= '0;
       end_ahead_q   <= '0;
+      end_slot_q    <= '0;
+      end_joined_q  <= 1'b0;
+      end_moved_q   <= 1'b0;
     end else if (end_arm) begin
       end_armed_q   <= 1'b1;
       end_closing_q <= !op_end;
       end_aborted_q <= ob_ctl_i.aborted;
       end_sectors_q <= outstanding_q + SectorCntWidth'(op_sos) - SectorCntWidth'(tlast_handshake);
       end_ahead_q   <= ends_q - EndCntWidth'(read_end);
+      end_slot_q    <= u_outbuf.end_join ? u_outbuf.end_last_q : u_outbuf.end_alloc_idx;
+      end_joined_q  <= u_outbuf.end_join;
+      end_moved_q   <= 1'b0;
     end else if (end_armed_q) begin
       if (end_report) begin
         end_armed_q <= 1'b0;
+      end
+      if (end_join_later) begin
+        end_joined_q <= 1'b1;
+        end_moved_q  <= 1'b1;
       end
       if (tlast_handshake && (end_sectors_q != '0)) begin
         end_sectors_q <= end_sectors_q - 1'b1;
@@ -387,6 +449,23 @@ module rfl_ob_formal
       if (read_end && (end_ahead_q != '0)) begin
         end_ahead_q <= end_ahead_q - 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Read ends held by the design
+  // ===========================================================================
+
+  logic [ReadCountWidth+1:0] ends_held;
+  logic [ReadCountWidth+1:0] aborted_held;
+
+  always_comb begin
+    ends_held    = '0;
+    aborted_held = '0;
+    for (int unsigned i = 0; i < EndDepth; i++) begin
+      ends_held = ends_held + (ReadCountWidth + 2)'(u_outbuf.end_done_q[i]) +
+          (ReadCountWidth + 2)'(u_outbuf.end_aborted_q[i]);
+      aborted_held = aborted_held + (ReadCountWidth + 2)'(u_outbuf.end_aborted_q[i]);
     end
   end
 
@@ -428,6 +507,12 @@ module rfl_ob_formal
       reach_ta_tlast : cover (sector_on_port && axis_req.tlast && sector_ta_q);
       reach_end_closing : cover (end_report && end_closing_q && read_end_aborted);
       reach_end_alone : cover (end_report && !end_closing_q && tlast_handshake_q);
+      reach_end_join :
+      cover (u_outbuf.end_join && (u_outbuf.end_tag_q[u_outbuf.end_last_q] != u_outbuf.record_tag));
+      reach_end_moved : cover (end_report && end_moved_q);
+      reach_spill : cover (u_outbuf.empty_alloc && u_outbuf.queue_full);
+      reach_spill_tlast : cover (sector_on_port && axis_req.tlast && sector_spill_q);
+      reach_trunc_group : cover (u_outbuf.trunc_extend);
     end
   end
 `endif
@@ -450,9 +535,9 @@ module rfl_ob_formal
       framer_flags_on_close :
       assume (!(ob_valid_i && (ob_ctl_i.ta || ob_ctl_i.read_end)) || op_eos);
       framer_aborted_on_end : assume (!(ob_valid_i && ob_ctl_i.aborted) || end_write);
-      framer_length_change :
-      assume (!(op_sos && have_len_q && (new_len != last_len_q)) || (outstanding_q == '0));
-      framer_end_room : assume (!end_write || (ends_q != EndCntWidth'(EndDepth)) || read_end);
+      framer_length_change : assume (!length_change || (changes_q != ChangeWidth'(ChangesMax)));
+      framer_trunc_room : assume (!refused_trunc || (truncs < TruncCntWidth'(TruncDepth)));
+      framer_end_room : assume (!end_write || (ends_q != EndCntWidth'(EndsMax)) || read_end);
       framer_sector_room : assume (!op_sos || (outstanding_q != SectorCntWidth'(SectorsMax)));
     end
   end
@@ -476,6 +561,7 @@ module rfl_ob_formal
 
       sector_stat : assert (stat == stat_due_q);
       end_aborted_with_end : assert (!read_end_aborted || read_end);
+
     end
   end
 
@@ -518,9 +604,15 @@ module rfl_ob_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && Trackers[2]) begin
-      end_report_due : assert (end_report == end_due);
-      end_report_tlast : assert (!(end_report && end_closing_q) || tlast_handshake_q);
-      end_report_aborted : assert (!end_report || (read_end_aborted == end_aborted_q));
+      end_none_lost : assert (ends_held == (ReadCountWidth + 2)'(ends_q));
+      end_aborted_none_lost : assert (aborted_held == (ReadCountWidth + 2)'(aborted_q));
+      end_drained : assert (!((outstanding_q == '0) && (ends_q != '0)) || read_end);
+      end_report_not_early : assert (!end_report || end_due);
+      end_report_when_due : assert (!(end_due && !end_moved_q) || end_report);
+      end_report_tlast :
+      assert (!(end_report && end_closing_q && !end_joined_q) || tlast_handshake_q);
+      end_report_aborted :
+      assert (!(end_report && !end_joined_q) || (read_end_aborted == end_aborted_q));
       end_report_pending : assert (!read_end || (ends_q != '0));
     end
   end

@@ -9,6 +9,8 @@ module rfl_ob_formal_tb;
   parameter int unsigned SectorBits = 16;
   parameter int unsigned QueueDepth = 2;
   parameter int unsigned SectorsMax = 6;
+  parameter int unsigned EndsMax = 5;
+  parameter int unsigned ChangesMax = 2;
   parameter int unsigned Cycles = 20000;
 
   localparam int unsigned SectorBeatsMax = SectorBits / Lanes;
@@ -16,7 +18,7 @@ module rfl_ob_formal_tb;
   localparam int unsigned LengthChoices = SectorBeatsMax - LengthMin + 1;
   localparam int unsigned LenWidth = $clog2(SectorBeatsMax + 1);
   localparam int unsigned SectorCntWidth = $clog2(SectorsMax + 1);
-  localparam int unsigned EndCntWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned EndCntWidth = $clog2(EndsMax + 1);
   localparam int unsigned FifoCapacity = 2 * SectorBeatsMax;
 
   typedef logic [Lanes-1:0][LlrWidth-1:0] beat_t;
@@ -42,7 +44,9 @@ module rfl_ob_formal_tb;
       .SectorBits(SectorBits),
       .LengthMin (LengthMin),
       .QueueDepth(QueueDepth),
-      .SectorsMax(SectorsMax)
+      .SectorsMax(SectorsMax),
+      .EndsMax   (EndsMax),
+      .ChangesMax(ChangesMax)
   ) u_formal (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -106,21 +110,22 @@ module rfl_ob_formal_tb;
   task automatic drive_op();
     drive_idle();
     ob_data  = beat_t'({$urandom(), $urandom()});
-    end_room = ends != EndCntWidth'(QueueDepth);
+    end_room = ends != EndCntWidth'(EndsMax);
     if (($urandom() % 100) >= write_rate) begin
       return;
     end
 
     if (open) begin
       read_end = end_room && (($urandom() % 3) == 0);
-      if (($urandom() % 12) == 0) begin
-        abort           = read_end && (($urandom() % 2) == 0);
-        ob_valid        = 1'b1;
-        ob_ctl.kind     = ObClose;
+      if (($urandom() % (u_formal.first_refused_q ? 3 : 12)) == 0) begin
+        abort           = read_end && (($urandom() % 2) == 0) &&
+            !(u_formal.first_refused_q && (u_formal.truncs >= QueueDepth));
+        ob_valid = 1'b1;
+        ob_ctl.kind = ObClose;
         ob_ctl.read_end = read_end;
-        ob_ctl.aborted  = abort;
-        ob_ctl.trunc    = abort;
-        ob_ctl.ta       = ($urandom() % 4) == 0;
+        ob_ctl.aborted = abort;
+        ob_ctl.trunc = abort;
+        ob_ctl.ta = ($urandom() % 4) == 0;
       end else begin
         ob_valid = 1'b1;
         ob_ctl.kind = ObBeat;
@@ -139,7 +144,9 @@ module rfl_ob_formal_tb;
       ob_ctl.kind      = ObBeat;
       ob_ctl.sos       = 1'b1;
       ob_ctl.len_beats = SectorBitsWidth'(last_len);
-      if (!have_len || ((outstanding == '0) && (($urandom() % 3) == 0))) begin
+      if (!have_len || ((outstanding == '0) && (($urandom() % 3) == 0)) ||
+          ((outstanding != '0) && (u_formal.changes_q != ChangesMax) &&
+           (($urandom() % 8) == 0))) begin
         ob_ctl.len_beats = SectorBitsWidth'(LengthMin + $urandom() % LengthChoices);
       end
     end
@@ -158,6 +165,9 @@ module rfl_ob_formal_tb;
   int unsigned ends_checked;
   int unsigned aborted_ends;
   int unsigned fifo_checked;
+  int unsigned ends_joined;
+  int unsigned spill_entries;
+  int unsigned trunc_groups;
 
   initial begin
     int unsigned seed;
@@ -200,9 +210,12 @@ module rfl_ob_formal_tb;
     $display("sectors %0d (overflow %0d, trunc %0d, ta %0d)", sectors_checked, overflow_sectors,
              trunc_sectors, ta_sectors);
     $display("ends %0d (aborted %0d), FIFO beats %0d", ends_checked, aborted_ends, fifo_checked);
+    $display("ends joined %0d, spill entries %0d, truncated groups grown %0d", ends_joined,
+             spill_entries, trunc_groups);
     if ((beats_checked == 0) || (zero_checked == 0) || (overflow_sectors == 0) ||
         (trunc_sectors == 0) || (ta_sectors == 0) || (aborted_ends == 0) ||
-        (ends_checked == aborted_ends) || (fifo_checked == 0)) begin
+        (ends_checked == aborted_ends) || (fifo_checked == 0) || (ends_joined == 0) ||
+        (spill_entries == 0) || (trunc_groups == 0)) begin
       $fatal(1, "a tracked case was never reached");
     end
     $display("PASS");
@@ -224,8 +237,15 @@ module rfl_ob_formal_tb;
       ends_checked     <= 0;
       aborted_ends     <= 0;
       fifo_checked     <= 0;
+      ends_joined      <= 0;
+      spill_entries    <= 0;
+      trunc_groups     <= 0;
     end else begin
       fifo_checked <= fifo_checked + int'(u_fifo.hit);
+      ends_joined <= ends_joined + int'(u_formal.u_outbuf.end_join);
+      spill_entries <= spill_entries +
+          int'(u_formal.u_outbuf.empty_alloc && u_formal.u_outbuf.queue_full);
+      trunc_groups <= trunc_groups + int'(u_formal.u_outbuf.trunc_extend);
       if (u_formal.beat_hit) begin
         beats_checked <= beats_checked + 1;
         zero_checked  <= zero_checked + int'(!u_formal.beat_accepted_q);

@@ -18,6 +18,7 @@ module tb_outbuf;
   localparam int unsigned SectorBeatsMin = 4096 / Lanes;
   localparam int unsigned Capacity = 2 * SectorBeatsMax;
   localparam int unsigned QueueDepth = Cfg.sector_queue_depth;
+  localparam int unsigned SpillEntries = 2;
   localparam int unsigned EndDepth = Cfg.sector_queue_depth;
   localparam int unsigned MaxErrors = 20;
 
@@ -42,9 +43,11 @@ module tb_outbuf;
     int len;
   } entry_t;
 
+  // Read ends that share a record, reported once position sectors have left
   typedef struct {
     int     position;
-    bit     aborted;
+    int     done;
+    int     aborted;
     longint op_cycle;
   } end_t;
 
@@ -248,6 +251,8 @@ module tb_outbuf;
   sector_c sectors                 [$];
   entry_t  entries                 [$];
   end_t    ends                    [$];
+  int      ends_at_start;
+  bit      end_record_left;
   int      occupancy;
   int      open_id;
   int      out_id;
@@ -280,6 +285,10 @@ module tb_outbuf;
   int      count_ram_used;
   int      count_zero_before_close;
   int      count_queue_full;
+  int      count_spill;
+  int      count_end_join;
+  int      count_end_merged;
+  int      count_trunc_group;
   int      count_burst_idle;
   int      count_sustained;
   bit      sustain_check;
@@ -306,6 +315,39 @@ module tb_outbuf;
         (ends.size() == 0) && !axis_req.tvalid;
   endfunction
 
+  function automatic int ends_waiting();
+    int count;
+    count = 0;
+    foreach (ends[i]) count += ends[i].done + ends[i].aborted;
+    return count;
+  endfunction
+
+  // A read end joins the newest record when every record was in use at the
+  // start of the clock and none was released in it. The record then takes
+  // the later position.
+  function automatic void add_read_end(bit aborted);
+    int position;
+    bit joins;
+    position = int'(sectors.size());
+    joins = (ends_at_start == EndDepth) && !end_record_left;
+    if (joins) begin
+      if (ends[$].position != position) begin
+        count_end_merged++;
+      end
+      count_end_join++;
+      ends[$].position = position;
+      ends[$].op_cycle = cycle;
+      if (aborted) begin
+        ends[$].aborted++;
+      end else begin
+        ends[$].done++;
+      end
+    end else begin
+      ends.push_back('{position: position, done: int'(!aborted), aborted: int'(aborted),
+                     op_cycle: cycle});
+    end
+  endfunction
+
   // Statistics and read ends follow a tlast handshake by one clock
   rfl_sector_stat_t stat_expected;
   int               sent_before;
@@ -318,7 +360,7 @@ module tb_outbuf;
     sector.ta          = ctl.ta && !sector.first_refused;
     sector.trunc       = ctl.trunc;
     if (ctl.read_end) begin
-      ends.push_back('{position: int'(sectors.size()), aborted: ctl.aborted, op_cycle: cycle});
+      add_read_end(ctl.aborted);
     end
     open_id = -1;
   endfunction
@@ -440,21 +482,29 @@ module tb_outbuf;
     stat_expected.overflow = handshake && axis_req.tuser[TuserOverflow];
     stat_expected.trunc = handshake && axis_req.tuser[TuserTrunc];
 
-    // Read ends in order, each in the first clock that allows it
+    // Read ends in order, one per clock, those not aborted first in a record
+    ends_at_start = ends.size();
+    end_record_left = 1'b0;
     due = (ends.size() != 0) && (sent_before >= ends[0].position) &&
         (cycle > ends[0].op_cycle) && (cycle > last_end_cycle);
     if (read_end != due) begin
       fail($sformatf("read_end_o %b, expected %b", read_end, due));
     end else if (due) begin
-      if (read_end_aborted != ends[0].aborted) begin
+      if (read_end_aborted != (ends[0].done == 0)) begin
         fail("read_end_aborted_o mismatch");
       end
       count_read_end++;
-      if (ends[0].aborted) begin
+      if (ends[0].done != 0) begin
+        ends[0].done--;
+      end else begin
+        ends[0].aborted--;
         count_aborted++;
       end
       last_end_cycle = cycle;
-      void'(ends.pop_front());
+      if ((ends[0].done == 0) && (ends[0].aborted == 0)) begin
+        void'(ends.pop_front());
+        end_record_left = 1'b1;
+      end
     end
     if (!read_end && read_end_aborted) begin
       fail("read_end_aborted_o without read_end_o");
@@ -475,8 +525,7 @@ module tb_outbuf;
       return;
     end
     if (ob_ctl.kind == ObEnd) begin
-      ends.push_back('{position: int'(sectors.size()), aborted: ob_ctl.aborted, op_cycle: cycle
-                     });
+      add_read_end(ob_ctl.aborted);
       count_obend++;
       return;
     end
@@ -498,8 +547,8 @@ module tb_outbuf;
       if (burst_check && (sectors.size() == 0)) begin
         burst_first_op = cycle;
       end
-      refuse = (occupancy == Capacity) || (entries.size() == QueueDepth);
-      if (entries.size() == QueueDepth) begin
+      refuse = (occupancy == Capacity) || (entries.size() >= QueueDepth);
+      if (entries.size() >= QueueDepth) begin
         count_queue_full++;
       end
       if (!refuse) begin
@@ -516,11 +565,14 @@ module tb_outbuf;
         count_first_refused++;
         if ((entries.size() != 0) && (entries[$].len == sector.len)) begin
           entries[$].last_id = int'(sectors.size());
-        end else if (entries.size() < QueueDepth) begin
+        end else if (entries.size() < QueueDepth + SpillEntries) begin
+          if (entries.size() >= QueueDepth) begin
+            count_spill++;
+          end
           entries.push_back('{first_id: int'(sectors.size()), last_id: int'(sectors.size()),
                             len: sector.len});
         end else begin
-          fail("stimulus: length change with a full queue");
+          fail("stimulus: more length changes than spill entries while the queue is full");
         end
       end
       sectors.push_back(sector);
@@ -563,6 +615,9 @@ module tb_outbuf;
       if (dut.u_data.ram_words_q != '0) begin
         count_ram_used++;
       end
+      if (dut.trunc_extend) begin
+        count_trunc_group++;
+      end
       model_port();
       model_input();
     end
@@ -593,9 +648,20 @@ module tb_outbuf;
   endtask
 
   task automatic wait_ends_below(int limit);
-    while (ends.size() >= limit) begin
+    while (ends_waiting() >= limit) begin
       @(posedge clk);
     end
+  endtask
+
+  // Holds tready low from now until every queued operation has been written
+  task automatic stall_until_written(int extra);
+    stall_from = cycle;
+    stall_to   = cycle + 1_000_000;
+    while (ops.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (extra) @(posedge clk);
+    stall_to = cycle;
   endtask
 
   task automatic apply_reset();
@@ -729,6 +795,93 @@ module tb_outbuf;
     wait_drain(20 * SectorBeatsMax);
   endtask
 
+  // More read ends than records while tready is held low
+  task automatic phase_stalled_ends();
+    int len;
+    len = SectorBeatsMin;
+    $display("phase read ends under a stall");
+
+    // Ten reads of one sector, the last two refused
+    apply_reset();
+    ready_pct = 100;
+    for (int r = 0; r < 10; r++) begin
+      add_sector(len, len, 0, -1, 0, 1'b0, 1'b1, 1'b0);
+      add_idle($urandom_range(200, 400));
+    end
+    stall_until_written(50);
+    wait_drain(40 * len);
+
+    // One stalled sector, then reads that end with no sector
+    apply_reset();
+    add_sector(len, len, 0, -1, 0, 1'b0, 1'b0, 1'b0);
+    for (int r = 0; r < 3 * EndDepth; r++) begin
+      add_idle($urandom_range(5, 60));
+      add_end(r % 3 != 1);
+    end
+    stall_until_written(50);
+    wait_drain(40 * len);
+
+    // Reads aborted inside their only sector, later ones refused from the
+    // start, then reads whose second sector is cut short
+    apply_reset();
+    for (int r = 0; r < 14; r++) begin
+      add_sector(len, len / 2, 0, -1, 0, r % 4 == 1, 1'b1, r % 5 != 2);
+      add_idle($urandom_range(100, 300));
+    end
+    for (int r = 0; r < 5; r++) begin
+      add_sector(len, len, 0, -1, 0, 1'b0, 1'b0, 1'b0);
+      add_sector(len, len - 3, 0, -1, 0, 1'b0, 1'b1, 1'b1);
+      add_end(1'b0);
+    end
+    stall_until_written(50);
+    wait_drain(80 * len);
+
+    // The same ends under light random backpressure
+    apply_reset();
+    ready_pct  = 30;
+    stall_from = -1;
+    stall_to   = -1;
+    for (int r = 0; r < 24; r++) begin
+      add_sector(len, len, 0, -1, 0, 1'b0, 1'b1, r % 6 == 0);
+      if ((r % 4) == 0) begin
+        add_end(1'b1);
+      end
+    end
+    wait_drain(200 * len);
+  endtask
+
+  // A new sector length while the queue is full of the previous length
+  task automatic phase_length_change();
+    int short_len;
+    short_len = SectorBeatsMin;
+    $display("phase length change with a full queue");
+    apply_reset();
+    ready_pct = 100;
+    for (int s = 0; s < 12; s++) begin
+      add_sector(short_len, short_len, 0, -1, 0, 1'b0, s == 11, 1'b0);
+    end
+    add_idle(300);
+    for (int s = 0; s < 2; s++) begin
+      add_sector(2 * short_len, 2 * short_len, 0, -1, 0, 1'b0, s == 1, 1'b0);
+    end
+    add_idle(300);
+    add_sector(short_len, short_len, 0, -1, 0, 1'b0, 1'b0, 1'b0);
+    add_sector(short_len, 40, 0, -1, 0, 1'b0, 1'b1, 1'b1);
+    stall_until_written(50);
+    wait_drain(80 * short_len);
+
+    // The same with a longer format first and the shortest last
+    apply_reset();
+    for (int s = 0; s < 8; s++) begin
+      add_sector(short_len, short_len, 0, -1, 0, 1'b0, s == 7, 1'b0);
+    end
+    add_sector(SectorBeatsMax, SectorBeatsMax, 0, -1, 0, 1'b0, 1'b1, 1'b0);
+    add_sector(3, 3, 0, -1, 0, 1'b0, 1'b0, 1'b0);
+    add_sector(3, 3, 0, -1, 0, 1'b0, 1'b1, 1'b0);
+    stall_until_written(50);
+    wait_drain(80 * short_len);
+  endtask
+
   // Random reads under random backpressure
   task automatic phase_random(int reads);
     int len;
@@ -823,6 +976,8 @@ module tb_outbuf;
     phase_overflow(24, SectorBeatsMax / 2, 50, 8 * SectorBeatsMax, 70, 0);
     phase_overflow(12, SectorBeatsMax, 20, 5 * SectorBeatsMax, 100, 40);
     phase_runs();
+    phase_stalled_ends();
+    phase_length_change();
     phase_random(RandomReads);
     phase_reset();
 
@@ -833,6 +988,10 @@ module tb_outbuf;
     require("sectors refused from start", count_first_refused);
     require("refused sectors truncated", count_run_trunc);
     require("queue full at sector start", count_queue_full);
+    require("spill entries used", count_spill);
+    require("read ends joined to a record", count_end_join);
+    require("read ends reported late", count_end_merged);
+    require("grouped truncated sectors", count_trunc_group);
     require("truncated sectors", count_trunc);
     require("TA sectors", count_ta);
     require("read ends", count_read_end);
