@@ -103,6 +103,8 @@ Signal         Meaning
 
 Every sector that is opened leaves the port with exactly SECTOR_BITS/P beats,
 whatever happens to its data. Sectors leave in order. There is no ``tkeep``.
+The length holds while SECTOR_BITS changes at most twice by ``presetn_ni``
+alone before the port has sent the sectors of earlier reads.
 
 3.2 APB4
 --------
@@ -256,9 +258,12 @@ An abort acts at the framer in the clock in which it is taken. The open
 sector keeps the data that has reached the framer and is closed as TRUNCATED
 (the output buffer pads it to its length). Accepted fragments still in the
 pipeline are dropped, and sectors already in the buffer still drain. The
-abort enters the discard state and flushes the descriptor FIFO, one
-descriptor every second clock. A CTRL.ABORT flushes the descriptors that the
-FIFO holds when the ABORT write completes. A rise during the flush that finds
+abort enters the discard state and flushes, one every second clock, the
+descriptors that the FIFO holds at the abort. For CTRL.ABORT these are the
+descriptors whose DESC_PUSH completed before the ABORT write, and for an
+abort that the channel raises, those that the channel sees in the clock of
+the abort. Descriptors pushed later are kept and handled by the discard
+state. A rise during the flush that finds
 a descriptor pops it and is ignored without an event, and a rise that finds
 none raises NO_DESC. Descriptors removed by the flush raise no DISCARD and
 are not counted in CNT_DISCARD.
@@ -287,7 +292,11 @@ CTRL.ABORT, or ``presetn_ni`` alone          read aborted                     TR
 ===========================================  ===============================  =========  ============
 
 The TRUNCATED flag is set only on a sector that was open when the read was
-aborted. An abort between sectors closes nothing. The TA flag is set on every
+aborted. An abort between sectors closes nothing. A sector refused from its
+first beat and closed by an abort keeps TRUNCATED while at most eight runs of
+such sectors wait at the port, consecutive sectors counting as one run.
+A restart read after a RATE_ERR abort starts with the repacker as after
+reset. The TA flag is set on every
 sector that holds at least one bit of a word whose sideband had ``ta`` set.
 
 4.6 Sync-mark tolerance
@@ -558,13 +567,26 @@ A CTRL.ABORT or ``presetn_ni`` abort taken while a read whose data all
 passed the framer still has sectors waiting at the port raises ABORT, and
 that read raises READ_DONE as well, because its sectors leave whole.
 
+READ_DONE follows the ``tlast`` handshake of the read's last sector while
+at most eight read ends wait at the port. The output
+buffer keeps eight read-end records. A read end that finds all eight in use,
+with none released in its clock, joins the newest record, and every end of
+that record is then reported when the newest one is due. The ends of one
+record are reported in consecutive clocks, those of reads that were not
+aborted first, and the next sector's ``tlast`` waits for them. No end is
+lost.
+
 6.5 Configuration lock and capture
 ----------------------------------
 
 The pclk side counts reads pushed (each accepted DESC_PUSH with ``first``)
-and the channel counts reads finished. A read is finished when its last
-sector has left the port, when it was aborted and its open sector has left,
-or when its ``first`` descriptor was discarded or flushed. The finished count
+and the channel counts reads finished. A read is finished when its end is
+reported, which is never before its last sector has left the port (or,
+when it was aborted, its open sector), and when its ``first`` descriptor was
+discarded or flushed. While more than eight read ends wait at a stalled
+port, an end can be reported later, together with the end of a later read
+(section 6.4). The lock therefore opens once the last sector of the last
+read has left. At most 255 reads may be pushed ahead of the finished count. The finished count
 reaches the pclk side through the snapshot. CFG_LOCKED is set while the two
 counts differ. Both counts are cleared by the descriptor FIFO's combined
 reset, and a read that began before that reset is not counted when it
@@ -614,6 +636,9 @@ Every crossing between ``clk`` and ``pclk`` goes through one of the following.
 
 * Descriptors: ``rfl_cdc_fifo``, Gray-coded pointers.
 * Commands ABORT, FIR_RELOAD and CNT_CLEAR: a toggle per command, two flops.
+  The ABORT toggle also carries the FIFO write position at the write, held
+  until the channel echoes the toggle. Every ABORT write gives a command,
+  and one written during the FIFO's combined reset is dropped.
 * CTRL.ENABLE: a level through two flops.
 * Status, counters, events, the finished-read count and the adapted taps: a
   free-running toggle handshake that copies a ``clk`` snapshot into pclk
@@ -861,8 +886,11 @@ interpolator uses, with the NCO phase truncated to eight fractional bits.
 
 The valid instants of a word always form a prefix of ``inst_valid``. Taken
 in word order, and in order of k within a word, they form the interpolant
-stream one for one, so the repacker neither drops nor adds an interpolant
-(unless ``rate_err_o`` has been raised). Let n be the index of a valid
+stream one for one, so the repacker neither drops nor adds an interpolant,
+except after an overflow, and except that at the word that carries ``rise``
+it drops the newest whole words of P that it holds when it holds P or more.
+Dropped interpolants count in n, so the lane rule below holds across such a
+drop. Let n be the index of a valid
 instant in that stream, counted from reset, and n0 the index of the first
 valid instant of the rise word. Instant n becomes lane n mod P of an output
 word. The fragment's first output word (the one with ``side.rise`` at the
