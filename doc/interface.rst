@@ -792,7 +792,10 @@ release. Otherwise the estimate is kept, because the mean of a data word also
 carries the data's own low-frequency content. ``ta`` is clear outside a
 fragment. When ``ta`` rises, the DC estimate and the gain are loaded back with
 the values they held before the first of the words over the threshold that set
-it, so the words of an asperity ahead of the flag do not move either loop.
+it. When it rises on a data word, both loops also drop every data-field step
+for the next 46 clocks, which covers the equalizer feedback of the words ahead
+of the flag. The words of an asperity ahead of the flag therefore move neither
+loop, whatever the length of the asperity.
 The DC estimate starts each read at 0, so a DC offset above TA_THRESH at the
 gate rise raises ``ta``, which holds for TA_MAX words until the forced
 release reloads the estimate.
