@@ -106,7 +106,27 @@ rst_drain       gap of 9,000 clocks, ``tready`` low from the first data bit
 chan_drain      gap of 6,000 clocks, ``tready`` low as in rst_drain but only
                 1,500 clocks past that point
 edge cases      gap of 4,000 clocks after each fragment
+split_reads     reads of one sector in two fragments of half a sector, each
+                read pushed after the previous one with ``restart``
+rate_restart    rounds of a read at ω 0.995 with ω_nom 0.995, then two restart
+                reads of 8,192-bit sectors at ω 1.0 with ω_nom 1.0
+PR cases        clean partial-response channel at the reset target, and no
+                register file (``+pr_channel``, ``+reset_regs``)
 ==============  ==============================================================
+
+With ``+pr_channel`` the waveform generator writes a clean partial-response
+readback in place of the Lorentzian head. Its bit instants carry the levels
+of the target (8, 16, 8) scaled to a largest level of 16 LSB, a
+Hann-windowed sinc of ±32 T interpolates between them, and white noise at
+the sample times sets the SNR. The reset FIR taps equalize this channel, so
+these cases leave out the trained register file with ``+reset_regs``, and
+every register that the testbench does not set keeps its reset value.
+
+In rate_restart the medium changes its rate in the middle of the gap before
+the first restart read and again before the next read at ω 0.995. The model
+times the bits of each fragment at its own rate. OMEGA_NOM and SECTOR_BITS
+are written once every pushed read has finished, and the restart read is
+pushed after them.
 
 No register reads back the frontend gain. The agc_high and agc_low cases
 judge the AGC by the bits alone, and the gain bounds are checked by the
@@ -244,6 +264,18 @@ possible ``ta`` word, because the DC loop only starts to follow the tail
 when ``ta`` falls. A DC offset released by TA_MAX leaves no tail, so only the
 possible ``ta`` words and 4 words after them are left unchecked, starting
 from the first run of possible ``ta`` words that reaches the data field.
+
+Asperities placed in the data field with ``+ta_data`` are square pulses. The
+rule is applied to each of them on its own, over the words from halfway
+after the start of the asperity before it to halfway to the start of the
+next, so every asperity has its own unchecked span. Where two spans fall in
+one sector, the range that covers both is left unchecked. With
+``+check_ta_gain`` the mean frontend gain over the 64 words after the last
+possible ``ta`` word of each asperity must lie within 0.2 dB of its mean
+over the 64 words that end a word before the pulse. The DC estimate and the
+gain are loaded back when ``ta`` rises and hold while it is set (interface
+datasheet, section 10.2), so the asperity must leave the gain where it was,
+and 0.2 dB is the bound of the settled gain after a step in section 10.1.
 
 3. Checks
 =========
@@ -540,6 +572,26 @@ dibit_30db_b        fifo_full at 30 dB, phase 0.49 and LMS_MU 15, marked xfail
 ta_twice            case ta on another seed, whose tail clears ``ta`` and sets it
                     again at TA_THRESH, two TA events and CNT_TA 2 inside the
                     range of the threshold sweep
+zps_tap_neg         three one-sector reads of 8,192 bits with a 320-bit preamble
+                    on the PR channel, FIR_TAP[C + 1] and FIR_TAP[C + 2] at
+                    -1/256 so that two tap class sums are negative, every mark
+                    found and every bit intact. The zero-phase jump is moved by
+                    the FIR phase at 1/(4T) (interface datasheet, section 10.6)
+zps_split_lms       eight reads of one 4,096-bit sector in two fragments of 2,048
+                    bits on the PR channel at the reset taps and LMS_MU, whose
+                    second fragments start with the taps that the LMS left, every
+                    mark found and every split sector intact
+ta_data_loops       one read of five 8,192-bit sectors on the PR channel with
+                    square asperities of 34 LSB lasting 10, 14, 18, 20 and 12
+                    words from data bits 4,000, 12,000, 20,000, 28,000 and
+                    36,000, TA on each of their sectors, every bit outside their
+                    spans intact, and the gain after each asperity within 0.2 dB
+                    of the gain before it (section 2.1)
+rate_restart,       two rounds of a read at ω 0.995 aborted with RATE_ERR and two
+rate_restart_b      restart reads at ω 1.0, each restart read with its sector
+                    intact and READ_DONE, and the second round's read at ω 0.995
+                    aborted again with its sector TRUNCATED (interface datasheet,
+                    section 4.5)
 ==================  ==============================================================
 
 4.1 Error cases
@@ -559,10 +611,11 @@ descriptor without ``restart``, discard      sync_timeout, abort_push, drop_push
 no sync mark in the window                   sync_timeout, lock_flush, abort_push,
                                              events_timeout
 read gate falls before FRAG_BITS             rg_drop, rg_drop_mark, drop_push
-thermal asperity                             ta, ta_erase, ta_sync, dc_offset, events_ta
+thermal asperity                             ta, ta_erase, ta_sync, dc_offset, events_ta,
+                                             ta_data_loops
 output buffer or sector queue full           overflow, overflow_64, overflow_64_long,
                                              overflow_32k, overflow_40k
-repacker overflow                            rate_err, events_rate
+repacker overflow                            rate_err, events_rate, rate_restart
 CTRL.ABORT, or ``presetn_ni`` alone          abort, rst_apb, events_abort, apb_edge
 ===========================================  ===============================================
 
@@ -592,7 +645,8 @@ without a coverage file fails the target.
 ====================  ==================================================================
 Point                 Bins
 ====================  ==================================================================
-cp_kind               every case kind but ``reads``
+cp_kind               every case kind but ``reads``, ``split_reads`` and
+                      ``rate_restart``
 cp_sector_bits        4,096, between, 32,768 and above
 cp_frags              none, one, two or three, four or more
 cp_backpressure       always ready, random within budget, long stall
@@ -650,8 +704,8 @@ Plusarg                 Meaning
 ``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
                         rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
                         rst_rise, dc, ta_sync, lock_flush, format, abort_push,
-                        drop_push, rst_drain, apb_edge, chan_edge, fifo_full or
-                        reads (section 8.2)
+                        drop_push, rst_drain, apb_edge, chan_edge, fifo_full,
+                        split_reads, rate_restart or reads (section 8.2)
 ``+sector_bits=<n>``    SECTOR_BITS of every read
 ``+sectors=<n>``        sectors of the main read
 ``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
@@ -686,6 +740,21 @@ Plusarg                 Meaning
 ``+edge_rounds=<n>``    rounds of the edge cases
 ``+irq_poll``           firmware counts and clears every event
 ``+dump=<file>``        observed and expected bits and the LLRs of every sector
+``+reset_regs``         no register file, every register the testbench does not set
+                        at its reset value
+``+pr_channel``         clean partial-response channel at the target (section 1.2)
+``+fir_reset``          every FIR_TAP written with its reset value after the register
+                        file
+``+fir_tap=<list>``     FIR_TAP writes after the register file, as index:hex pairs
+                        separated by commas
+``+ta_data=<list>``     square asperities in the data field, as pairs of the first
+                        data bit and the length in words, separated by commas
+``+ta_level=<lsb>``     amplitude of the asperities of ``+ta_data``, 60 LSB by default
+``+ta_assert=<n>``      TA_ASSERT, 4 words by default
+``+check_ta_gain``      gain around every asperity of ``+ta_data`` (section 2.1)
+``+rounds=<n>``         rounds of ``rate_restart``
+``+restart_bits=<n>``   SECTOR_BITS of the restart reads of ``rate_restart``, 8,192 by
+                        default
 ======================  ==============================================================
 
 The measurements of the following table run outside ``make ci``.
@@ -947,6 +1016,10 @@ dibit_30db_p4        eight 32,768-bit sectors at 30 dB on the 4-lane build, no b
                      lowered, and the rounding behind that swap is still open
 ta_erase_p4          case ta_erase on the 4-lane build, whose tail clears ``ta``
                      for 17 words, LLRs erased on every sure run of ``ta`` words
+zps_tap_neg_p4,      the cases zps_tap_neg, zps_split_lms, ta_data_loops and
+zps_split_lms_p4,    rate_restart on the 4-lane build. ta_data_loops_p4 sets
+ta_data_loops_p4,    TA_ASSERT to 8, so that the words that set ``ta`` span 32
+rate_restart_p4      bits as at P = 8 (below)
 agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,       across the data field, or a 0.5 dB step at its middle: no bit
 agc_step             error, every adapted tap within 12 LSB of its value at the end
@@ -984,7 +1057,8 @@ ta_preamble cases unchecked, while slips are taken over the whole field.
 At P = 4 the four words of TA_ASSERT span only 16 bits. A run of that length
 in random data brings the word mean close to the reset TA_THRESH of 16 LSB,
 where the model cannot tell whether ``ta`` is set, and 64 sectors of random
-data always hold such runs. throughput_p4 therefore sets TA_THRESH to 24.
+data always hold such runs. throughput_p4 therefore sets TA_THRESH to 24,
+and ta_data_loops_p4 sets TA_ASSERT to 8.
 
 The BER check (``dv/py/ber_check.py``) replays the ADC waveform of each BER
 case through the floating-point chain of ``replay.py``: the timing loop of

@@ -41,7 +41,15 @@ Baseline wander. A slow drift of the baseline is a sine of a given amplitude
 
 Thermal asperity. The baseline pulse starts at the start of its first bit,
 rises linearly over 4 T to its amplitude and then decays exponentially, down
-to 5 % of the amplitude at the end of its length.
+to 5 % of the amplitude at the end of its length. A square asperity holds its
+amplitude over its length and ends there.
+
+Partial-response channel. In place of the head, the readback can be a clean
+partial-response channel with a three-tap target (g0, g1, g2). Its bit
+instants carry amp (g0 a_k + g1 a_k-1 + g2 a_k-2) / (|g0| + |g1| + |g2|), so
+amp is its largest level, and a Hann-windowed sinc of +-32 T interpolates
+between them. Its noise is white at the sample times with the sigma of the
+SNR, and jitter, CTF and AC coupling do not apply to it.
 
 Amplitude drift. A gain event (start in T, length in T, dB) scales the head
 signal, not the noise or a thermal asperity, by a gain that moves linearly in
@@ -65,6 +73,7 @@ NOISE_TAPS  = 16 * GRID + 1
 CTF_ORDER   = 4
 JITTER_CLIP = 0.45
 TA_RISE     = 4.0
+PR_SPAN     = 32        # half length of the partial-response interpolation pulse in T
 ADC_MIN     = -32
 ADC_MAX     = 31
 
@@ -72,7 +81,8 @@ ADC_MAX     = 31
 class Channel:
     """Channel parameters of one scenario (times in T, levels in ADC LSB)."""
 
-    def __init__(self, pw50, snr_db, jitter=0.0, ctf=0.0, ac=0.0, amp=20.0):
+    def __init__(self, pw50, snr_db, jitter=0.0, ctf=0.0, ac=0.0, amp=20.0, pr=None):
+        self.pr = None if pr is None else tuple(int(g) for g in pr)
         self.pw50 = float(pw50)
         self.snr_db = float(snr_db)
         self.jitter = float(jitter)
@@ -168,9 +178,16 @@ def _magnetization(a, first_bit, edges, j_lo, j_hi):
 
 
 def _ta_baseline(events, j_lo, j_hi):
-    t = np.arange(j_lo, j_hi) / GRID
-    out = np.zeros(j_hi - j_lo)
-    for start, length, level in events:
+    return _ta_at(events, np.arange(j_lo, j_hi) / GRID)
+
+
+def _ta_at(events, t):
+    out = np.zeros(len(t))
+    for start, length, level, *shape in events:
+        if shape and shape[0] == "square":
+            x = t - start
+            out += np.where((x >= 0) & (x < length), level, 0.0)
+            continue
         decay = max(length - TA_RISE, 1.0) / math.log(20.0)
         end = start + TA_RISE + 12.0 * decay
         if end < t[0] or start > t[-1]:
@@ -183,8 +200,12 @@ def _ta_baseline(events, j_lo, j_hi):
 
 def _gain(events, j_lo, j_hi):
     """Signal gain at grid points j_lo .. j_hi-1."""
-    t = np.arange(j_lo, j_hi) / GRID
-    level_db = np.zeros(j_hi - j_lo)
+    return _gain_at(events, np.arange(j_lo, j_hi) / GRID)
+
+
+def _gain_at(events, t):
+    """Signal gain at times t (in T)."""
+    level_db = np.zeros(len(t))
     for start, length, db in events:
         if length > 0:
             level_db += db * np.clip((t - start) / length, 0.0, 1.0)
@@ -214,12 +235,14 @@ def synthesize(channel, a, first_bit, times, ta_events=(), seed=0, gain_events=(
 
     a holds +-1 for bits first_bit .. first_bit + len(a) - 1 and must cover
     bit_span(channel, times[0], times[-1]). ta_events are (start time in T,
-    length in T, amplitude in ADC LSB), gain_events (start time in T, length
-    in T, gain in dB).
+    length in T, amplitude in ADC LSB), with "square" as a fourth item for a
+    square pulse, gain_events (start time in T, length in T, gain in dB).
     """
     jitter_seed, noise_seed = seed_sequence(seed).spawn(2)
     a = np.asarray(a, dtype=np.int8)
     times = np.asarray(times, dtype=np.float64)
+    if channel.pr is not None:
+        return _partial_response(channel, a, first_bit, times, ta_events, noise_seed, gain_events)
 
     # cell boundaries, edge k between bits k-1 and k
     edges = np.arange(first_bit, first_bit + len(a), dtype=np.float64) - 0.5
@@ -282,6 +305,26 @@ def synthesize(channel, a, first_bit, times, ta_events=(), seed=0, gain_events=(
 
     if done != len(times):
         raise RuntimeError("sample grid not covered")
+    return out
+
+
+def _partial_response(channel, a, first_bit, times, ta_events, noise_seed, gain_events):
+    """Clean partial-response readback at the sample times."""
+    g = np.array(channel.pr, dtype=np.float64)
+    levels = np.convolve(a.astype(np.float64), g)[:len(a)] * channel.amp / np.sum(np.abs(g))
+    base = np.floor(times).astype(np.int64)
+    out = np.zeros(len(times))
+    for offset in range(-PR_SPAN, PR_SPAN + 1):
+        bit = base + offset
+        x = times - bit
+        pulse = np.sinc(x) * np.where(np.abs(x) < PR_SPAN,
+                                      np.cos(np.pi * x / (2 * PR_SPAN)) ** 2, 0.0)
+        out += levels[bit - first_bit] * pulse
+    if gain_events:
+        out *= _gain_at(gain_events, times)
+    out += _ta_at(ta_events, times)
+    if channel.sigma > 0:
+        out += np.random.default_rng(noise_seed).standard_normal(len(times)) * channel.sigma
     return out
 
 

@@ -12,6 +12,10 @@ placed so that the gate rises exactly `lead` words into the file, or exactly
 random. The file ends 4,000 words after the last fall, and the last
 fragment's gap is not used. The `ta`, `amp_ramp` and `amp_step` lines of a
 fragment count bits from its first preamble bit.
+
+A fragment with an `omega` line of its own is sampled at that rate. The rate
+changes in the middle of the gap before it, with the sample times kept
+continuous, and holds for the fragments after it until another change.
 """
 
 import math
@@ -36,6 +40,7 @@ class Fragment:
     pad: int
     gap: int
     data: np.ndarray = None
+    omega: float = None
     ta: list = field(default_factory=list)
     gain: list = field(default_factory=list)
 
@@ -68,10 +73,11 @@ class Scenario:
     noise_seed: int = 1
     lead: int = 0
     wander: tuple = (0.0, 1.0)
+    pr: tuple = None
     fragments: list = field(default_factory=list)
 
     def channel(self):
-        return Channel(self.pw50, self.snr_db, self.jitter, self.ctf, self.ac, self.amp)
+        return Channel(self.pw50, self.snr_db, self.jitter, self.ctf, self.ac, self.amp, self.pr)
 
 
 def hex_bits(text, count):
@@ -100,13 +106,18 @@ def read_scenario(path):
                 elif key == "bits":
                     fragment.data = hex_bits(args[0], fragment.data_bits)
                 elif key == "ta":
-                    fragment.ta.append((int(args[0]), int(args[1]), float(args[2])))
+                    shape = tuple(args[3:4])
+                    fragment.ta.append((int(args[0]), int(args[1]), float(args[2])) + shape)
+                elif key == "omega" and fragment is not None:
+                    fragment.omega = float(args[0])
                 elif key == "amp_ramp":
                     fragment.gain.append((int(args[0]), int(args[1]), float(args[2])))
                 elif key == "amp_step":
                     fragment.gain.append((int(args[0]), 0, float(args[1])))
                 elif key == "target":
                     scn.target = tuple(int(v) for v in args)
+                elif key == "pr":
+                    scn.pr = tuple(int(v) for v in args)
                 elif key == "wander":
                     scn.wander = (float(args[0]), float(args[1]))
                 elif key in ("lanes", "taps", "agc_target", "noise_seed", "lead"):
@@ -139,14 +150,55 @@ class Layout:
     gain_events: list = field(default_factory=list)
 
 
-def nearest_sample(scn, t):
-    return math.floor((t - scn.phase) * scn.omega + 0.5)
+class Clock:
+    """Sample times in T, as runs of samples that each keep one rate.
+
+    A run is (first sample, time of that sample, omega), and the runs are
+    kept in the order of their first samples.
+    """
+
+    def __init__(self, scn):
+        self.runs = [(0, scn.phase, scn.omega)]
+
+    def change(self, sample, omega):
+        first, start, rate = self.runs[-1]
+        self.runs.append((sample, start + (sample - first) / rate, omega))
+
+    def run_of_time(self, t):
+        for run in reversed(self.runs):
+            if t >= run[1]:
+                return run
+        return self.runs[0]
+
+    def run_of_sample(self, sample):
+        for run in reversed(self.runs):
+            if sample >= run[0]:
+                return run
+        return self.runs[0]
+
+    def nearest_sample(self, t):
+        first, start, rate = self.run_of_time(t)
+        return first + math.floor((t - start) * rate + 0.5)
+
+    def times(self, count):
+        if len(self.runs) == 1:
+            return np.arange(count) / self.runs[0][2] + self.runs[0][1]
+        times = np.empty(count)
+        for index, (first, start, rate) in enumerate(self.runs):
+            stop = self.runs[index + 1][0] if index + 1 < len(self.runs) else count
+            times[first:stop] = np.arange(stop - first) / rate + start
+        return times
 
 
-def first_bit_at(scn, sample, earliest):
+def nearest_sample(clock, t):
+    return clock.nearest_sample(t)
+
+
+def first_bit_at(clock, sample, earliest):
     """Smallest bit k >= earliest whose start is nearest to a sample >= sample."""
-    k = max(earliest, math.ceil((sample - 0.5) / scn.omega + scn.phase + 0.5) - 2)
-    while nearest_sample(scn, k - 0.5) < sample:
+    first, start, rate = clock.run_of_sample(sample)
+    k = max(earliest, math.ceil((sample - first - 0.5) / rate + start + 0.5) - 2)
+    while nearest_sample(clock, k - 0.5) < sample:
         k += 1
     return k
 
@@ -157,11 +209,15 @@ def lay_out(scn, seed):
     word = scn.lead
     next_bit = -10**9
     gate_spans = []
+    clock = Clock(scn)
     for index, fragment in enumerate(scn.fragments):
-        k0 = first_bit_at(scn, word * P, next_bit)
+        if fragment.omega is not None and fragment.omega != clock.runs[-1][2]:
+            middle = word - scn.fragments[index - 1].gap // 2 if index > 0 else 0
+            clock.change(middle * P, fragment.omega)
+        k0 = first_bit_at(clock, word * P, next_bit)
         end = k0 + fragment.length
-        rise = nearest_sample(scn, k0 - 0.5) // P
-        fall = -(-nearest_sample(scn, end - 0.5) // P)
+        rise = nearest_sample(clock, k0 - 0.5) // P
+        fall = -(-nearest_sample(clock, end - 0.5) // P)
         gate_spans.append((rise, fall))
         placed.append(k0)
         next_bit = end
@@ -174,7 +230,7 @@ def lay_out(scn, seed):
     gate = np.zeros(words, dtype=np.int8)
     for rise, fall in gate_spans:
         gate[rise:fall] = 1
-    times = np.arange(words * P) / scn.omega + scn.phase
+    times = clock.times(words * P)
 
     lo, hi = bit_span(scn.channel(), times[0], times[-1])
     bits = np.random.default_rng(seed).integers(0, 2, hi - lo, dtype=np.int8)
@@ -183,8 +239,8 @@ def lay_out(scn, seed):
     for k0, fragment in zip(placed, scn.fragments):
         written = fragment.bits()
         bits[k0 - lo:k0 - lo + len(written)] = written
-        for start, length, level in fragment.ta:
-            ta_events.append((k0 + start - 0.5, float(length), level))
+        for start, length, level, *shape in fragment.ta:
+            ta_events.append((k0 + start - 0.5, float(length), level, *shape))
         for start, length, db in fragment.gain:
             gain_events.append((k0 + start - 0.5, float(length), db))
     return Layout(words, gate, times, lo, 2 * bits - 1, placed, ta_events, gain_events)

@@ -94,6 +94,8 @@ class rfl_tb_env;
       "fifo_full":    return KindFifoFull;
       "chan_drain":   return KindChanDrain;
       "enable":       return KindEnable;
+      "split_reads":  return KindSplitReads;
+      "rate_restart": return KindRateRestart;
       default:        $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -104,8 +106,9 @@ class rfl_tb_env;
   // ===========================================================================
 
   function void make_scenario();
-    int  value;
-    real level;
+    int    value;
+    real   level;
+    string text;
     sc = new(kind, lanes, taps, depth, seed);
     if ($value$plusargs("sector_bits=%d", value)) sc.fix_sector_bits = value;
     if ($value$plusargs("sectors=%d", value)) sc.fix_sectors = value;
@@ -144,6 +147,20 @@ class rfl_tb_env;
     if ($value$plusargs("restart=%d", value)) sc.restart_read = value != 0;
     if ($value$plusargs("abort_early=%d", value)) sc.abort_early = value != 0;
     if ($value$plusargs("ta_preamble=%d", value)) sc.ta_preamble = value;
+    if ($value$plusargs("ta_assert=%d", value)) sc.ta_assert = value;
+    sc.pr_channel = $test$plusargs("pr_channel");
+    if ($value$plusargs("ta_level=%d", value)) sc.ta_level = value;
+    if ($value$plusargs("ta_data=%s", text)) begin
+      int first [$];
+      int second[$];
+      pairs(text, 0, first, second);
+      foreach (first[t]) begin
+        sc.ta_data_bit.push_back(first[t]);
+        sc.ta_data_words.push_back(second[t]);
+      end
+    end
+    if ($value$plusargs("rounds=%d", value)) sc.rounds = value;
+    if ($value$plusargs("restart_bits=%d", value)) sc.restart_bits = value;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -162,6 +179,52 @@ class rfl_tb_env;
                      sc.sector_bits
                      ));
   endtask
+
+  // Items of a list plusarg such as 4000:10,12000:14, read as pairs of
+  // decimals, or of a decimal and a hexadecimal
+  static function void pairs(string text, bit hex, ref int first[$], ref int second[$]);
+    int    start;
+    int    a;
+    int    b;
+    string item;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        item = text.substr(start, i - 1);
+        if ((hex ? $sscanf(item, "%d:%h", a, b) : $sscanf(item, "%d:%d", a, b)) != 2)
+          $fatal(1, "bad list item '%s' in '%s'", item, text);
+        first.push_back(a);
+        second.push_back(b);
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // FIR_TAP writes after the register file: every tap at its reset value
+  // with +fir_reset, then the taps of +fir_tap=<index>:<hex>,... With
+  // +reset_regs the register file is left out, so every register the
+  // testbench does not set keeps its reset value.
+  function void fir_overrides();
+    string text;
+    int    index[$];
+    int    value[$];
+    if ($test$plusargs("reset_regs")) begin
+      reg_addr.delete();
+      reg_data.delete();
+    end
+    if ($test$plusargs("fir_reset")) begin
+      for (int i = 0; i < int'(taps); i++) begin
+        reg_addr.push_back(RegFirTap + 12'(4 * i));
+        reg_data.push_back(rfl_tb_regmap::reset_value(RegFirTap + 12'(4 * i), lanes, taps, depth));
+      end
+    end
+    if ($value$plusargs("fir_tap=%s", text)) pairs(text, 1, index, value);
+    foreach (index[i]) begin
+      if (index[i] < 0 || index[i] >= int'(taps)) $fatal(1, "+fir_tap: no tap %0d", index[i]);
+      reg_addr.push_back(RegFirTap + 12'(4 * index[i]));
+      reg_data.push_back(32'(value[i]) & 32'h3FF);
+    end
+  endfunction
 
   function void load_regs(string path);
     int    fd;
@@ -190,6 +253,7 @@ class rfl_tb_env;
     make_scenario();
     afe.load({prefix, ".wave"});
     load_regs({prefix, ".regs"});
+    fir_overrides();
     if (afe.rises.size() != sc.frags.size())
       $fatal(
           1, "waveform has %0d read gate periods, scenario %0d", afe.rises.size(), sc.frags.size()
@@ -263,6 +327,7 @@ class rfl_tb_env;
       rfl_tb_gain_check gain;
       gain = new(sc, acq_track(), {prefix, ".gain"});
       gain.check();
+      if ($test$plusargs("check_ta_gain")) gain.asperities(model);
     end
     cov.sample_scenario(sc, model.sync_errs);
     report();
@@ -361,7 +426,7 @@ class rfl_tb_env;
     apb.write_check(RegAcqTa, sc.acq_ta, taps);
     apb.write_check(RegTaMax, sc.ta_max, taps);
     apb.write_check(RegTaCtrl, {
-                    sc.ta_erase, 7'd0, 8'(TaReleaseWords), 8'(TaAssertWords), 8'(sc.ta_thresh)},
+                    sc.ta_erase, 7'd0, 8'(TaReleaseWords), 8'(sc.ta_assert), 8'(sc.ta_thresh)},
                     taps);
     if (sc.dc_mu_pre >= 0) apb.write_check(RegDcCtrl, 32'h60 | sc.dc_mu_pre, taps);
     apb.write_check(RegTarget, {10'd0, 6'(sc.g2), 2'd0, 6'(sc.g1), 2'd0, 6'(sc.g0)}, taps);
@@ -602,6 +667,8 @@ class rfl_tb_env;
     rfl_tb_log::check(model.finished_min(afe.clock, sb.left_clock) >= pushed_reads, $sformatf(
                       "reads still unfinished at clock %0d, before the next rise", afe.clock));
     lock_check("after every read finished");
+    if (desc != null && desc.omega_nom != 0.0)
+      apb.write_check(RegOmegaNom, 32'(longint'(desc.omega_nom * real'(1 << 24))), taps);
     if (desc != null && desc.sector_bits != 0) begin
       apb.write_check(RegSectorBits, desc.sector_bits, taps);
     end else begin

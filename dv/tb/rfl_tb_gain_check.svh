@@ -465,6 +465,59 @@ class rfl_tb_gain_check;
   endfunction
 
   // ===========================================================================
+  // Asperities in the data field
+  // ===========================================================================
+
+  // The loops are loaded back when ta rises and hold while it is set, so the
+  // mean gain after the last ta word of an asperity stays at the mean before
+  // its pulse
+  function void asperities(rfl_tb_model model);
+    if (model.ta_frag.size() == 0) begin
+      rfl_tb_log::error("asperity gain: no asperity in the data field");
+      return;
+    end
+    if (rfl_tb_gain_log::start.size() != sc.frags.size()) begin
+      rfl_tb_log::error("asperity gain: fragment count differs, no figure taken");
+      return;
+    end
+    foreach (model.ta_frag[t]) begin
+      int  f;
+      int  held_word;
+      int  next_word;
+      real held;
+      real later;
+      real moved;
+      f         = model.ta_frag[t];
+      held_word = model.ta_before[t] - sc.frags[f].rise_clock;
+      next_word = model.ta_after[t] - sc.frags[f].rise_clock;
+      if (held_word < TaGainWords || next_word + TaGainWords > rfl_tb_gain_log::words(f)) begin
+        rfl_tb_log::error(
+            $sformatf(
+            "asperity gain: asperity %0d of fragment %0d has no word before or after it", t, f));
+        continue;
+      end
+      held  = mean_gain(f, held_word - TaGainWords + 1, held_word);
+      later = mean_gain(f, next_word, next_word + TaGainWords - 1);
+      moved = db(later / held);
+      rfl_tb_log::info($sformatf(
+                       "GAIN asperity %0d: %0.5f up to word %0d, %0.5f from word %0d, %0.3f dB",
+                       t,
+                       held,
+                       held_word,
+                       later,
+                       next_word,
+                       moved
+                       ));
+      rfl_tb_log::check((moved < 0.0 ? -moved : moved) <= TaGainDb, $sformatf(
+                        "asperity gain: asperity %0d moved the gain by %0.3f dB, bound %0.1f dB",
+                        t,
+                        moved,
+                        TaGainDb
+                        ));
+    end
+  endfunction
+
+  // ===========================================================================
   // All fragments
   // ===========================================================================
 

@@ -81,6 +81,13 @@ class rfl_tb_model;
   int                      ta_count_min;
   int                      ta_count_max;
 
+  // Words of every asperity of a scenario that places them in the data
+  // field: its fragment, a word before its pulse and the first word after
+  // its last possible ta word
+  int                      ta_frag               [        $];
+  int                      ta_before             [        $];
+  int                      ta_after              [        $];
+
   // Sequencer state
   bit                      active;
   bit                      enabled;
@@ -122,7 +129,7 @@ class rfl_tb_model;
     rfl_tb_frag f;
     f = sc.frags[frag];
     return f.rise_clock + int'($floor(
-        real'(f.preamble_bits + f.sync_len + bit_index) / (sc.lanes * sc.omega)
+        real'(f.preamble_bits + f.sync_len + bit_index) / (sc.lanes * f.omega)
     ));
   endfunction
 
@@ -130,7 +137,7 @@ class rfl_tb_model;
     rfl_tb_frag f;
     f = sc.frags[frag];
     return int'($floor(
-        real'(clock - f.rise_clock) * sc.lanes * sc.omega
+        real'(clock - f.rise_clock) * sc.lanes * f.omega
     )) - int'(f.preamble_bits + f.sync_len);
   endfunction
 
@@ -159,16 +166,19 @@ class rfl_tb_model;
     ovf_must         = 0;
     ta_count_min     = 0;
     ta_count_max     = 0;
-    active           = 0;
-    enabled          = 1;
-    discard          = 0;
-    open             = null;
-    current          = null;
-    apb_reset_clock  = -1;
-    events_may       = 32'h0;
-    abort_lo         = 0;
-    abort_hi         = 0;
-    stream_sectors   = 0;
+    ta_frag.delete();
+    ta_before.delete();
+    ta_after.delete();
+    active          = 0;
+    enabled         = 1;
+    discard         = 0;
+    open            = null;
+    current         = null;
+    apb_reset_clock = -1;
+    events_may      = 32'h0;
+    abort_lo        = 0;
+    abort_hi        = 0;
+    stream_sectors  = 0;
     foreach (ev_count[e]) ev_count[e] = 0;
     apb_resets.delete();
     finishes.delete();
@@ -732,7 +742,7 @@ class rfl_tb_model;
       over         = (value > level) || (-value > level);
       if (!on) begin
         run = over ? run + 1 : 0;
-        if (run == TaAssertWords) begin
+        if (run == int'(sc.ta_assert)) begin
           on     = 1;
           steady = 1;
           run    = 0;
@@ -774,16 +784,7 @@ class rfl_tb_model;
     int count;
     int count_min;
     int count_max;
-    int run_lo;
-    int any_lo;
-    int data_lo;
-    int sure_first[$];
-    int sure_last[$];
-    int maybe_lo;
-    int maybe_hi;
-    int free_lo;
-    int free_hi;
-    real average;
+    int bounds[$];
     if (!frag_accepted.exists(k)) return;
 
     // Threshold sweep
@@ -814,6 +815,39 @@ class rfl_tb_model;
     events[EvTa] = 1;
     ev_count[EvTa] += count_max;
     if (!frag_read.exists(k)) return;
+    if (!sc.ta_split) begin
+      ta_span(k, 0, any.size(), every, any, mid_mean);
+      return;
+    end
+
+    // One span per planned asperity, the words split halfway between them
+    bounds.push_back(0);
+    for (int t = 1; t < sc.frags[k].ta_start.size(); t++)
+    bounds.push_back((asperity_word(k, t - 1) + asperity_word(k, t)) / 2);
+    bounds.push_back(any.size());
+    for (int t = 0; t + 1 < bounds.size(); t++)
+    ta_span(k, bounds[t], bounds[t+1], every, any, mid_mean);
+  endfunction
+
+  // Waveform word that holds the first bit of planned asperity t
+  function int asperity_word(int k, int t);
+    rfl_tb_frag f;
+    f = sc.frags[k];
+    return f.rise_clock + int'($floor(real'(f.ta_start[t]) / (real'(sc.lanes) * f.omega)));
+  endfunction
+
+  // Sector flags and unchecked bits of the ta words between two words
+  function void ta_span(int k, int lo, int hi, ref bit every[], ref bit any[], ref real mid_mean[]);
+    int  run_lo;
+    int  any_lo;
+    int  data_lo;
+    int  sure_first[$];
+    int  sure_last [$];
+    int  maybe_lo;
+    int  maybe_hi;
+    int  free_lo;
+    int  free_hi;
+    real average;
 
     // A level at which ta falls and rises again leaves a gap between sure runs
     maybe_lo = -1;
@@ -821,20 +855,21 @@ class rfl_tb_model;
     run_lo   = -1;
     any_lo   = -1;
     data_lo  = -1;
-    foreach (any[w]) begin
+    for (int w = lo; w < hi; w++) begin
       if (any[w]) begin
         if (maybe_lo < 0) maybe_lo = w;
         if (maybe_lo == w || maybe_hi != w - 1) any_lo = w;
-        if (data_lo < 0 && word_to_bit(k, w + TaAssertWords) >= 0) data_lo = any_lo;
+        if (data_lo < 0 && word_to_bit(k, w + int'(sc.ta_assert)) >= 0) data_lo = any_lo;
         maybe_hi = w;
       end
       if (every[w] && run_lo < 0) run_lo = w;
-      if (run_lo >= 0 && (!every[w] || w + 1 == every.size())) begin
+      if (run_lo >= 0 && (!every[w] || w + 1 == hi)) begin
         sure_first.push_back(word_to_bit(k, run_lo + 2));
         sure_last.push_back(word_to_bit(k, every[w] ? w - 1 : w - 2) - 1);
         run_lo = -1;
       end
     end
+    if (maybe_lo < 0) return;
 
     // Bits of an asperity pulse are unreliable from its first word until its
     // tail has decayed below an eighth of the threshold over 16 words, and
@@ -842,11 +877,11 @@ class rfl_tb_model;
     // leaves nothing to follow once TA_MAX has reloaded the estimate, so a
     // run whose last words end in the preamble frees no data bit and the
     // range starts at the first run that reaches the data.
-    free_lo = maybe_lo - TaAssertWords - 2;
-    if (data_lo >= 0) free_lo = data_lo - TaAssertWords - 2;
+    free_lo = maybe_lo - int'(sc.ta_assert) - 2;
+    if (data_lo >= 0) free_lo = data_lo - int'(sc.ta_assert) - 2;
     free_hi = maybe_hi;
     if (sc.frags[k].ta_start.size() == 0) begin
-      free_hi = maybe_hi + TaAssertWords;
+      free_hi = maybe_hi + int'(sc.ta_assert);
     end else begin
       do begin
         free_hi++;
@@ -858,6 +893,11 @@ class rfl_tb_model;
       free_hi += 64;
     end
 
+    if (sc.ta_split) begin
+      ta_frag.push_back(k);
+      ta_before.push_back(free_lo);
+      ta_after.push_back(maybe_hi + 1);
+    end
     mark_ta(k, word_to_bit(k, free_lo), word_to_bit(k, free_hi), word_to_bit(k, maybe_lo - 1),
             word_to_bit(k, maybe_hi + 3) - 1, sure_first, sure_last);
   endfunction
@@ -869,7 +909,10 @@ class rfl_tb_model;
       rfl_tb_exp_sector e;
       int               base;
       int               top;
+      int               lo;
+      int               hi;
       bit               sure;
+      bit               joined;
       e    = frag_read[k].sectors[s];
       base = e.read_offset;
       top  = base + e.len_bits - 1;
@@ -881,13 +924,20 @@ class rfl_tb_model;
         if (sure) e.ta = 1;
         else e.ta_may = 1;
       end
+      // Spans of several asperities in one sector are joined
       if (free_first <= top && free_last >= base) begin
-        e.free_lo = (free_first > base ? free_first : base) - base;
-        e.free_hi = (free_last < top ? free_last : top) - base;
+        joined    = sc.ta_split && e.free_lo >= 0;
+        lo        = (free_first > base ? free_first : base) - base;
+        hi        = (free_last < top ? free_last : top) - base;
+        e.free_lo = joined && e.free_lo < lo ? e.free_lo : lo;
+        e.free_hi = joined && e.free_hi > hi ? e.free_hi : hi;
       end
       if (sc.ta_erase && maybe_first <= top && maybe_last >= base) begin
-        e.erase_lo = (maybe_first > base ? maybe_first : base) - base;
-        e.erase_hi = (maybe_last < top ? maybe_last : top) - base;
+        joined     = sc.ta_split && e.erase_lo >= 0;
+        lo         = (maybe_first > base ? maybe_first : base) - base;
+        hi         = (maybe_last < top ? maybe_last : top) - base;
+        e.erase_lo = joined && e.erase_lo < lo ? e.erase_lo : lo;
+        e.erase_hi = joined && e.erase_hi > hi ? e.erase_hi : hi;
         foreach (sure_first[r]) begin
           if (sure_first[r] <= sure_last[r] && sure_first[r] <= top && sure_last[r] >= base) begin
             e.must_lo.push_back((sure_first[r] > base ? sure_first[r] : base) - base);

@@ -124,6 +124,10 @@ package rfl_tb_pkg;
   // interpolant reach the framer before the abort does, and the SOVA looks
   // ahead into them
   localparam int RateGuardBits = 64;
+  // Words of the mean gain before an asperity in the data field and after
+  // it, and the bound between them, that of the settled gain after a step
+  localparam int TaGainWords = 64;
+  localparam real TaGainDb = 0.2;
   // pclk edges after presetn_ni rises during which the register block refuses
   localparam int ApbResetEdges = 2;
   // Descriptor FIFO entries, and the clocks around a gate rise within which a
@@ -159,7 +163,9 @@ package rfl_tb_pkg;
     KindFifoFull,
     KindChanDrain,
     KindReads,
-    KindEnable
+    KindEnable,
+    KindSplitReads,
+    KindRateRestart
   } rfl_tb_kind_e;
 
   typedef enum int {

@@ -30,6 +30,10 @@ class rfl_tb_frag;
   int unsigned         ta_start      [$ ];
   int unsigned         ta_len        [$ ];
   int unsigned         ta_amp        [$ ];
+  bit                  ta_square     [$ ];
+
+  // Samples per bit of the medium under this fragment
+  real                 omega;
 
   // Amplitude drift over the data field, in dB
   real                 ramp_db             = 0.0;
@@ -67,8 +71,10 @@ class rfl_tb_desc;
   bit          first;
   bit          last;
   bit          restart;
-  // SECTOR_BITS written before the push, zero for the scenario's value
+  // SECTOR_BITS and OMEGA_NOM written before the push, zero for the
+  // scenario's values
   int unsigned sector_bits;
+  real         omega_nom;
 
   function bit [31:0] word();
     return {5'd0, restart, last, first, frag_bits[23:0]};
@@ -146,6 +152,15 @@ class rfl_tb_scenario;
   bit               restart_read;
   bit               abort_early;
   int unsigned      ta_preamble;
+  int unsigned      ta_assert;
+  bit               pr_channel;
+  int unsigned      ta_level;
+  int unsigned      ta_data_bit       [$];
+  int unsigned      ta_data_words     [$];
+  bit               ta_split;
+  int unsigned      rounds;
+  int unsigned      restart_bits;
+  real              rate_omega;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -264,6 +279,13 @@ class rfl_tb_scenario;
     this.restart_read      = 1;
     this.abort_early       = 0;
     this.ta_preamble       = 0;
+    this.ta_assert         = TaAssertWords;
+    this.pr_channel        = 0;
+    this.ta_level          = TaAmplitude;
+    this.ta_split          = 0;
+    this.rounds            = 1;
+    this.restart_bits      = 8192;
+    this.rate_omega        = 0.995;
     this.rng               = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -327,6 +349,8 @@ class rfl_tb_scenario;
       KindFifoFull:    build_fifo_full();
       KindChanDrain:   build_chan_drain();
       KindEnable:      build_enable();
+      KindSplitReads:  build_split_reads();
+      KindRateRestart: build_rate_restart();
       default:         ;
     endcase
 
@@ -354,6 +378,7 @@ class rfl_tb_scenario;
     frag.data_bits     = data_bits;
     frag.pad_bits      = depth + depth / 2 + 64;
     frag.gap_clocks    = gap_clocks;
+    frag.omega         = omega;
     frag.bits          = new[data_bits];
     foreach (frag.bits[i]) frag.bits[i] = rng.coin();
     frags.push_back(frag);
@@ -368,6 +393,7 @@ class rfl_tb_scenario;
     desc.last        = last;
     desc.restart     = restart;
     desc.sector_bits = 0;
+    desc.omega_nom   = 0.0;
     return desc;
   endfunction
 
@@ -391,10 +417,22 @@ class rfl_tb_scenario;
   // ===========================================================================
 
   function void build_main();
+    rfl_tb_frag  frag;
     int unsigned total;
     total = sectors * sector_bits + round_lanes(tail_bits);
-    void'(new_frag(total));
+    frag  = new_frag(total);
     push_at(new_desc(total, 1, 1, 0), AnchorStart, 0, 0);
+
+    // square asperities in the data field
+    foreach (ta_data_bit[t]) begin
+      if (ta_data_bit[t] + ta_data_words[t] * lanes > total)
+        $fatal(1, "scenario: asperity at data bit %0d runs past the data", ta_data_bit[t]);
+      frag.ta_start.push_back(frag.preamble_bits + frag.sync_len + ta_data_bit[t]);
+      frag.ta_len.push_back(ta_data_words[t] * lanes);
+      frag.ta_amp.push_back(ta_level);
+      frag.ta_square.push_back(1);
+    end
+    ta_split = ta_data_bit.size() > 0;
   endfunction
 
   // Three fragments of one read, cut inside sectors
@@ -792,6 +830,71 @@ class rfl_tb_scenario;
     end
   endfunction
 
+  // Reads of one sector in two fragments of half a sector, so that the
+  // second fragment starts its acquisition with the taps that the LMS left
+  // at the end of the first. Each read is pushed in the gap before it, with
+  // restart, so that a read that loses its mark aborts only itself.
+  function void build_split_reads();
+    int unsigned half;
+    half = round_lanes(sector_bits / 2);
+    for (int r = 0; r < int'(read_count); r++) begin
+      rfl_tb_frag frag;
+      rfl_tb_desc head;
+      rfl_tb_desc tail;
+      frag            = new_frag(half);
+      frag.gap_clocks = rng.range(96, 256);
+      frag            = new_frag(sector_bits - half);
+      frag.gap_clocks = rng.range(96, 256);
+      head            = new_desc(half, 1, 0, 1);
+      tail            = new_desc(sector_bits - half, 0, 1, 0);
+      if (r == 0) begin
+        push_at(head, AnchorStart, 0, 0);
+        push_at(tail, AnchorStart, 0, 0);
+      end else begin
+        push_at(head, AnchorFall, 2 * r - 1, 8);
+        push_at(tail, AnchorFall, 2 * r - 1, 8);
+      end
+    end
+  endfunction
+
+  // Rounds of a read at rate_omega, with OMEGA_NOM set to match, aborted by
+  // the repacker overflow, then two restart reads at ω 1.0. OMEGA_NOM and
+  // SECTOR_BITS are written once every pushed read has finished, and the
+  // medium changes its rate in the gap before the next fragment.
+  function void build_rate_restart();
+    rfl_tb_desc desc;
+    omega_nom = rate_omega;
+    omega     = rate_omega;
+    for (int r = 0; r < int'(rounds); r++) begin
+      rfl_tb_frag frag;
+      frag            = new_frag(sector_bits);
+      frag.omega      = rate_omega;
+      frag.rate_err   = 1;
+      frag.gap_clocks = 2000;
+      if (r == 0) begin
+        push_at(new_desc(sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+      end else begin
+        desc             = new_desc(sector_bits, 1, 1, 0);
+        desc.sector_bits = sector_bits;
+        desc.omega_nom   = rate_omega;
+        add_action(ActCfgUnlock, AnchorFall, 3 * r - 1, LatencyMax + SlackClocks, desc);
+      end
+
+      for (int i = 0; i < 2; i++) begin
+        frag            = new_frag(sectors * restart_bits);
+        frag.omega      = 1.0;
+        frag.gap_clocks = i == 0 ? 400 : 2000;
+      end
+      desc             = new_desc(sectors * restart_bits, 1, 1, 1);
+      desc.sector_bits = restart_bits;
+      desc.omega_nom   = 1.0;
+      add_action(ActCfgUnlock, AnchorFall, 3 * r, LatencyMax + SlackClocks, desc);
+      desc             = new_desc(sectors * restart_bits, 1, 1, 1);
+      desc.sector_bits = restart_bits;
+      push_at(desc, AnchorFall, 3 * r + 1, 8);
+    end
+  endfunction
+
   // Runs of max_run bits of alternating sign, over the whole field or, with
   // run_mix, as one pair at the start of every 128 random bits
   function void write_runs(rfl_tb_frag frag);
@@ -966,6 +1069,9 @@ class rfl_tb_scenario;
 
   function void write(string path);
     int fd;
+    bit mixed;
+    mixed = 0;
+    foreach (frags[k]) mixed |= frags[k].omega != omega;
     fd = $fopen(path, "w");
     if (fd == 0) $fatal(1, "cannot write %s", path);
     $fdisplay(fd, "# %s seed %0d", kind.name(), seed);
@@ -981,6 +1087,7 @@ class rfl_tb_scenario;
     if (wander_lsb != 0) $fdisplay(fd, "wander %0d %0d", wander_lsb, wander_period);
     $fdisplay(fd, "amp %0.1f", amp);
     $fdisplay(fd, "target %0d %0d %0d", g0, g1, g2);
+    if (pr_channel) $fdisplay(fd, "pr %0d %0d %0d", g0, g1, g2);
     $fdisplay(fd, "taps %0d", taps);
     $fdisplay(fd, "agc_target %0d", agc_target);
     $fdisplay(fd, "noise_seed %0d", noise_seed);
@@ -994,8 +1101,16 @@ class rfl_tb_scenario;
       for (int i = 0; i < int'(frag.data_bits); i += 4)
       $fwrite(fd, "%1h", {frag.bits[i], frag.bits[i+1], frag.bits[i+2], frag.bits[i+3]});
       $fwrite(fd, "\n");
+      if (mixed) $fdisplay(fd, "omega %0.9f", frag.omega);
       foreach (frag.ta_start[t])
-      $fdisplay(fd, "ta %0d %0d %0d", frag.ta_start[t], frag.ta_len[t], frag.ta_amp[t]);
+      $fdisplay(
+          fd,
+          "ta %0d %0d %0d%s",
+          frag.ta_start[t],
+          frag.ta_len[t],
+          frag.ta_amp[t],
+          t < frag.ta_square.size() && frag.ta_square[t] ? " square" : ""
+      );
       if (frag.ramp_db != 0.0)
         $fdisplay(
             fd,
