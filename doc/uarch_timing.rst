@@ -125,6 +125,18 @@ interpolants exceed 3P the newest are dropped, and ``rate_err_o`` pulses if
 the dropping word is inside a fragment. It pulses at most once per fragment
 (the flag clears at the NCO word that carries ``rise``).
 
+After reset the repacker holds fewer than P interpolants between words. An
+overflow leaves it holding 2P, and because the NCO keeps its ω below 1
+through the gap that follows, the next fragment would start full. Its first
+word with P + 1 interpolants (a backward jump, or loop noise at ω = 1) would
+then overflow again and abort a read at the correct rate. The word that
+carries ``rise`` therefore takes in only the held interpolants beyond whole
+words (the fill modulo P), and the newest whole words are dropped. With at
+least two words of ``rg`` low before the rise, the dropped interpolants all
+come from those words. Whole words are dropped so that every later
+interpolant keeps its lane. The mask sits on the upper fill bits, one gate
+in front of the merge.
+
 3.4 Output sideband
 -------------------
 
@@ -132,7 +144,9 @@ A word takes the sideband of the input word of its first interpolant, except
 ``rise``, which is set on the first output word with ``rg`` high after a word
 with ``rg`` low. The input word that carries ``rise`` may give P-1 or P+1
 interpolants, so its rise could otherwise be lost or doubled. Fragments must
-be separated by at least two words with ``rg`` low.
+be separated by at least two words with ``rg`` low. A drop of whole words at
+the rise (section 3.3) counts as a word with ``rg`` low, because the dropped
+interpolants may never have led an output word.
 
 3.5 Phase detector
 ------------------
@@ -300,6 +314,9 @@ Clock  Step
 The expected phase is ``u_exp = -1/2 + 4(arg G - arg H) + ZPS_TRIM/256`` UI,
 with G = (g0 - g2) - j·g1 and H = Σ w_i·exp(-jπi/2), both put through the
 same CORDIC. Tap i is taken to weight the sample i bits before the newest.
+H is formed from the four class sums c_k of the taps with i ≡ k (mod 4) as
+``(c0 - c2) + j·(c3 - c1)``. Each class sum is a signed 13-bit value, and a
+negative one is sign-extended into the CORDIC input.
 The error of the NCO lattice at the first instant of the jump cycle is
 
 ``e = τ + u_c - u_exp + ρ·(8S + 16g + 1 - P) + 2P·(ω - 1)``   (modulo 1)
@@ -594,6 +611,14 @@ Check                                           Result
 Farrow, open loop, ω 1, 1.0012, 1.37, random    bit-exact, instants from i·ω in the testbench
 Farrow, closed loop, all ZPS runs               bit-exact, including the jump cycle
 Rate error at ω 0.998                           one pulse in the fragment
+Restart after a rate error: a fragment at ω     one pulse in the first fragment, none in
+0.995, then one at ω 0.9995 (4,000 bits each)   the second, at most P held after its rise
+                                                word (none held at P = 8 and P = 4)
+FIR angle arg H, every ZPS run                  within 24 of atan2 of the taps in 2^-16
+                                                turn (2 at the reset taps)
+ZPS with negative tap class sums, ω = 1, 2      error after the jump below 0.013 T, arg H
+runs                                            -89.8° (FIR_TAP[C+1] and [C+2] at -1/256)
+                                                and 90.2° (classes 0 and 1 negative)
 ZPS at ω = 1, 8 initial phases                  error after the jump below 0.015 T
 ZPS at ±1,000 ppm, 4 runs                       error after the jump below 0.003 T
 ZPS frequency preset, every closed-loop run     within 20 ppm of ω (largest 12.4 ppm)
