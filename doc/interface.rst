@@ -805,11 +805,15 @@ whose word means hover near TA_THRESH can clear ``ta`` and set it again, so
 one asperity can give more than one event, and its LLRs are erased only on
 the words that carry ``ta``.
 
-.. Placeholder, recovery span of an asperity. To be measured on the frontend
-   with its loops mended after a short asperity: the data bits that may be
-   wrong, from before the first word of an asperity to after the last word
-   with ta, for an asperity that ends before TA_MAX and for one that
-   outlasts it, with the make target that measured it.
+An asperity that ends before its ``ta`` has lasted TA_MAX words can leave
+wrong data bits from the word that holds its first sample to 256 words after
+its last word with ``ta``, and no data bit outside that span is wrong. This
+is the span that the testbench leaves unchecked in the asperity cases of
+``make test-top`` (ta, ta_data_loops) and ``make test-targets``
+(ta_data_loops_p4, ta_erase_p4), which pass. An asperity that outlasts TA_MAX
+has no stated span. After the forced release the DC estimate is wrong when
+the asperity ends, ``ta`` can rise again for another TA_MAX words, and data
+bits can stay wrong to the end of the read.
 
 10.3 Detector
 -------------
