@@ -123,10 +123,11 @@ test-header:
 	python3 dv/sw/check_header.py
 
 # Main-path cases on every parameter build other than the default, and the
-# acquisition cases on the 4-lane build as well
+# acquisition and held-buffer cases on the 4-lane build as well
 PARAM_BUILDS := $(filter-out 8_12_32,$(BUILDS))
 PARAM_CASES  := main_4k main_32k split
-NARROW_CASES := no_desc rst_chan offset_plus offset_minus ta events_ta
+NARROW_CASES := no_desc rst_chan offset_plus offset_minus ta events_ta \
+                ends_held ends_held_timeout rst_format
 
 TESTS += test-builds
 

@@ -9,7 +9,8 @@ The top-level testbench ``rfl_tb_top`` instantiates ``rfl_rdc`` with the
 build set by its integer parameters ``LANES``, ``TAPS`` and ``DEPTH``, and
 builds ``Cfg`` with ``rfl_pkg::rfl_cfg_make``. The build with four lanes
 passes its own AXI4-Stream request type with 4 x 6-bit ``tdata``. ``clk``
-runs at 400 MHz and ``pclk`` at a period of 9.7 ns with an unrelated phase.
+runs at 400 MHz and ``pclk`` at a period of 9.7 ns with an unrelated phase,
+or at the period that a case sets with ``+pclk_ps``.
 
 The classes live in ``rfl_tb_pkg``. Their roles are given in the following
 table.
@@ -214,10 +215,15 @@ before the reset must have left the port.
 Under a long stall a sector is expected to leave without OVERFLOW when its
 last beat enters the buffer with a backlog below two sectors, or when at
 most two sectors, itself included, can be in the buffer since the stall
-began. It is expected
+began. The same holds when at most eight sectors, which together fit in
+2 x 40,960 bits, can be in the buffer since the stall began, because the
+sector queue has eight entries. It is expected
 to leave with OVERFLOW when its first beat enters after more beats than the
-largest buffer holds, while the stall still lasts. Other sectors may carry
-either flag.
+largest buffer holds, while the stall still lasts. It is also expected to
+leave as zero beats with OVERFLOW when eight sectors whose first bits
+reached the ADC after the stall began are ahead of it and its own first
+beat enters while the stall lasts, because no queue entry is released
+during the stall. Other sectors may carry either flag.
 
 The ``ta`` sideband of a thermal asperity is predicted from the waveform
 itself. The word mean of the ADC samples, less a DC estimate, is run through
@@ -300,12 +306,16 @@ Every test with a ``first`` descriptor also checks that STATUS.CFG_LOCKED is
 set after the push and that a CFG write then ends with PSLVERR and changes
 nothing.
 
-In the lock cases lock_flush, format, abort_push, drop_push and abort_early the
-testbench reads STATUS without pause while it waits for the next action,
-and once more at the end. CFG_LOCKED must be set when fewer reads can have
-finished at the end of the access than were pushed, and clear when all of
-them had finished for certain 32 clocks before its start. Other reads are
-not judged. Each of these cases fails unless the flag was judged both set
+In the lock cases lock_flush, format, abort_push, drop_push and abort_early,
+and in every case run with ``+lock_poll``, the testbench reads STATUS without
+pause while it waits for the next action, and once more at the end. With
+``+lock_poll`` a CFG write must also be taken at the end, and with
+``+irq_poll`` as well each STATUS read is followed by an IRQ_STATUS poll.
+CFG_LOCKED must be set when fewer reads can have finished at the end of the
+access than were pushed, and clear when all of them had finished for certain
+32 clocks before its start. Other reads are not judged, nor is a read that
+spans the planned clock of an APB reset, because the reset is applied only
+after that read. Each of these cases fails unless the flag was judged both set
 and clear at least once. The abort windows are the following.
 
 ==========================  ==============================================================
@@ -540,6 +550,36 @@ dibit_30db_b        fifo_full at 30 dB, phase 0.49 and LMS_MU 15, marked xfail
 ta_twice            case ta on another seed, whose tail clears ``ta`` and sets it
                     again at TA_THRESH, two TA events and CNT_TA 2 inside the
                     range of the threshold sweep
+ends_held           ten one-sector reads with ``first`` and ``last`` and
+                    ``tready`` low from the first data bit until 600 clocks
+                    after the last gate fall, eight sectors intact and two
+                    refused whole as zero beats with OVERFLOW, ten READ_DONE
+                    events counted, CFG_LOCKED clear and a CFG write taken once
+                    the last sector has left, also on the 4-lane build, marked
+                    xfail while the output buffer keeps only eight read ends
+ends_held_timeout   the same stall over one read of one sector and ten restart
+                    reads that end with SYNC_TIMEOUT, one READ_DONE, ten
+                    SYNC_TIMEOUT events, the lock open once the sector has left,
+                    also on the 4-lane build, marked xfail for the same reason
+rst_format          read A of twelve 4,096-bit sectors under a stall, eight
+                    stored and four refused, ``presetn_ni`` alone for 20 clocks
+                    after A's data, SECTOR_BITS set to 8,192 and restart read B
+                    of two sectors refused while the queue is full, B's sectors
+                    8,192 bits of zero LLRs with OVERFLOW, CFG_LOCKED held by B
+                    until its sectors have left, also on the 4-lane build,
+                    marked xfail while such a sector leaves with the old length
+abort_retry         thirteen rounds with ``pclk`` at 631 ps, each with a
+                    ``first`` descriptor waiting and no read active, CTRL.ABORT,
+                    and a restart read pushed 0 to 12 pclk cycles after the
+                    access phase of the ABORT write, the waiting descriptor
+                    flushed, the fragment 300 clocks later read by the restart
+                    read, no NO_DESC and a READ_DONE per round
+abort_retry_slow    four such rounds with ``pclk`` at 2,503 ps and the push in
+                    the cycle after the ABORT write
+rst_pulse           two reads, then ``presetn_ni`` alone for two pclk cycles of
+                    631 ps with no clk edge inside the pulse, a push in the first
+                    cycle after it refused, DESC_LEVEL 0, registers at their
+                    reset values, a restart read intact
 ==================  ==============================================================
 
 4.1 Error cases
@@ -592,7 +632,8 @@ without a coverage file fails the target.
 ====================  ==================================================================
 Point                 Bins
 ====================  ==================================================================
-cp_kind               every case kind but ``reads``
+cp_kind               every case kind but ``reads``, ``rst_format``, ``abort_retry``
+                      and ``rst_pulse``
 cp_sector_bits        4,096, between, 32,768 and above
 cp_frags              none, one, two or three, four or more
 cp_backpressure       always ready, random within budget, long stall
@@ -650,8 +691,8 @@ Plusarg                 Meaning
 ``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
                         rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
                         rst_rise, dc, ta_sync, lock_flush, format, abort_push,
-                        drop_push, rst_drain, apb_edge, chan_edge, fifo_full or
-                        reads (section 8.2)
+                        drop_push, rst_drain, apb_edge, chan_edge, fifo_full,
+                        rst_format, abort_retry, rst_pulse or reads (section 8.2)
 ``+sector_bits=<n>``    SECTOR_BITS of every read
 ``+sectors=<n>``        sectors of the main read
 ``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
@@ -667,7 +708,8 @@ Plusarg                 Meaning
 ``+sync_errors=<n>``    errors in the found mark of ``sync_err``, 2 by default
 ``+drop_sector=<n>``    in ``overflow``, the read gate falls halfway through
                         sector n
-``+restart=0``          no restart read after the reset or abort
+``+restart=0``          no restart read after the reset or abort, and in ``reads``
+                        descriptors without ``restart``
 ``+abort_early=1``      in ``abort``, CTRL.ABORT one clock after the first gate rise
 ``+omega_nom_ppm=<n>``  ω_nom = 1 + n·10^-6
 ``+ppm=<n>``            medium offset from ω_nom in ppm
@@ -683,7 +725,14 @@ Plusarg                 Meaning
 ``+drop_at=<where>``    ``mark``, ``pad`` or ``short_pad`` for ``rg_drop``
 ``+edge_first=<n>``     clock offset of the first reset from the gate rise
 ``+edge_step=<n>``      clocks added to the offset in every round
-``+edge_rounds=<n>``    rounds of the edge cases
+``+edge_rounds=<n>``    rounds of the edge cases. In ``abort_retry`` the three give
+                        the pclk cycles from the ABORT write to the push
+``+pclk_ps=<n>``        ``pclk`` period in ps
+``+timeout_reads``      in ``reads``, every mark after the first read's written with
+                        3 bit errors
+``+stall_reads``        in ``reads``, ``tready`` low from the first data bit until
+                        600 clocks after the last gate fall
+``+lock_poll``          STATUS.CFG_LOCKED polled and judged as in the lock cases
 ``+irq_poll``           firmware counts and clears every event
 ``+dump=<file>``        observed and expected bits and the LLRs of every sector
 ======================  ==============================================================

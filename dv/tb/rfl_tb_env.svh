@@ -35,6 +35,9 @@ class rfl_tb_env;
   int                          lock_set_checks;
   int                          lock_clear_checks;
 
+  // Lock polled in any kind, alternating with the event polls
+  bit                          lock_poll;
+
   // Firmware that clears every event it sees, and the events it counted
   bit                          irq_poll;
   int                          irq_seen          [EventBits];
@@ -94,6 +97,9 @@ class rfl_tb_env;
       "fifo_full":    return KindFifoFull;
       "chan_drain":   return KindChanDrain;
       "enable":       return KindEnable;
+      "rst_format":   return KindRstFormat;
+      "abort_retry":  return KindAbortRetry;
+      "rst_pulse":    return KindRstPulse;
       default:        $fatal(1, "unknown +kind=%s", name);
     endcase
     return KindMain;
@@ -144,6 +150,9 @@ class rfl_tb_env;
     if ($value$plusargs("restart=%d", value)) sc.restart_read = value != 0;
     if ($value$plusargs("abort_early=%d", value)) sc.abort_early = value != 0;
     if ($value$plusargs("ta_preamble=%d", value)) sc.ta_preamble = value;
+    sc.timeout_reads = $test$plusargs("timeout_reads");
+    sc.stall_reads   = $test$plusargs("stall_reads");
+    lock_poll        = $test$plusargs("lock_poll");
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -401,13 +410,22 @@ class rfl_tb_env;
     if (desc.first) pushed_reads++;
   endtask
 
+  // Push whose setup phase follows the access that just ended
+  task push_now(rfl_tb_desc desc);
+    bit [31:0] rdata;
+    bit        err;
+    apb.access(1, RegDescPush, desc.word(), 4'hF, rdata, err, 1);
+    rfl_tb_log::check(!err, "DESC_PUSH right after an access refused");
+    if (desc.first) pushed_reads++;
+  endtask
+
   // ===========================================================================
   // Configuration lock
   // ===========================================================================
 
   function bit lock_kind();
     return kind inside {KindLockFlush, KindFormat, KindAbortPush, KindDropPush, KindRstDrain} ||
-        sc.abort_early;
+        sc.abort_early || lock_poll;
   endfunction
 
   // STATUS.CFG_LOCKED against the reads pushed and the model's finished
@@ -421,8 +439,11 @@ class rfl_tb_env;
     start_clock = afe.clock;
     apb.read(RegStatus, data);
     end_clock = afe.clock;
+    // The model places an APB reset at its planned clock, but it is applied
+    // only after the access that spans that clock, so such a read is not judged
+    if (model.epoch_at(start_clock) != model.epoch_at(end_clock)) return;
     least = model.finished_min(start_clock, sb.left_clock);
-    most = model.finished_max(end_clock, sb.left_clock);
+    most  = model.finished_max(end_clock, sb.left_clock);
     if (most < pushed_reads) begin
       lock_set_checks++;
       rfl_tb_log::check(data[StatusCfgLocked], $sformatf(
@@ -445,8 +466,10 @@ class rfl_tb_env;
 
   task wait_checking(int clock);
     while (afe.clock < clock) begin
-      if (lock_kind() && afe.started) lock_check("polled");
-      else if ((irq_poll || cfg_poke) && afe.started) begin
+      if (lock_kind() && afe.started) begin
+        lock_check("polled");
+        if (lock_poll && irq_poll) poll_irq();
+      end else if ((irq_poll || cfg_poke) && afe.started) begin
         if (irq_poll) poll_irq();
         if (cfg_poke) poke_cfg();
       end else @(posedge afe_vif.clk);
@@ -725,17 +748,21 @@ class rfl_tb_env;
       end
 
       ActRstApb: begin
-        if (kind != KindApbEdge) @(posedge apb_vif.pclk);
-        #(rng.below(2000) * 1ps);
-        rst_vif.presetn = 1'b0;
-        apb_reset_start = afe.clock;
-        pushed_reads    = 0;
-        if (kind inside {KindApbEdge, KindRstDrain}) access_in_reset();
-        afe.wait_clock(action.clock + action.hold);
-        @(posedge apb_vif.pclk);
-        #(1ns);
-        rst_vif.presetn = 1'b1;
-        apb_reset_end   = afe.clock;
+        if (action.cycles > 0) begin
+          apb_pulse(action.cycles);
+        end else begin
+          if (kind != KindApbEdge) @(posedge apb_vif.pclk);
+          #(rng.below(2000) * 1ps);
+          rst_vif.presetn = 1'b0;
+          apb_reset_start = afe.clock;
+          pushed_reads    = 0;
+          if (kind inside {KindApbEdge, KindRstDrain}) access_in_reset();
+          afe.wait_clock(action.clock + action.hold);
+          @(posedge apb_vif.pclk);
+          #(1ns);
+          rst_vif.presetn = 1'b1;
+        end
+        apb_reset_end = afe.clock;
         first_cycle_push(action.after[0]);
         apb.expect_read(RegSectorBits, 32'h8000, 32'hFFFF, "reset value after the APB reset");
         apb.expect_read(RegCtrl, 32'h0, 32'h1, "CTRL after the APB reset");
@@ -747,8 +774,12 @@ class rfl_tb_env;
               $sformatf("reset at %0d clocks from the rise: IRQ_STATUS 0x%03h", action.offset, data
               ));
         end
-        foreach (action.after[i]) push(action.after[i]);
-        if (kind == KindRstDrain)
+        foreach (action.after[i]) begin
+          if (action.after[i].sector_bits != 0)
+            apb.write_check(RegSectorBits, action.after[i].sector_bits, taps);
+          push(action.after[i]);
+        end
+        if (kind inside {KindRstDrain, KindRstFormat})
           rfl_tb_log::check(sb.obs_sectors == 0, "read A left the buffer before read B was pushed");
       end
 
@@ -759,8 +790,39 @@ class rfl_tb_env;
         foreach (action.after[i]) push(action.after[i]);
       end
 
+      ActAbortPush: begin
+        rfl_tb_log::info($sformatf(
+                         "CTRL.ABORT at clock %0d, restart read pushed %0d pclk cycles after it",
+                         afe.clock,
+                         action.cycles
+                         ));
+        apb.write(RegCtrl, CtrlEnable | CtrlAbort);
+        repeat (action.cycles) @(posedge apb_vif.pclk);
+        push_now(action.after[0]);
+        apb.expect_read(RegCtrl, CtrlEnable, 32'hFFFFFFFF, "CTRL after ABORT");
+      end
+
       default: ;
     endcase
+  endtask
+
+  // presetn_ni alone for a number of pclk cycles, placed between two clk
+  // edges so that the channel sees only the synchronized request. Both
+  // edges of the pulse fall 100 ps after a pclk edge.
+  task apb_pulse(int cycles);
+    realtime clk_edge;
+    @(posedge afe_vif.clk);
+    clk_edge = $realtime;
+    @(posedge apb_vif.pclk);
+    #(100ps);
+    rst_vif.presetn = 1'b0;
+    apb_reset_start = afe.clock;
+    pushed_reads    = 0;
+    repeat (cycles) @(posedge apb_vif.pclk);
+    #(100ps);
+    rfl_tb_log::check($realtime - clk_edge < afe.period, $sformatf(
+                      "a clk edge falls inside the presetn_ni pulse of %0d pclk cycles", cycles));
+    rst_vif.presetn = 1'b1;
   endtask
 
   // Accesses while presetn_ni is low end with PSLVERR and change nothing
@@ -855,6 +917,12 @@ class rfl_tb_env;
           "CFG_LOCKED checked %0d times set, %0d times clear", lock_set_checks, lock_clear_checks));
       rfl_tb_log::check(lock_set_checks > 0 && lock_clear_checks > 0,
                         "CFG_LOCKED was not checked both set and clear");
+    end
+    if (lock_poll) begin
+      bit [31:0] kept;
+      apb.read(RegSectorBits, kept);
+      apb.write_check(RegSectorBits, kept == 4096 ? 8192 : 4096, taps);
+      apb.write_check(RegSectorBits, kept, taps);
     end
     apb.read(RegStatus, data);
     rfl_tb_log::check(!data[StatusChanReset], "STATUS.CHAN_RESET set at the end");

@@ -183,6 +183,8 @@ class rfl_tb_model;
     pending = sc.actions;
     pending.sort(a) with (a.clock);
     if (sc.stall_frag >= 0) sc.stall_start = data_clock(sc.stall_frag, sc.stall_offset);
+    if (sc.stall_end_frag >= 0)
+      sc.stall_clocks = sc.frags[sc.stall_end_frag].fall_clock + sc.stall_end_offset - sc.stall_start;
 
     foreach (sc.start_descs[i]) fifo.push_back(sc.start_descs[i]);
 
@@ -910,10 +912,14 @@ class rfl_tb_model;
     int cap_max;
     int ram_beats;
     int backlog;
+    int held_beats;
+    int entered;
     if (sc.stall_clocks == 0) return;
-    ts      = sc.stall_start;
-    te      = ts + sc.stall_clocks;
-    backlog = 0;
+    ts         = sc.stall_start;
+    te         = ts + sc.stall_clocks;
+    backlog    = 0;
+    held_beats = 0;
+    entered    = 0;
     foreach (reads[r]) begin
       foreach (reads[r].sectors[s]) begin
         rfl_tb_exp_sector e;
@@ -924,14 +930,26 @@ class rfl_tb_model;
         cap_max   = (SectorQueueSize * beats < ram_beats ? SectorQueueSize * beats : ram_beats) +
             StagingBeats;
         // sectors that may still be in the buffer when the stall begins
-        if (e.last_clock + LatencyMax + SlackClocks >= ts) backlog++;
+        if (e.last_clock + LatencyMax + SlackClocks >= ts) begin
+          backlog++;
+          held_beats += beats;
+        end
         if (e.last_clock + LatencyMax + SlackClocks - ts < cap_min || backlog <= 2)
           e.ovf = OvfNever;
-        else if (e.first_clock - ts > cap_max + reads[r].sectors.size() + SlackClocks &&
+        else if (backlog <= SectorQueueSize && held_beats <= ram_beats) e.ovf = OvfNever;
+        // No entry leaves the queue while the stall lasts, so a sector that
+        // follows a full queue of sectors begun in the stall is refused from
+        // its first beat and leaves as zero beats
+        else if (entered >= SectorQueueSize && e.first_clock + LatencyMax + SlackClocks < te) begin
+          e.ovf      = OvfMust;
+          e.zero_max = 0;
+          ovf_must++;
+        end else if (e.first_clock - ts > cap_max + reads[r].sectors.size() + SlackClocks &&
                  e.first_clock + LatencyMax + SlackClocks < te) begin
           e.ovf = OvfMust;
           ovf_must++;
         end else e.ovf = OvfMay;
+        if (e.first_clock >= ts) entered++;
       end
     end
   endfunction

@@ -159,7 +159,10 @@ package rfl_tb_pkg;
     KindFifoFull,
     KindChanDrain,
     KindReads,
-    KindEnable
+    KindEnable,
+    KindRstFormat,
+    KindAbortRetry,
+    KindRstPulse
   } rfl_tb_kind_e;
 
   typedef enum int {
@@ -171,7 +174,8 @@ package rfl_tb_pkg;
     ActCfgLocked,
     ActCfgUnlock,
     ActDisable,
-    ActEnable
+    ActEnable,
+    ActAbortPush
   } rfl_tb_act_e;
 
   typedef enum int {

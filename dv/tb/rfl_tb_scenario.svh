@@ -85,6 +85,8 @@ class rfl_tb_action;
   int             frag;
   int             offset;
   int             hold;
+  // pclk cycles of a short reset pulse, or from an ABORT write to its push
+  int             cycles;
   int             clock;
   rfl_tb_desc     desc;
   rfl_tb_desc     after  [$];
@@ -95,6 +97,7 @@ class rfl_tb_action;
     this.frag   = frag;
     this.offset = offset;
     this.hold   = 0;
+    this.cycles = 0;
     this.clock  = -1;
   endfunction
 endclass
@@ -146,6 +149,8 @@ class rfl_tb_scenario;
   bit               restart_read;
   bit               abort_early;
   int unsigned      ta_preamble;
+  bit               timeout_reads;
+  bit               stall_reads;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -215,6 +220,9 @@ class rfl_tb_scenario;
   int                  stall_offset;
   int                  stall_clocks;
   int                  stall_start;
+  // Fragment whose gate fall, plus an offset, ends the stall, or -1
+  int                  stall_end_frag;
+  int                  stall_end_offset;
   int                  expect_sync_errs;
 
   // Mean of the P samples of every waveform word
@@ -264,6 +272,8 @@ class rfl_tb_scenario;
     this.restart_read      = 1;
     this.abort_early       = 0;
     this.ta_preamble       = 0;
+    this.timeout_reads     = 0;
+    this.stall_reads       = 0;
     this.rng               = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -296,6 +306,8 @@ class rfl_tb_scenario;
     stall_frag       = -1;
     stall_clocks     = 0;
     stall_start      = -1;
+    stall_end_frag   = -1;
+    stall_end_offset = 0;
     expect_sync_errs = 0;
     if (fix_sync_tol >= 0) sync_tol = fix_sync_tol;
 
@@ -327,6 +339,9 @@ class rfl_tb_scenario;
       KindFifoFull:    build_fifo_full();
       KindChanDrain:   build_chan_drain();
       KindEnable:      build_enable();
+      KindRstFormat:   build_rst_format();
+      KindAbortRetry:  build_abort_retry();
+      KindRstPulse:    build_rst_pulse();
       default:         ;
     endcase
 
@@ -750,8 +765,10 @@ class rfl_tb_scenario;
   endfunction
 
   // Back-to-back one-sector reads, each with its own acquisition. Every
-  // descriptor carries restart and is pushed in the gap before its read, so
-  // a read that loses its mark at low SNR aborts only itself.
+  // descriptor is pushed in the gap before its read and carries restart
+  // unless restart_read is clear, so a read that loses its mark at low SNR
+  // aborts only itself. With timeout_reads every read after the first has
+  // its mark spoiled and ends with SYNC_TIMEOUT.
   function void build_reads();
     int unsigned longest;
     longest = 0;
@@ -774,8 +791,9 @@ class rfl_tb_scenario;
         foreach (frag.bits[i]) frag.bits[i] = rng.coin();
         if (!sync_alone(frag)) $fatal(1, "scenario: no data without a second match in the window");
       end
+      if (timeout_reads && r > 0) spoil_mark(frag);
       if (max_run == 0 && longest_run(frag) > longest) longest = longest_run(frag);
-      desc = new_desc(sector_bits, 1, 1, 1);
+      desc = new_desc(sector_bits, 1, 1, restart_read);
       if (r == 0) push_at(desc, AnchorStart, 0, 0);
       else push_at(desc, AnchorFall, r - 1, 8);
     end
@@ -790,6 +808,18 @@ class rfl_tb_scenario;
       stall_offset = fix_stall_bits;
       stall_clocks = fix_stall_clocks;
     end
+
+    // LDPC stalled from the first data bit until every read has reached the
+    // buffer
+    if (stall_reads) begin
+      stall_budget     = 0;
+      stall_frag       = 0;
+      stall_offset     = 0;
+      stall_end_frag   = read_count - 1;
+      stall_end_offset = LatencyMax + 200;
+    end
+    if (timeout_reads && (!restart_read || sync_either))
+      $fatal(1, "scenario: timed-out reads need restart and a certain mark");
   endfunction
 
   // Runs of max_run bits of alternating sign, over the whole field or, with
@@ -849,6 +879,67 @@ class rfl_tb_scenario;
     stall_clocks = int'(sectors * sector_bits / lanes) + LatencyMax + 1500;
     action       = new(ActRstChan, AnchorFall, 0, LatencyMax);
     action.hold  = hold_clocks;
+    action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
+    actions.push_back(action);
+  endfunction
+
+  // Read A overflows the sector queue in a stall and ends before presetn_ni
+  // alone is pulsed. SECTOR_BITS is then changed for read B, whose sectors
+  // reach the buffer while A's still fill the queue.
+  function void build_rst_format();
+    rfl_tb_action action;
+    rfl_tb_desc   desc;
+    int unsigned  other_bits;
+    other_bits = sector_bits == 4096 ? 8192 : 4096;
+    gap_clocks = 9000;
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(2 * other_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    stall_budget     = 0;
+    stall_frag       = 0;
+    stall_offset     = 0;
+    stall_end_frag   = 1;
+    stall_end_offset = LatencyMax + 200;
+    action           = new(ActRstApb, AnchorFall, 0, LatencyMax);
+    action.hold      = 20;
+    desc             = new_desc(2 * other_bits, 1, 1, 1);
+    desc.sector_bits = other_bits;
+    action.after.push_back(desc);
+    actions.push_back(action);
+  endfunction
+
+  // A first descriptor waits with no read active while CTRL.ABORT is
+  // written. A restart read is pushed a set number of pclk cycles after the
+  // ABORT write, one more in every round, and must take the fragment that
+  // rises 300 clocks after the abort.
+  function void build_abort_retry();
+    rfl_tb_action action;
+    if (edge_first < 0 || edge_first + edge_step * (int'(edge_rounds) - 1) < 0)
+      $fatal(1, "scenario: negative delay from the ABORT write to the push");
+    gap_clocks = 1000;
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    for (int r = 0; r < int'(edge_rounds); r++) begin
+      void'(new_frag(sectors * sector_bits));
+      push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorRise, r + 1, -400);
+      action        = new(ActAbortPush, AnchorRise, r + 1, -300);
+      action.cycles = edge_first + r * edge_step;
+      action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
+      actions.push_back(action);
+    end
+  endfunction
+
+  // Two reads move the descriptor FIFO's pointers, then presetn_ni alone is
+  // pulsed for two pclk cycles between clk edges, and a restart read follows
+  function void build_rst_pulse();
+    rfl_tb_action action;
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    void'(new_frag(sectors * sector_bits));
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorFall, 0, LatencyMax + 200);
+    action        = new(ActRstApb, AnchorFall, 1, LatencyMax + 200);
+    action.cycles = 2;
     action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
     actions.push_back(action);
   endfunction

@@ -27,7 +27,7 @@ module rfl_tb_top #(
   // ===========================================================================
 
   localparam int ClkHalf = 1250;
-  localparam int PclkHalf = 4850;
+  localparam int PclkPeriod = 9700;
 
   logic clk;
   logic pclk;
@@ -37,10 +37,18 @@ module rfl_tb_top #(
     forever #(ClkHalf) clk = ~clk;
   end
 
+  // +pclk_ps sets the pclk period, an odd period with the longer low phase
   initial begin
+    int period;
+    int high;
+    if (!$value$plusargs("pclk_ps=%d", period)) period = PclkPeriod;
+    high = period / 2;
     pclk = 1'b0;
     #(1733);
-    forever #(PclkHalf) pclk = ~pclk;
+    forever begin
+      #(period - high) pclk = 1'b1;
+      #(high) pclk = 1'b0;
+    end
   end
 
   // ===========================================================================
