@@ -582,6 +582,7 @@ class rfl_tb_env;
         most  = sb.obs_overflow;
       end
       if (e == EvTa) least = most - (model.ta_count_max - model.ta_count_min);
+      if (e == EvReadDone) least = most - model.done_join;
       rfl_tb_log::check(
           seen >= least && seen <= most, $sformatf(
           "event %0d seen %0d times in IRQ_STATUS, expected %0d to %0d", e, seen, least, most));

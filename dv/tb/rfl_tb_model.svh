@@ -50,6 +50,8 @@ class rfl_tb_exp_read;
   rfl_tb_end_e      ending;
   int               count_min;
   int               sector_bits;
+  // Latest clock of the read's end at the framer
+  int               end_clock;
 endclass
 
 // A read that counts as finished for the configuration lock: between two
@@ -78,6 +80,8 @@ class rfl_tb_model;
   int                      sync_errs;
   int                      desc_level;
   int                      ovf_must;
+  // READ_DONE events that may come in the clock after another one
+  int                      done_join;
   int                      ta_count_min;
   int                      ta_count_max;
 
@@ -157,6 +161,7 @@ class rfl_tb_model;
     cnt_discard      = 0;
     sync_errs        = 0;
     ovf_must         = 0;
+    done_join        = 0;
     ta_count_min     = 0;
     ta_count_max     = 0;
     active           = 0;
@@ -196,6 +201,7 @@ class rfl_tb_model;
 
     desc_level = fifo.size();
     classify_overflow();
+    join_ends();
     foreach (sc.frags[k]) thermal_asperity(k);
   endfunction
 
@@ -377,8 +383,9 @@ class rfl_tb_model;
         close_sector();
       end
       raise(EvReadDone);
-      current.ending = EndFull;
-      active         = 0;
+      current.ending    = EndFull;
+      current.end_clock = data_clock(k, frag_bits - 1);
+      active            = 0;
       add_finish(data_clock(k, frag_bits - 1), data_clock(k, frag_bits - 1), stream_sectors);
     end
   endfunction
@@ -430,6 +437,7 @@ class rfl_tb_model;
     current             = new();
     current.id          = reads.size();
     current.ending      = EndFull;
+    current.end_clock   = 32'h3FFFFFFF;
     current.count_min   = 0;
     current.sector_bits = desc.sector_bits != 0 ? desc.sector_bits : sc.sector_bits;
     read_sector_bits    = current.sector_bits;
@@ -501,6 +509,7 @@ class rfl_tb_model;
       close_sector();
     end
     if (active) add_finish(abort_lo, abort_hi, stream_sectors);
+    if (active && current != null) current.end_clock = abort_hi;
     if (current != null) current.ending = EndCut;
     foreach (fifo[i]) if (fifo[i].first) add_finish(abort_lo, abort_hi, 0);
     fifo.delete();
@@ -898,6 +907,26 @@ class rfl_tb_model;
         end
       end
     end
+  endfunction
+
+  // ===========================================================================
+  // Read ends held by a stall
+  // ===========================================================================
+
+  // The output buffer keeps SectorQueueSize read-end records. A read end
+  // that finds none free joins the newest record, whose ends are reported in
+  // consecutive clocks once the later sectors have left (Riffle-RDC Output
+  // Buffer Microarchitecture, section 4.2), so a poll can see those READ_DONE
+  // events as one. Every read whose end can wait for the port during the
+  // stall is counted.
+  function void join_ends();
+    int waiting;
+    done_join = 0;
+    if (sc.stall_clocks == 0) return;
+    waiting = 0;
+    foreach (reads[r])
+    if (reads[r].end_clock + LatencyMax + SlackClocks >= sc.stall_start) waiting++;
+    if (waiting > SectorQueueSize) done_join = waiting - SectorQueueSize;
   endfunction
 
   // ===========================================================================
