@@ -50,6 +50,8 @@ class rfl_tb_exp_read;
   rfl_tb_end_e      ending;
   int               count_min;
   int               sector_bits;
+  // Latest clock of the read's end at the framer
+  int               end_clock;
 endclass
 
 // A read that counts as finished for the configuration lock: between two
@@ -78,6 +80,8 @@ class rfl_tb_model;
   int                      sync_errs;
   int                      desc_level;
   int                      ovf_must;
+  // READ_DONE events that may come in the clock after another one
+  int                      done_join;
   int                      ta_count_min;
   int                      ta_count_max;
 
@@ -164,6 +168,7 @@ class rfl_tb_model;
     cnt_discard      = 0;
     sync_errs        = 0;
     ovf_must         = 0;
+    done_join        = 0;
     ta_count_min     = 0;
     ta_count_max     = 0;
     ta_frag.delete();
@@ -193,6 +198,8 @@ class rfl_tb_model;
     pending = sc.actions;
     pending.sort(a) with (a.clock);
     if (sc.stall_frag >= 0) sc.stall_start = data_clock(sc.stall_frag, sc.stall_offset);
+    if (sc.stall_end_frag >= 0)
+      sc.stall_clocks = sc.frags[sc.stall_end_frag].fall_clock + sc.stall_end_offset - sc.stall_start;
 
     foreach (sc.start_descs[i]) fifo.push_back(sc.start_descs[i]);
 
@@ -204,6 +211,7 @@ class rfl_tb_model;
 
     desc_level = fifo.size();
     classify_overflow();
+    join_ends();
     foreach (sc.frags[k]) thermal_asperity(k);
   endfunction
 
@@ -385,8 +393,9 @@ class rfl_tb_model;
         close_sector();
       end
       raise(EvReadDone);
-      current.ending = EndFull;
-      active         = 0;
+      current.ending    = EndFull;
+      current.end_clock = data_clock(k, frag_bits - 1);
+      active            = 0;
       add_finish(data_clock(k, frag_bits - 1), data_clock(k, frag_bits - 1), stream_sectors);
     end
   endfunction
@@ -438,6 +447,7 @@ class rfl_tb_model;
     current             = new();
     current.id          = reads.size();
     current.ending      = EndFull;
+    current.end_clock   = 32'h3FFFFFFF;
     current.count_min   = 0;
     current.sector_bits = desc.sector_bits != 0 ? desc.sector_bits : sc.sector_bits;
     read_sector_bits    = current.sector_bits;
@@ -509,6 +519,7 @@ class rfl_tb_model;
       close_sector();
     end
     if (active) add_finish(abort_lo, abort_hi, stream_sectors);
+    if (active && current != null) current.end_clock = abort_hi;
     if (current != null) current.ending = EndCut;
     foreach (fifo[i]) if (fifo[i].first) add_finish(abort_lo, abort_hi, 0);
     fifo.delete();
@@ -949,6 +960,26 @@ class rfl_tb_model;
   endfunction
 
   // ===========================================================================
+  // Read ends held by a stall
+  // ===========================================================================
+
+  // The output buffer keeps SectorQueueSize read-end records. A read end
+  // that finds none free joins the newest record, whose ends are reported in
+  // consecutive clocks once the later sectors have left (Riffle-RDC Output
+  // Buffer Microarchitecture, section 4.2), so a poll can see those READ_DONE
+  // events as one. Every read whose end can wait for the port during the
+  // stall is counted.
+  function void join_ends();
+    int waiting;
+    done_join = 0;
+    if (sc.stall_clocks == 0) return;
+    waiting = 0;
+    foreach (reads[r])
+    if (reads[r].end_clock + LatencyMax + SlackClocks >= sc.stall_start) waiting++;
+    if (waiting > SectorQueueSize) done_join = waiting - SectorQueueSize;
+  endfunction
+
+  // ===========================================================================
   // Overflow bounds from the stall window
   // ===========================================================================
 
@@ -960,10 +991,14 @@ class rfl_tb_model;
     int cap_max;
     int ram_beats;
     int backlog;
+    int held_beats;
+    int entered;
     if (sc.stall_clocks == 0) return;
-    ts      = sc.stall_start;
-    te      = ts + sc.stall_clocks;
-    backlog = 0;
+    ts         = sc.stall_start;
+    te         = ts + sc.stall_clocks;
+    backlog    = 0;
+    held_beats = 0;
+    entered    = 0;
     foreach (reads[r]) begin
       foreach (reads[r].sectors[s]) begin
         rfl_tb_exp_sector e;
@@ -974,14 +1009,26 @@ class rfl_tb_model;
         cap_max   = (SectorQueueSize * beats < ram_beats ? SectorQueueSize * beats : ram_beats) +
             StagingBeats;
         // sectors that may still be in the buffer when the stall begins
-        if (e.last_clock + LatencyMax + SlackClocks >= ts) backlog++;
+        if (e.last_clock + LatencyMax + SlackClocks >= ts) begin
+          backlog++;
+          held_beats += beats;
+        end
         if (e.last_clock + LatencyMax + SlackClocks - ts < cap_min || backlog <= 2)
           e.ovf = OvfNever;
-        else if (e.first_clock - ts > cap_max + reads[r].sectors.size() + SlackClocks &&
+        else if (backlog <= SectorQueueSize && held_beats <= ram_beats) e.ovf = OvfNever;
+        // No entry leaves the queue while the stall lasts, so a sector that
+        // follows a full queue of sectors begun in the stall is refused from
+        // its first beat and leaves as zero beats
+        else if (entered >= SectorQueueSize && e.first_clock + LatencyMax + SlackClocks < te) begin
+          e.ovf      = OvfMust;
+          e.zero_max = 0;
+          ovf_must++;
+        end else if (e.first_clock - ts > cap_max + reads[r].sectors.size() + SlackClocks &&
                  e.first_clock + LatencyMax + SlackClocks < te) begin
           e.ovf = OvfMust;
           ovf_must++;
         end else e.ovf = OvfMay;
+        if (e.first_clock >= ts) entered++;
       end
     end
   endfunction

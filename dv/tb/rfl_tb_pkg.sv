@@ -165,7 +165,10 @@ package rfl_tb_pkg;
     KindReads,
     KindEnable,
     KindSplitReads,
-    KindRateRestart
+    KindRateRestart,
+    KindRstFormat,
+    KindAbortRetry,
+    KindRstPulse
   } rfl_tb_kind_e;
 
   typedef enum int {
@@ -177,7 +180,8 @@ package rfl_tb_pkg;
     ActCfgLocked,
     ActCfgUnlock,
     ActDisable,
-    ActEnable
+    ActEnable,
+    ActAbortPush
   } rfl_tb_act_e;
 
   typedef enum int {
