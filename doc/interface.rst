@@ -264,8 +264,11 @@ descriptors whose DESC_PUSH completed before the ABORT write, and for an
 abort that the channel raises, those that the channel sees in the clock of
 the abort. Descriptors pushed later are kept and handled by the discard
 state. A rise during the flush that finds
-a descriptor pops it and is ignored without an event, and a rise that finds
-none raises NO_DESC. Descriptors removed by the flush raise no DISCARD and
+a descriptor of the flush pops it and is ignored without an event, and a rise
+that finds none raises NO_DESC. A rise in the clock after a flush pop is
+judged one clock later, and if the flush has ended by then, a descriptor that
+it finds was pushed after the abort. That rise is ignored without an event
+and the descriptor stays for the next rise. Descriptors removed by the flush raise no DISCARD and
 are not counted in CNT_DISCARD.
 
 CTRL.ABORT is taken while the channel is busy (STATUS.BUSY, section 6.2) or
