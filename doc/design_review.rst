@@ -361,6 +361,44 @@ CR-54  The sequencer's layout had 2,802 port pins,   lesser       The sequencer 
 CR-55  With PD_MASK set and both normalization       missed       None yet                                      not met: make unit-timing (P = 4, XFAIL)
        factors off, the P = 4 pull-in of a forced    target
        750 ppm preset error holds 0.071 and 0.067 T
+CR-56  zps_tap_neg: FIR_TAP[C+1] and FIR_TAP[C+2]    data         The class sums are held in an array of a      make unit-timing (FIR angle against atan2
+       at -1/256 made two tap class sums negative,   corruption   signed element type, so each select           of the taps), make test-top (zps_tap_neg,
+       and the zero-phase start took the FIR angle                sign-extends into the CORDIC; every signed    zps_split_lms), make test-targets
+       as +136° for -89.8°, so the jump missed by                 select of the RTL was checked                 (zps_tap_neg_p4, zps_split_lms_p4)
+       about half a bit; split reads whose LMS had
+       left negative class sums did the same at
+       their second fragment
+CR-57  ta_data_loops: the equalizer feedback of the  data         Every data-field DC and gain step is dropped  make test-top (ta_data_loops), make
+       words ahead of a TA flag reached the          corruption   for 46 clocks after a restore in the data     test-targets (ta_data_loops_p4)
+       frontend about 34 clocks later, after the                  field, which covers the feedback latency
+       restore, and moved the data-field DC and                   with margin whatever the asperity's length
+       gain loops; at P = 4 with TA_ASSERT 8 the
+       gain fell and bits were wrong to the end of
+       the read
+CR-58  ends_held: ten one-sector reads under a       lost event   A read end that finds the eight records in    make formal-outbuf (ends task, depth 15),
+       stall wrote ten read-end records into a FIFO               use joins the newest one, which counts its    make unit-outbuf, make test-top
+       of eight, so one READ_DONE was lost and the                ends and reports them one per clock when the  (ends_held, ends_held_timeout, also at P =
+       configuration lock stayed closed; ten reads                newest is due; TRUNCATED of refused sectors   4)
+       ending in SYNC_TIMEOUT behind one held                     moved to runs of tags
+       sector did the same
+CR-59  rst_format: after presetn_ni alone with the   protocol     Two spill entries take a run of a new length  make formal-outbuf (sectors task), make
+       sector queue full, refused sectors of a new                while the queue is full, and the datasheet    unit-outbuf, make test-top (rst_format,
+       SECTOR_BITS joined the run of the old length               limits such changes to two per stall          also at P = 4)
+       and left with its beat count
+CR-60  rate_restart: after a RATE_ERR abort the      data loss    At a rise the repacker drops the newest       make unit-timing (restart after an
+       repacker still held 2P interpolants at the                 whole words it holds, so a fragment starts    overflow), make test-top (rate_restart,
+       next rise, and the first restart read                      with fewer than P held, as after reset        rate_restart_b), make test-targets
+       overflowed it again and gave no sector                                                                   (rate_restart_p4)
+CR-61  abort_retry: a restart descriptor pushed up   data loss    The ABORT write carries the FIFO write        make unit-seq-abort (pclk 631 to 9,700 ps,
+       to three clk cycles after a CTRL.ABORT write               position across with its toggle, held until   j 0 to 12), make test-top (abort_retry,
+       crossed the FIFO as fast as the abort and                  the channel echoes it, and the flush pops     abort_retry_slow)
+       was flushed with it, so its fragment found                 exactly the descriptors pushed before it
+       no descriptor
+CR-62  rst_pulse: after a presetn_ni pulse of two    lesser       The assertion is disabled during the write    make test-top (rst_pulse), make
+       pclk cycles the write side's level assertion               side's combined reset                         unit-seq-abort
+       of the descriptor FIFO fired, because its
+       read-pointer synchronizer held the old
+       pointer during the combined reset
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
