@@ -198,11 +198,13 @@ synth:
 	grep -q '^  u_sova ' $(SYNTH_DIR)/cells.txt
 	! grep -q 'missing from the netlist' $(SYNTH_DIR)/cells.txt
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RFL_SYNTH_RESULTS=$(SYNTH_RESULTS) \
-	  RFL_RECURSIONS='$(RECURSIONS)' sta -no_init -exit syn/sta.tcl | \
+	  RFL_RECURSIONS='$(RECURSIONS)' RFL_PNR_UNITS='$(PNR_UNITS)' sta -no_init -exit syn/sta.tcl | \
 	  grep -v 'Warning 1212\|Warning 1111' | tee $(SYNTH_DIR)/sta.log
 	grep -q '^worst slack per unit, BC' $(SYNTH_DIR)/sta.log
 	grep -q '^clock gate hold  BC' $(SYNTH_DIR)/sta.log
 	grep -q '^crossing pclk to clk' $(SYNTH_DIR)/sta.log
+	grep -q '^reset channel removal  BC' $(SYNTH_DIR)/sta.log
+	grep -q '^reset APB     release  BC' $(SYNTH_DIR)/sta.log
 	! grep -q '^FAIL' $(SYNTH_DIR)/sta.log
 
 # =============================================================================

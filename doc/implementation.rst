@@ -59,9 +59,13 @@ Exception                                    Reason
                                              them has no meaning
 ``set_false_path`` from ``rst_ni`` and       the top's resets are asserted asynchronously and
 ``presetn_ni`` (whole block only)            released through the reset synchronizers
-``set_false_path`` from the reset            before placement the reset nets carry no buffer
-synchronizers (``make synth`` only)          tree, so the synchronized resets are timed in
-                                             the layout
+``set_max_delay`` of 750 ps (``clk``) and    a unit laid out on its own takes its reset as an
+1,500 ps (``pclk``) from each reset          input within 30 % of the period, so the release
+synchronizer to the port buffer of each      must reach the unit's port within that budget
+laid-out unit (``make synth`` only)
+``set_false_path`` from the reset            behind its port, each unit's own layout times
+synchronizers through those port buffers     the reset to its flops and logic against the
+(``make synth`` only)                        same budget
 ===========================================  ==================================================
 
 The first stage of each synchronizer is the only register that samples the
@@ -75,9 +79,58 @@ list of registers. OpenSTA has no
 ``set_bus_skew`` and no ``-datapath_only``, so the bound is a
 ``set_max_delay`` with ``-ignore_clock_latency``.
 
+2.3 Reset release
+-----------------
+
+Each reset is asserted asynchronously and released through a two-stage
+synchronizer in its own clock, ``u_chan_reset_sync`` for ``rst_ni`` and
+``u_apb_reset_sync`` for ``presetn_ni``. The register block holds a third,
+which carries the channel reset into ``pclk`` as a level and lies inside the
+register block's layout.
+
 A unit laid out on its own has no reset synchronizer, because its reset comes
-from one at the top. Its reset port is timed like any other input, which
-checks recovery and removal at the unit's flops.
+from one at the top. Its reset port is timed like any other input, within the
+port budget of section 2.1, and the flow puts a buffer on the port. The
+layout's timing at both corners therefore includes recovery and removal at
+every flop of the unit. The synchronizers, the nets from them to the units
+and the reset logic of the shells that are not laid out (section 4.4) lie in
+no unit run, so ``make synth`` times them.
+
+Before it times the netlist, ``make synth`` puts the reset loads of each
+laid-out unit behind one BUFx2, as the unit's layout puts a buffer on its
+port, and bounds the release from the last synchronizer stage to that buffer by 30 %
+of the period. The other loads keep their own checks. These are recovery and
+removal at the flops outside the units, and setup and hold through the logic
+that the reset feeds there, such as the SOVA tick clock-gate enable
+``valid_q || !rst_ni`` in the SOVA shell. The run fails when a slack of
+these checks is negative at either corner, or when the section is missing
+from its report.
+
+The parts of the reset release and their checks are listed in the following
+table.
+
+====================================  ==================  ==========================
+Part                                  Run                 Check
+====================================  ==================  ==========================
+flops and logic of a laid-out unit,   ``make pnr``        recovery, removal, setup
+from its reset port                                       and hold
+synchronizer to the port of each      ``make synth``      latest release, 30 % of
+laid-out unit                                             the period
+flops and logic outside the           ``make synth``      recovery, removal, setup
+laid-out units                                            and hold
+synchronizer to the port of each      none                earliest release, 5 % of
+laid-out unit                                             the period
+wires and buffer tree of the          none                none
+top-level reset nets
+====================================  ==================  ==========================
+
+The check of ``make synth`` runs before placement with ideal clocks, so it
+counts the synchronizer, the gates and the pin loads at the top but no wire
+and no buffer tree, which only a layout of the whole block would build. The
+earliest release at a unit's port depends on the top-level clock tree and
+wiring in the same way, as does every hold check at a unit input
+(section 4.2), and is not checked in any run. ``make synth`` reports it for
+reference (section 3).
 
 3. Synthesis results
 ====================
@@ -87,10 +140,10 @@ placement, with ideal clocks and no wire load. Cell counts leave out the
 macros, which are listed on their own. ``make synth`` writes the cells of
 each unit against its area budget to ``cells.txt`` and the timing to
 ``sta.log``, both in its build folder. It fails when a unit is missing from
-the netlist, when a setup slack at the slow corner, a clock-gate check or a
-crossing bound is negative, or when a section of the report is missing. The
-run of the present RTL took 37 minutes on three threads while layouts and
-simulations shared the machine.
+the netlist, when a setup slack at the slow corner, a clock-gate check, a
+crossing bound or a reset release check (section 2.3) is negative, or when a
+section of the report is missing. The run of the present RTL took 37
+minutes on three threads while layouts and simulations shared the machine.
 
 The figures are listed in the following table. Slacks are at the slow corner
 unless the row names the fast one.
