@@ -92,19 +92,24 @@ A unit laid out on its own has no reset synchronizer, because its reset comes
 from one at the top. Its reset port is timed like any other input, within the
 port budget of section 2.1, and the flow puts a buffer on the port. The
 layout's timing at both corners therefore includes recovery and removal at
-every flop of the unit. The synchronizers, the nets from them to the units
+every flop of the unit. That OpenROAD reports these checks by default was
+confirmed on a small netlist, not on a finished unit. The synchronizers, the nets from them to the units
 and the reset logic of the shells that are not laid out (section 4.4) lie in
 no unit run, so ``make synth`` times them.
 
 Before it times the netlist, ``make synth`` puts the reset loads of each
 laid-out unit behind one BUFx2, as the unit's layout puts a buffer on its
-port, and bounds the release from the last synchronizer stage to that buffer by 30 %
-of the period. The other loads keep their own checks. These are recovery and
-removal at the flops outside the units, and setup and hold through the logic
-that the reset feeds there, such as the SOVA tick clock-gate enable
-``valid_q || !rst_ni`` in the SOVA shell. The run fails when a slack of
-these checks is negative at either corner, or when the section is missing
-from its report.
+port, and bounds the release from the last synchronizer stage to that buffer
+by 30 % of the period. This holds for the units that synthesis dissolves into
+their parents too (the register block, the equalizer window, the timing
+unit's normalization and lock detector and the SOVA's sideband FIFO), whose
+loads are known by their instance names. The loads of each shell that is not
+laid out go behind one BUFx2 of their own, as the coarsest tree that a layout
+would build, and keep their own checks. These are recovery and removal at the
+flops outside the units, and setup and hold through the logic that the reset
+feeds there, such as the SOVA tick clock-gate enable ``valid_q || !rst_ni``
+in the SOVA shell. The run fails when a slack of these checks is negative at
+either corner, or when the section is missing from its report.
 
 The parts of the reset release and their checks are listed in the following
 table.
@@ -125,12 +130,14 @@ top-level reset nets
 ====================================  ==================  ==========================
 
 The check of ``make synth`` runs before placement with ideal clocks, so it
-counts the synchronizer, the gates and the pin loads at the top but no wire
-and no buffer tree, which only a layout of the whole block would build. The
-earliest release at a unit's port depends on the top-level clock tree and
-wiring in the same way, as does every hold check at a unit input
-(section 4.2), and is not checked in any run. ``make synth`` reports it for
-reference (section 3).
+counts the synchronizer, the gates, the buffers above and the pin loads, but
+no wire and none of the tree that a layout of the whole block would build. A
+shell buffer that drives all of a shell's reset loads is slower than such a
+tree, which makes the recovery and setup checks behind it pessimistic and the
+removal and hold checks optimistic. The earliest release at a unit's port
+depends on the top-level clock tree and wiring in the same way, as does every
+hold check at a unit input (section 4.2), and is not checked in any run.
+``make synth`` reports it for reference (section 3).
 
 3. Synthesis results
 ====================
@@ -159,12 +166,26 @@ worst setup slack, fast corner              +1,388.1 ps, output buffer ``sent_se
 recursions: NCO, loop filter, ACS, LMS,     +1,486.5, +1,302.8, +1,347.6, +1,447.4 and
 output buffer pointers                      +1,776.8 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
-clock gate enable, setup                    +1,555.9 ps, +2,142.2 ps at the fast corner
+clock gate enable, setup                    +2,132.3 ps, +2,335.6 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
 worst crossing, ``clk`` to ``pclk``         +2,333.0 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
 worst crossing, ``pclk`` to ``clk``         +1,648.9 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
+reset release to unit ports, ``rst_ni``     +528.8 ps against 750 ps, +648.4 ps at the
+                                            fast corner, 36 port buffers, worst at the LMS
+reset release to unit ports,                +1,406.7 ps against 1,500 ps, +1,458.2 ps at
+``presetn_ni``                              the fast corner, register block
+reset loads outside the units, recovery     +1,445.5 ps, +2,042.6 ps at the fast corner,
+                                            timing shell ``gear_track_q``
+reset loads outside the units, removal      +217.9 ps, +98.2 ps at the fast corner, SOVA
+                                            ``valid_o``
+reset to the SOVA tick clock-gate enable    setup +2,132.3 ps, hold +249.5 ps, +128.2 ps
+                                            at the fast corner
+earliest reset release at a unit port       36.3 ps (``rst_ni``) and 39.8 ps
+                                            (``presetn_ni``) at the fast corner, against
+                                            the 125 ps and 250 ps that the units assume,
+                                            not checked (section 2.3)
 ==========================================  ==================================================
 
 The budget of each unit is set in section 9 of the Riffle-RDC Interface

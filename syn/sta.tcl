@@ -42,16 +42,19 @@ read_sdc $results/1_2_yosys.sdc
 
 # A unit laid out on its own takes its reset at an input port within the
 # port budget, and its layout buffers that port and times recovery and
-# removal behind it. Here each such unit's reset loads are put behind one
-# buffer, as in its layout, and the release is bounded at that buffer by the
-# same budget. The loads outside every laid-out unit keep their own checks.
+# removal behind it. Here the reset loads of each such unit are put behind
+# one buffer, as in its layout, and the release is bounded at that buffer by
+# the same budget. The loads of each shell that is not laid out are put
+# behind one buffer too, the coarsest tree that a layout would build, and
+# keep their own checks.
 set laid_out  $::env(RFL_PNR_UNITS)
 set port_cell [lindex [get_lib_cells */BUFx2_ASAP7_75t_R] 0]
 set budget    0.30
 
-# Synthesis dissolves the register block into the top, so its loads are
-# known by their instance prefix
-set dissolved {u_regs}
+# Laid-out units that synthesis dissolves into their parents
+set dissolved {
+  u_regs u_equalizer.u_window u_timing/u_norm u_timing/u_lock u_sova/u_side_fifo
+}
 
 set resets {
   channel u_chan_reset_sync clk
@@ -68,51 +71,53 @@ proc net_pins {net} {
   return $pins
 }
 
-# Sort the loads of a reset net into laid-out units, keyed by the instance,
-# prefix and net of their port buffer, and loads outside them. Buffers and
-# inverters outside the units are followed.
+# Sort the loads of a reset net into groups, one for each module instance
+# and each unit dissolved into its parent, keyed by the parent, name prefix
+# and net of the group's buffer. Buffers and inverters between are followed.
 proc sort_loads {net skip} {
-  global laid_out dissolved units sinks
+  global laid_out dissolved groups
+  set parent [$net instance]
   foreach pin [net_pins $net] {
     if {[get_property $pin direction] ne "input"} {
       continue
     }
     set inst [$pin instance]
-    set name [get_full_name $inst]
-    set prefix ""
+    set name [get_name $inst]
+    if {[lsearch -exact $skip [get_full_name $inst]] >= 0} {
+      continue
+    }
+    set dotted [expr {[string first . $name] > 0}]
+    set prefix [lindex [split $name .] 0].
     foreach unit $dissolved {
-      if {[string match $unit.* $name]} {
-        set prefix $unit.
+      if {[string match $unit.* [get_full_name $inst]]} {
+        set prefix [string range $unit [expr {[string length [get_full_name $inst]] \
+          - [string length $name]}] end].
       }
     }
-    if {$prefix ne ""} {
-      dict lappend units [list [$net instance] $prefix $net] $pin
-    } elseif {[$pin is_leaf]} {
-      if {[lsearch -exact $skip $name] >= 0} {
-        continue
-      }
-      set cell [$inst liberty_cell]
-      if {[$cell is_buffer] || [$cell is_inverter]} {
-        sort_loads [[$inst find_pin Y] net] $skip
-      } else {
-        lappend sinks $pin
-      }
-    } elseif {[[$pin term] net] eq "NULL"} {
-      continue
-    } elseif {[lindex [split [[$inst cell] name] "\$"] 0] in $laid_out} {
+    if {![$pin is_leaf] && [lindex [split [[$inst cell] name] "\$"] 0] in $laid_out} {
       set inner [[$pin term] net]
-      dict set units [list $inst "" $inner] [net_pins $inner]
+      if {$inner ne "NULL"} {
+        dict set groups [list $inst "" $inner] [net_pins $inner]
+      }
+    } elseif {$dotted} {
+      dict lappend groups [list $parent $prefix $net] $pin
+    } elseif {![$pin is_leaf]} {
+      if {[[$pin term] net] ne "NULL"} {
+        sort_loads [[$pin term] net] $skip
+      }
+    } elseif {[[$inst liberty_cell] is_buffer] || [[$inst liberty_cell] is_inverter]} {
+      sort_loads [[$inst find_pin Y] net] $skip
     } else {
-      sort_loads [[$pin term] net] $skip
+      dict lappend groups [list $parent "" $net] $pin
     }
   }
 }
 
-# One buffer in front of a unit's loads
-proc buffer_loads {parent prefix driver pins label} {
+# One buffer in front of a group of loads
+proc buffer_loads {parent prefix driver pins name} {
   global port_cell
-  set buffer [sta::make_instance_cmd ${prefix}reset_port_buffer_$label $port_cell $parent]
-  set net [sta::make_net_cmd ${prefix}reset_port_$label $parent]
+  set buffer [sta::make_instance_cmd ${prefix}${name}_buffer $port_cell $parent]
+  set net [sta::make_net_cmd ${prefix}${name}_net $parent]
   foreach pin $pins {
     set inst [$pin instance]
     set port [$pin port]
@@ -131,43 +136,52 @@ suppress_msg 1551
 
 foreach {label inst clock} $resets {
   set flops [get_cells -quiet -filter "ref_name =~ DFF*" [list $inst* $inst/*]]
-  set ports($label) {}
-  set sinks {}
-  set units {}
   if {[llength $flops] == 0 || [llength [get_clocks -quiet $clock]] == 0} {
     fail "reset $label: no synchronizer $inst on $clock"
     continue
   }
+
   # The last stage is the flop whose loads lie beyond the synchronizer
   set skip [lmap flop $flops {get_full_name $flop}]
   set sync_flops($label) {}
+  set groups {}
   foreach flop $flops {
-    set count [expr {[dict size $units] + [llength $sinks]}]
+    set count [dict size $groups]
     foreach pin [get_pins -of_objects $flop -filter "direction == output"] {
       sort_loads [$pin net] $skip
     }
-    if {[dict size $units] + [llength $sinks] > $count} {
+    if {[dict size $groups] > $count} {
       lappend sync_flops($label) $flop
     }
   }
   if {[llength $sync_flops($label)] == 0} {
     fail "reset $label: no load beyond the synchronizer $inst"
   }
+
+  set port_inputs($label) {}
+  set port_outputs {}
+  set shells($label) 0
   set index 0
-  dict for {key pins} $units {
+  dict for {key pins} $groups {
     lassign $key parent prefix driver
-    lappend ports($label) [buffer_loads $parent $prefix $driver $pins $label$index]
+    set path [string trimleft [get_full_name $parent]/[string trimright $prefix .] /]
+    set unit [expr {$prefix eq "" && [$parent cell] ne [[sta::top_instance] cell]
+      && [lindex [split [[$parent cell] name] "\$"] 0] in $laid_out}]
+    if {$unit || $path in $dissolved} {
+      set buffer [buffer_loads $parent $prefix $driver $pins reset_port_${label}$index]
+      lappend port_inputs($label) [$buffer find_pin A]
+      lappend port_outputs [$buffer find_pin Y]
+      set port_input([get_full_name [$buffer find_pin A]]) $label
+    } else {
+      buffer_loads $parent $prefix $driver $pins reset_shell_${label}$index
+      incr shells($label)
+    }
     incr index
   }
-  set sink_pins($label) $sinks
   set limit($label) [expr {$budget * [get_property [get_clocks $clock] period]}]
-  set port_inputs($label) [lmap buffer $ports($label) {$buffer find_pin A}]
-  foreach pin $port_inputs($label) {
-    set port_input([get_full_name $pin]) $label
-  }
-  if {[llength $ports($label)] > 0} {
+  if {[llength $port_inputs($label)] > 0} {
     set_max_delay $limit($label) -from $sync_flops($label) -to $port_inputs($label)
-    set_false_path -from $sync_flops($label) -through [lmap buffer $ports($label) {$buffer find_pin Y}]
+    set_false_path -from $sync_flops($label) -through $port_outputs
   }
 }
 
@@ -305,8 +319,8 @@ foreach {label inst clock} $resets {
   if {![info exists limit($label)]} {
     continue
   }
-  puts [format "reset %-7s %d port buffers within %.0f ps, %d loads outside the units" $label \
-    [llength $port_inputs($label)] $limit($label) [llength $sink_pins($label)]]
+  puts [format "reset %-7s %d unit ports within %.0f ps, %d shell buffers" $label \
+    [llength $port_inputs($label)] $limit($label) $shells($label)]
   foreach corner {WC BC} {
     foreach delay {max min} {
       array unset worst
@@ -336,7 +350,7 @@ foreach {label inst clock} $resets {
         fail "reset $label: no release check at $corner"
       }
       set others [expr {[array size worst] - [info exists worst(release)]}]
-      if {[llength $sink_pins($label)] > 0 && $others == 0} {
+      if {$shells($label) > 0 && $others == 0} {
         fail "reset $label: no $delay check outside the units at $corner"
       }
     }
@@ -354,12 +368,12 @@ foreach {label inst clock} $resets {
     set arrival [get_property [lindex [get_property $path points] end] arrival]
     if {$earliest eq "" || $arrival < $earliest} {
       set earliest $arrival
-      set where [get_full_name [get_property $path endpoint]]
+      set earliest_at [get_full_name [get_property $path endpoint]]
     }
   }
   if {$earliest ne ""} {
     puts [format "reset %-7s earliest BC  arrival %6.1f ps  at %s, not checked" $label \
-      $earliest $where]
+      $earliest $earliest_at]
   }
   report_checks -path_delay max -scenes WC -from $sync_flops($label) -to $port_inputs($label) \
     -format full
