@@ -265,6 +265,47 @@ same reasons.
   (seed 23092). The cases files run only the default and the four-lane
   builds, so these have no case row, and they were not rerun on the present
   RTL.
+- At P = 4 a split read on the clean partial-response channel at the reset
+  registers, seed 6001, has 8 data bits wrong with LLRs of ±1 at bits 244 to
+  267 of its sixth read, inside the first fragment and with no slip
+  (`make test-targets`, zps_split_lms_p4b, xfail). The cause was not
+  found. It may be the same detector rounding as dibit_30db_p4.
+- The equalizer's DC trim, the LMS and the timing loop still take the words
+  of an asperity that come before its TA flag, because they see those words
+  before the flag is raised and have no restore. The trim's clamp limits
+  its step to TA_ASSERT/4 LSB of y, and the step is not taken back. No case
+  shows bit errors from it.
+- An asperity that outlasts TA_MAX has no bound on the data bits it leaves
+  wrong. After the forced release the DC estimate is wrong when the
+  asperity ends, so `ta` can rise again, and the read can stay wrong to its
+  end. No case covers it.
+- A repacker overflow while the read gate is low (in a gap between
+  fragments at ω below 1) drops interpolants without RATE_ERR. The next
+  rise starts the fragment as after reset, so no data is lost, but the lane
+  rule of the timing probe (interface datasheet, section 10.4) breaks across
+  such a gap.
+- The output buffer keeps eight read-end records. While more than eight
+  read ends wait at a stalled port, a later end joins the newest record, so
+  an earlier READ_DONE comes late, together with a later read's. A sector
+  refused from its first beat and closed by an abort keeps TRUNCATED only
+  while at most eight runs of such sectors wait, and more than two
+  SECTOR_BITS changes by `presetn_ni` alone during one stall give a refused
+  sector the old length. Each limit is in the interface datasheet and has
+  an assertion, and no case goes past it.
+- The testbench's check that the sync mark is unique in its window assumes
+  the first preamble bit at window bit -2 or later, but the mark check of
+  `make test-targets` sees -3 at P = 8.
+- Reset release: `make synth` bounds the release from each reset
+  synchronizer to the port of every laid-out unit by the units' 30 % input
+  budget, and checks recovery, removal, setup and hold on the reset loads
+  of the shells, but before placement, with ideal clocks, no wire and one
+  stand-in buffer for each unit and shell. The earliest release at a unit's
+  port, which the unit layouts take to come at least 5 % of the period
+  after the clock, and the wires and buffer tree of the top-level reset
+  nets are timed in no run, because they need a layout of the whole block,
+  which is not made. Before placement the release reaches the first port
+  RSTMIN ps after the clock at the fast corner, against the 125 ps that the
+  units assume.
 - Timing lock within 256 preamble bits is missed at 23.6 dB: 74 and 66 of 100
   RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
   lock_plus and lock_minus), 86 and 92 at P = 4 (`make test-targets-long`), and
