@@ -164,8 +164,8 @@ reaches BER 1e-3 with ideal timing.
 | Zero-phase start with FIR_TAP[C+1] and FIR_TAP[C+2] at -1/256, and split reads whose second fragment starts with the taps the LMS left, clean PR channel at the reset registers, P 8 and 4 | 0 bit errors, every mark found | 0 | `make test-top` (zps_tap_neg, zps_split_lms), `make test-targets` (zps_tap_neg_p4, zps_split_lms_p4) |
 | Square asperities of 34 LSB lasting 10 to 20 words in the data field, P 8, and P 4 with TA_ASSERT 8 | no bit wrong outside the asperity spans, gain after each asperity within 0.2 dB of the gain before it | 0, 0.2 dB | `make test-top` (ta_data_loops), `make test-targets` (ta_data_loops_p4) |
 | Two restart reads after each of two RATE_ERR aborts at ω 0.995, P 8 and 4 | every restart read intact with READ_DONE | 0 | `make test-top` (rate_restart, rate_restart_b), `make test-targets` (rate_restart_p4) |
-| Ten reads ending under an LDPC stall, and ten SYNC_TIMEOUT reads behind one held sector, P 8 and 4 | every read end reported, the lock open once the last sector has left | no event lost | `make test-top` (ends_held, ends_held_timeout) |
-| `presetn_ni` alone with the sector queue full, then a read in a new SECTOR_BITS refused whole, P 8 and 4 | its sectors leave with the new length, zero LLRs and OVERFLOW | full length | `make test-top` (rst_format) |
+| Ten reads ending under an LDPC stall, and ten SYNC_TIMEOUT reads behind one held sector, P 8 and 4 | every read end reported, the lock open once the last sector has left | no event lost | `make test-top` (ends_held, ends_held_timeout), `make test-builds` at P = 4 |
+| `presetn_ni` alone with the sector queue full, then a read in a new SECTOR_BITS refused whole, P 8 and 4 | its sectors leave with the new length, zero LLRs and OVERFLOW | full length | `make test-top` (rst_format), `make test-builds` at P = 4 |
 | A restart descriptor pushed 0 to 12 pclk cycles after a CTRL.ABORT write, pclk 631 ps, and right after it at 2,503 ps | no read lost, no NO_DESC | no read lost | `make test-top` (abort_retry, abort_retry_slow), `make unit-seq-abort` |
 | `presetn_ni` alone for two pclk cycles of 631 ps with no clk edge inside | no assertion, the next read intact | no assertion | `make test-top` (rst_pulse) |
 | Sustained throughput, 64 sectors of 32,768 bits in one fragment, LDPC always ready | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-top` (throughput_4kib) |
