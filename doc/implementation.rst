@@ -330,20 +330,20 @@ violation, and passes.
 ===========================  =======  =====  ========  =======  ========  =======  ========
 Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Hold buf
 ===========================  =======  =====  ========  =======  ========  =======  ========
-``rfl_frontend``             17,521   42 %   +722.5    +37.6    +1,298.1  +30.7    809
+``rfl_frontend``             17,135   42 %   +625.5    +26.3    +1,248.4  +27.6    764
 ``rfl_sova_engine``          28,188   43 %   +681.0    +56.0    +855.1    +5.6     2,225
 ``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     0
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    0
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    321
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
 ``rfl_outbuf``               8,264    51 %   +322.1    +71.3    +1,052.0  +6.0     1,664
-``rfl_sequencer``            7,352    26 %   +472.2    +50.1    +688.2    +35.7    1
+``rfl_sequencer``            7,168    26 %   +444.1    +38.3    +685.5    +35.9    2
 ``rfl_tim_zps``              28,060   41 %   +338.7    +53.0    +1,128.2  +27.5    368
 ``rfl_tim_lsq``              21,345   40 %   +325.1    +29.1    +1,114.3  +42.1    24
 ``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    196
 ``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356
 ``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    2
-``rfl_tim_repack``           2,467    41 %   +1,113.3  +17.2    +1,460.5  +46.9    158
+``rfl_tim_repack``           2,718    41 %   +1,113.5  +12.9    +1,460.7  +38.2    158
 ``rfl_tim_pd``               12,141   41 %   +201.6    +45.0    +718.6    +30.7    4
 ``rfl_tim_pattern``          5,579    42 %   +525.8    +12.2    +1,184.3  +30.8    0
 ``rfl_tim_snr``              6,855    41 %   +832.7    +22.0    +929.8    +30.6    1
@@ -355,7 +355,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_eq_slicer``            4,523    43 %   +1,154.9  +15.8    +1,490.1  +26.2    131
 ``rfl_eq_lms``               13,629   42 %   +545.2    +28.5    +791.5    +30.2    121
 ``rfl_eq_trim``              766      45 %   +749.9    +20.5    +894.2    +30.6    1
-``rfl_regs``                 13,701   46 %   +824.4    +24.8    +1,343.0  +23.7    2
+``rfl_regs``                 14,034   46 %   +807.4    +38.6    +1,335.5  +26.4    1
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
 The SOVA's sideband FIFO, collector and dispatcher were laid out before

@@ -214,20 +214,20 @@ reaches BER 1e-3 with ideal timing.
 | Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,486.5, +1,302.8, +1,347.6, +1,447.4 and +1,776.8 ps of slack | 0 or more | `make synth` |
 | Clock-gate enables (37 ICGx1 cells) | setup +1,555.9 ps (WC), +2,142.2 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
 | Worst clock-domain crossing against its 2,500 ps bound | +1,648.9 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
-| Layout of the frontend (17,521 cells), 42 % utilization | every net routed, 0 DRC violations, setup +722.5 ps (WC), +1,298.1 ps (BC), hold +37.6 ps (WC), +30.7 ps (BC), 809 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
+| Layout of the frontend (17,135 cells), 42 % utilization | every net routed, 0 DRC violations, setup +625.5 ps (WC), +1,248.4 ps (BC), hold +26.3 ps (WC), +27.6 ps (BC), 764 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Layout of one SOVA engine (28,188 cells), 43 % utilization | every net routed, 0 DRC violations, setup +681.0 ps (WC), +855.1 ps (BC), hold +56.0 ps (WC), +5.6 ps (BC), 2,225 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
 | Layout of the SOVA sideband FIFO (352 cells), 43 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
 | Layout of the SOVA collector (510 cells), 24 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
 | Layout of the SOVA dispatcher (746 cells), 45 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC), 321 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
 | Layout of the output buffer (8,264 cells), 51 % utilization, 9 macros | every net routed, 0 DRC violations, setup +322.1 ps (WC), +1,052.0 ps (BC), hold +71.3 ps (WC), +6.0 ps (BC), 1,664 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
-| Layout of the sequencer (7,352 cells), 26 % utilization, port clocks with its tree latency (2,018 hold buffers without) | every net routed, 0 DRC violations, setup +472.2 ps (WC), +688.2 ps (BC), hold +50.1 ps (WC), +35.7 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
+| Layout of the sequencer (7,168 cells), 26 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +444.1 ps (WC), +685.5 ps (BC), hold +38.3 ps (WC), +35.9 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
 | Layout of the zero-phase start (28,060 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +338.7 ps (WC), +1,128.2 ps (BC), hold +53.0 ps (WC), +27.5 ps (BC), 368 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
 | Layout of the least-squares solve (21,345 cells), 40 % utilization | every net routed, 0 DRC violations, setup +325.1 ps (WC), +1,114.3 ps (BC), hold +29.1 ps (WC), +42.1 ps (BC), 24 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
 | Layout of the timing sub-filters (8,817 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,195.7 ps (WC), +1,507.2 ps (BC), hold +25.4 ps (WC), +28.4 ps (BC), 196 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_subfilt` |
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
 | Layout of the NCO (5,332 cells), 42 % utilization | every net routed, 0 DRC violations, setup +671.7 ps (WC), +1,249.0 ps (BC), hold +28.1 ps (WC), +32.3 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_nco` |
-| Layout of the repacker (2,467 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,113.3 ps (WC), +1,460.5 ps (BC), hold +17.2 ps (WC), +46.9 ps (BC), 158 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_repack` |
+| Layout of the repacker (2,718 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,113.5 ps (WC), +1,460.7 ps (BC), hold +12.9 ps (WC), +38.2 ps (BC), 158 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_repack` |
 | Layout of the phase detector (12,141 cells), 41 % utilization, RTL before the scaled word sum and the lane mask | every net routed, 0 DRC violations, setup +201.6 ps (WC), +718.6 ps (BC), hold +45.0 ps (WC), +30.7 ps (BC), 4 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
 | Layout of the pattern code (5,579 cells), 42 % utilization | every net routed, 0 DRC violations, setup +525.8 ps (WC), +1,184.3 ps (BC), hold +12.2 ps (WC), +30.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pattern` |
 | Layout of the SNR code (6,855 cells), 41 % utilization | every net routed, 0 DRC violations, setup +832.7 ps (WC), +929.8 ps (BC), hold +22.0 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_snr` |
@@ -239,7 +239,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the slicer (4,523 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,154.9 ps (WC), +1,490.1 ps (BC), hold +15.8 ps (WC), +26.2 ps (BC), 131 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_slicer` |
 | Layout of the LMS (13,629 cells), 42 % utilization | every net routed, 0 DRC violations, setup +545.2 ps (WC), +791.5 ps (BC), hold +28.5 ps (WC), +30.2 ps (BC), 121 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_lms` |
 | Layout of the DC trim (766 cells), 45 % utilization | every net routed, 0 DRC violations, setup +749.9 ps (WC), +894.2 ps (BC), hold +20.5 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
-| Layout of the register block on pclk (13,701 cells), 46 % utilization, RTL before its split, PD_MASK and the ACQ_TA reset | every net routed, 0 DRC violations, setup +824.4 ps (WC), +1,343.0 ps (BC), hold +24.8 ps (WC), +23.7 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
+| Layout of the register block on pclk and clk (14,034 cells), 46 % utilization | every net routed, 0 DRC violations, setup +807.4 ps (WC), +1,335.5 ps (BC), hold +38.6 ps (WC), +26.4 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Whole netlist from X in Icarus, 610,022 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 50,240 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
