@@ -149,8 +149,8 @@ each unit against its area budget to ``cells.txt`` and the timing to
 ``sta.log``, both in its build folder. It fails when a unit is missing from
 the netlist, when a setup slack at the slow corner, a clock-gate check, a
 crossing bound or a reset release check (section 2.3) is negative, or when a
-section of the report is missing. The run of the present RTL took 37
-minutes on three threads while layouts and simulations shared the machine.
+section of the report is missing. The run of the present RTL took 78
+minutes on four threads while layouts and simulations shared the machine.
 
 The figures are listed in the following table. Slacks are at the slow corner
 unless the row names the fast one.
@@ -158,19 +158,19 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          610,022
+cells, whole block                          601,481
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +812.7 ps, equalizer FIR lane product register
-worst setup slack, fast corner              +1,388.1 ps, output buffer ``sent_seq_q``
-recursions: NCO, loop filter, ACS, LMS,     +1,486.5, +1,302.8, +1,347.6, +1,447.4 and
-output buffer pointers                      +1,776.8 ps
+worst setup slack                           +771.3 ps, equalizer FIR lane product register
+worst setup slack, fast corner              +1,370.3 ps, output buffer ``sent_seq_q``
+recursions: NCO, loop filter, ACS, LMS,     +1,330.5, +1,288.1, +1,308.6, +1,393.4 and
+output buffer pointers                      +1,847.3 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
 clock gate enable, setup                    +2,132.3 ps, +2,335.6 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
-worst crossing, ``clk`` to ``pclk``         +2,333.0 ps against the 2,500 ps bound, into the
+worst crossing, ``clk`` to ``pclk``         +2,322.8 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,648.9 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,661.4 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 reset release to unit ports, ``rst_ni``     +528.8 ps against 750 ps, +648.4 ps at the
                                             fast corner, 36 port buffers, worst at the LMS
@@ -196,24 +196,25 @@ both corners are given below, with the worst endpoint at the slow corner.
 ===============  ========  ========  =======  ========  ========  ==================================
 Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
 ===============  ========  ========  =======  ========  ========  ==================================
-frontend         16,184    17,589    +8.7 %   +1,266.3  +1,743.7  ``agc_level_square_q``
-timing           64,406    104,799   +62.7 %  +916.2    +1,743.3  least-squares solve
-                                                                  ``moment_lo_q``
-equalizer        75,287    81,966    +8.9 %   +812.7    +1,699.6  FIR lane product register
-SOVA             343,925   371,301   +8.0 %   +875.8    +1,753.9  branch metric ``error_q`` of an
+frontend         16,184    17,508    +8.2 %   +1,334.1  +1,743.7  ``dc_acc_q``
+timing           64,406    103,995   +61.5 %  +782.9    +1,685.8  least-squares solve
+                                                                  ``preset_freq_o``
+equalizer        75,287    80,045    +6.3 %   +771.3    +1,690.2  FIR lane product register
+SOVA             343,925   361,041   +5.0 %   +825.7    +1,735.3  branch metric ``error_q`` of an
                                                                   engine
-framer           4,300     4,259     -1.0 %   +1,210.5  +1,876.1  ``beats_left_q``
-output buffer    8,000     8,016     +0.2 %   +991.5    +1,388.1  ``sent_seq_q``
-registers        11,500    13,265    +15.3 %  +1,960.1  +2,238.1  descriptor FIFO read pointer
-sequencer        5,700     7,111     +24.8 %  +1,147.9  +1,462.2  ``side_o``
-top level                  1,716
-ports                                         +1,608.9  +1,685.2  ``axis_req_o``
-total            530,646   610,022   +15.0 %
+framer           4,300     4,282     -0.4 %   +884.6    +1,718.8  ``beats_left_q``
+output buffer    8,000     12,235    +52.9 %  +958.2    +1,370.3  ``sent_seq_q``
+registers        11,500    13,404    +16.6 %  +1,964.6  +2,247.9  counters ``counters_o``
+sequencer        5,700     7,144     +25.3 %  +1,117.8  +1,444.2  ``side_o``
+top level                  1,827
+ports                                         +1,610.8  +1,686.2  ``axis_req_o``
+total            530,646   601,481   +13.3 %
 ===============  ========  ========  =======  ========  ========  ==================================
 
-Three units are more than 10 % over their budgets, and the block 15.0 %
+Four units are more than 10 % over their budgets, and the block 13.3 %
 over its own. The reasons are in section 7 of the Riffle-RDC Timing
-Recovery Unit note, section 9 of the Riffle-RDC Register Block and Clock
+Recovery Unit note, section 9 of the Riffle-RDC Output Buffer
+Microarchitecture, section 9 of the Riffle-RDC Register Block and Clock
 Crossings note and section 4 of the Riffle-RDC Framer and Sequencer
 Datasheet. The budgets of the four smaller units are the rounded figures of
 the datasheet. The counts leave out the 50 macros (41 in the SOVA, 9 in the
@@ -225,7 +226,7 @@ output buffer).
 4.1 Unit runs
 -------------
 
-The whole block, about 610,000 cells after synthesis, is beyond the build
+The whole block, about 601,000 cells after synthesis, is beyond the build
 machine's memory for layout, so it is laid out unit by unit. ``make pnr
 UNIT=<unit>`` runs the stock flow from synthesis to the final report on one
 module, with ``DESIGN_NAME`` set to that module and the same

@@ -685,31 +685,32 @@ the block. The bottom-up budgets set before the arithmetic was sized
 its budget by at most 10 % without a reason in its microarchitecture note.
 The following table gives the budgets and the cell counts of ``make synth``
 (the OpenROAD flow's synthesis at the slow corner), macros not counted. The
-timing unit, the register block and the sequencer are more than 10 % over
-their budgets, each with the reason in its microarchitecture note.
+timing unit, the output buffer, the register block and the sequencer are
+more than 10 % over their budgets, each with the reason in its
+microarchitecture note.
 
 ===============  ========  ========  =======  ============================================
 Unit             Budget    make      Growth   Main items
                            synth
 ===============  ========  ========  =======  ============================================
-frontend         16,184    17,589    +8.7 %   multiplies for gain and power, loops, TA
-timing           64,406    104,799   +62.7 %  9 Farrow outputs with 3 multiplies each,
+frontend         16,184    17,508    +8.2 %   multiplies for gain and power, loops, TA
+timing           64,406    103,995   +61.5 %  9 Farrow outputs with 3 multiplies each,
                                               repacker, NCO candidates, DFT, CORDIC,
                                               least-squares solve, loop normalization,
                                               16-word delay line
-equalizer        75,287    81,966    +8.9 %   96 multiplies 10x8, 8 adder trees, LMS,
+equalizer        75,287    80,045    +6.3 %   96 multiplies 10x8, 8 adder trees, LMS,
                                               DC trim
-SOVA             343,925   371,301   +8.0 %   12 engines of branch metrics, ACS, register
+SOVA             343,925   361,041   +5.0 %   12 engines of branch metrics, ACS, register
                                               exchange and reliability, plus 41
                                               fakeregfile
-framer           4,300     4,259     -1.0 %   8 Hamming distances of 32 bits, aligner
-output buffer    8,000     8,016     +0.2 %   staging, sector queue, plus 9
+framer           4,300     4,282     -0.4 %   8 Hamming distances of 32 bits, aligner
+output buffer    8,000     12,235    +52.9 %  staging, sector queue, plus 9
                                               fakeram7_2048x39
-registers        11,500    13,265    +15.3 %  configuration registers, snapshot, counters,
+registers        11,500    13,404    +16.6 %  configuration registers, snapshot, counters,
                                               descriptor FIFO
-sequencer        5,700     7,111     +24.8 %  captured configuration
-top level                  1,716
-total            530,646   610,022   +15.0 %
+sequencer        5,700     7,144     +25.3 %  captured configuration
+top level                  1,827
+total            530,646   601,481   +13.3 %
 ===============  ========  ========  =======  ============================================
 
 10. Signal processing rules

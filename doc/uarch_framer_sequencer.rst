@@ -361,7 +361,7 @@ the framer.
 Neither unit holds a macro. The cell counts of the following table come
 from ``make synth``, which synthesizes the whole block at the default build,
 and from ``make pnr``, which lays each unit out on its own (Riffle-RDC
-Synthesis and Layout, sections 3 and 4.3). The sequencer is 24.8 % over its
+Synthesis and Layout, sections 3 and 4.3). The sequencer is 25.3 % over its
 budget because its captured configuration grew with the registers added
 after the budget was set (the loop normalization, LLR_SCALE and ACQ_GEAR).
 The captured configuration is now 1,353 flops with load enables, which
@@ -371,8 +371,8 @@ cost a multiplexer each on ASAP7.
 Unit             Budget    ``make synth``   ``make pnr``    Utilization
                                                             after layout
 ===============  ========  ===============  ==============  ============
-rfl_sequencer    5,700     7,111            7,352           26 %
-rfl_framer       4,300     4,259            4,390           43 %
+rfl_sequencer    5,700     7,144            7,352           26 %
+rfl_framer       4,300     4,282            4,390           43 %
 ===============  ========  ===============  ==============  ============
 
 The sequencer has 2,802 port bits, more than the die edge holds at 40 % or

@@ -713,7 +713,7 @@ the same function that the timing unit uses.
 The cell counts come from Yosys alone (generic synthesis, then ABC on the
 ASAP7 RVT slow-corner cells), run on each submodule outside the make targets.
 They are lower than the flow's counts, which put the eight-lane equalizer of
-one LMS lane per word at about 77,000 cells.
+one LMS lane per word at 80,045 cells (``make synth``).
 
 The split itself moved no register and changed no function. Cases main_4k and
 bl_225 (of make ber-loss) gave byte-identical sector dumps and equalizer

@@ -230,13 +230,15 @@ from STATUS and BRANCH_M, whose fields it checks on their own.
 9. Area
 =======
 
-The register block synthesizes to 13,265 cells (``make synth``), 15.3 %
+The register block synthesizes to 13,404 cells (``make synth``), 16.6 %
 over its budget of 11,500 cells. The growth is the configuration registers
 added after that budget was set: the loop normalization (TIM_NORM,
 TIM_SNR_THRESH, TIM_SNR_GAIN and the eight TIM_SLOPE words), LLR_SCALE and
 ACQ_GEAR, each held in flops with load enables, which cost a multiplexer per
 bit on ASAP7, and the wider read multiplexer. The cells of its modules are
-given in the following table.
+given in the following table, from the hierarchy report of the previous run
+of ``make synth``. These modules have not changed since, and the present run
+reports the block's total only.
 
 =======================  ========
 Module                   Cells

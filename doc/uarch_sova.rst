@@ -441,7 +441,7 @@ takes 2,460 ps before placement at the slow corner, which leaves the ring read
 address 1,178 ps short of the clock. Each counter steps from its own value,
 so synthesis cannot merge the copies, and assertion ``a_delay_addr`` checks
 every copy against the tick. With the copies, the worst SOVA path before
-placement has +845.7 ps of slack at the slow corner, in the branch metrics
+placement has +825.7 ps of slack at the slow corner, in the branch metrics
 (``make synth``).
 
 4.5 Collector
@@ -509,13 +509,13 @@ P     D     W     N_E   T_W   Latency  Limit
 4     64    240   8     256   237      288
 ====  ====  ====  ====  ====  =======  =====
 
-The cell counts below and the slack of section 4.4 were taken before the
-reliability grew from 5 to 7 bits, which widens the delay RAM word from
-96 to 128 bits (no more macros), adds a shifter and widens 16 registers from
-5 to 12 bits in every engine. ``make synth`` counts 340,689 ASAP7 cells for
-the detector at the default build, against its budget of 343,925 cells
-(interface datasheet, section 9), plus 41 register-file macros. The main
-items are given in the following table.
+``make synth`` counts 361,041 ASAP7 cells for the detector at the default
+build, 5.0 % over its budget of 343,925 cells (interface datasheet,
+section 9), plus 41 register-file macros. The main items are given in the
+following table. Their counts were taken before the reliability grew from 5
+to 7 bits, which widens the delay RAM word from 96 to 128 bits (no more
+macros), adds a shifter and widens 16 registers from 5 to 12 bits in every
+engine.
 
 ============================  =========  ===========
 Item                          Instances  Cells each

@@ -780,7 +780,7 @@ slipped at P = 4 (cases lock_plus_p4 and lock_minus_p4 of
 7. Area
 =======
 
-The timing unit synthesizes to 104,799 cells (``make synth``), 62.7 % over
+The timing unit synthesizes to 103,995 cells (``make synth``), 61.5 % over
 its budget of 64,406 cells, the count of the first complete synthesis. The
 growth comes from parts that were each added to remove a failure seen in
 simulation:
@@ -803,7 +803,9 @@ simulation:
   cover the longer solve.
 
 The cells of each submodule are given in the following table, from the
-hierarchy report of ``make synth``.
+hierarchy report of the previous run of ``make synth``, which was made before
+the last two changes of the timing unit's RTL. The present run reports the
+unit's total only.
 
 =========================  ========
 Submodule                  Cells

@@ -125,7 +125,7 @@ The following targets run outside `make ci`.
 | `make test-lock-snr` | lock_plus and lock_minus at 24.5, 25 and 26 dB, failing if no SNR locks 99 of 100 reads at both offsets | 600 reads, a measurement |
 | `make sync-mark` | the sync mark's least distance to the windows before it, and the reads lost or misframed at each SYNC_TOL | needs the BER case folders of `make test-targets` |
 | `make ber-loss` | the BER gap over 36 reads with its 90 % interval, and the loss table stage by stage | about 9 minutes of simulation and 25 minutes of analysis on three slots, fails while the gap is over 0.25 dB |
-| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | about 40 minutes |
+| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 78 minutes on four threads of a shared machine |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
 | `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build takes about 11 minutes |
@@ -208,12 +208,12 @@ reaches BER 1e-3 with ideal timing.
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
 | RTL line and branch coverage over the top-level cases | 96.6 % (757 of 784) and 95.5 % (848 of 888), all 15 cover points of the test plan hit | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted | 610,022 (SOVA 371,301, timing 104,799, equalizer 81,966, frontend 17,589, registers 13,265, output buffer 8,016, sequencer 7,111, framer 4,259) | the first complete synthesis per unit plus 10 %: timing, registers and sequencer over (+62.7, +15.3 and +24.8 %), block +15.0 % | `make synth` |
+| ASAP7 cells after synthesis, default build, macros not counted | 601,481 (SOVA 361,041, timing 103,995, equalizer 80,045, frontend 17,508, registers 13,404, output buffer 12,235, sequencer 7,144, framer 4,282) | the first complete synthesis per unit plus 10 %: timing, output buffer, registers and sequencer over (+61.5, +52.9, +16.6 and +25.3 %), block +13.3 % | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
-| Worst setup slack before placement, 2,500 ps | +812.7 ps at the slow corner (equalizer FIR lane), +1,388.1 ps at the fast corner, every unit positive | 0 or more | `make synth` |
-| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,486.5, +1,302.8, +1,347.6, +1,447.4 and +1,776.8 ps of slack | 0 or more | `make synth` |
-| Clock-gate enables (37 ICGx1 cells) | setup +1,555.9 ps (WC), +2,142.2 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
-| Worst clock-domain crossing against its 2,500 ps bound | +1,648.9 ps (pclk to clk), +2,333.0 ps (clk to pclk) | 0 or more | `make synth` |
+| Worst setup slack before placement, 2,500 ps | +771.3 ps at the slow corner (equalizer FIR lane), +1,370.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
+| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,330.5, +1,288.1, +1,308.6, +1,393.4 and +1,847.3 ps of slack | 0 or more | `make synth` |
+| Clock-gate enables (37 ICGx1 cells) | setup +2,132.3 ps (WC), +2,335.6 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
+| Worst clock-domain crossing against its 2,500 ps bound | +1,661.4 ps (pclk to clk), +2,322.8 ps (clk to pclk) | 0 or more | `make synth` |
 | Layout of the frontend (17,135 cells), 42 % utilization | every net routed, 0 DRC violations, setup +625.5 ps (WC), +1,248.4 ps (BC), hold +26.3 ps (WC), +27.6 ps (BC), 764 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Layout of one SOVA engine (28,188 cells), 43 % utilization | every net routed, 0 DRC violations, setup +681.0 ps (WC), +855.1 ps (BC), hold +56.0 ps (WC), +5.6 ps (BC), 2,225 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
 | Layout of the SOVA sideband FIFO (352 cells), 43 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
@@ -395,13 +395,16 @@ same reasons.
 - The zero-phase start's solve (`rfl_tim_lsq`) splits one product into two
   13 x 6 products, forms n·Σy² as a 6 x 14 product and uses 32-bit adds,
   past the plan's one-stage rule of a 10 x 10 multiply or two 16-bit adds.
-- Area: the block synthesizes to 610,022 cells against 530,646 (+15.0 %),
-  and the timing unit (+62.7 %), the register block (+15.3 %) and the
-  sequencer (+24.8 %) are more than 10 % over their budgets (`make synth`),
-  each with its reason in its note. The timing unit grew by the loop
-  normalization, the zero-phase start's clean-set fit and the detector's tie
-  rule and lane mask, the other two by the configuration registers added
-  since the budget was set.
+- Area: the block synthesizes to 601,481 cells against 530,646 (+13.3 %),
+  and the timing unit (+61.5 %), the output buffer (+52.9 %), the register
+  block (+16.6 %) and the sequencer (+25.3 %) are more than 10 % over their
+  budgets (`make synth`), each with its reason in its note. The timing unit
+  grew by the loop normalization, the zero-phase start's clean-set fit and
+  the detector's tie rule and lane mask. The output buffer grew by the
+  read-end records with their end counts, the groups of truncated run
+  sectors and the two spill entries of its sector queue. The register block
+  and the sequencer grew by the configuration registers added since the
+  budget was set.
 - Layout: `make pnr` passes for every unit listed in the results. The SOVA's
   three shared parts were laid out before their RAM wrapper took an
   assertion-only reset port, which synthesis drops, and the framer, the
