@@ -291,17 +291,53 @@ The RAM enables and address depend on registers only. ``tready`` reaches the
 prefetch FIFO, the port register, the queue head and the head group of
 truncated run sectors within the clock, and no output.
 
-``make synth`` counts 7,917 ASAP7 cells for the unit at the default build,
-plus the nine macros, on the RTL before the read end and the sector
-statistics were taken from registers. The layout of that RTL (``make pnr
-UNIT=rfl_outbuf``) holds 8,113 cells, and its worst setup path, +59.2 ps at
-the WC corner, ran from ``tready`` to ``read_end_o``. The registers now end
-that path inside the unit. The spill entries, the counts of the read-end
-records and the truncated-sector groups came later still, and the unit has
-not been synthesized or laid out since.
+Before placement the unit has +958.2 ps of setup slack at the slow corner
+and +1,370.3 ps at the fast corner, both at ``sent_seq_q`` (``make synth``).
+The layout of the RTL before the read end and the sector statistics were
+taken from registers (``make pnr UNIT=rfl_outbuf``) holds 8,113 cells, and
+its worst setup path, +59.2 ps at the WC corner, ran from ``tready`` to
+``read_end_o``. The registers now end that path inside the unit. The spill
+entries, the counts of the read-end records and the truncated-sector groups
+came later still, and the unit has not been laid out since.
 
-9. Verification
-===============
+9. Area
+=======
+
+``make synth`` counts 12,235 ASAP7 cells for the unit at the default build,
+plus the nine macros, 52.9 % over its budget of 8,000 cells. The growth
+comes from the parts that keep every read end and every TRUNCATED flag of a
+run sector through long stalls, and from the spill entries of the sector
+queue.
+
+* The read-end records were a FIFO of eight tags, each with three flags.
+  They are now eight records of a tag and two 8-bit counts of ends.
+* The FIFO of eight groups of truncated run sectors is new. Each group holds
+  two tags.
+* The sector queue has two spill entries beside its eight entries.
+* The tag grew from 20 to 21 bits, because the queue index now takes
+  4 bits.
+
+The flops that hold these parts at the default build (P = 8, queue depth
+8), pointers and fill counts left out, are given in the following table,
+counted from the declarations of the RTL before and after these changes.
+
+=====================================  ========  ========
+Part                                   Before    Now
+=====================================  ========  ========
+read-end records                       184       296
+groups of truncated run sectors        0         336
+sector queue entries, 45 bits each     360       450
+write, issue and sent tags             60        63
+total                                  604       1,145
+=====================================  ========  ========
+
+Each record also updates its two counts with an adder and a subtracter, and
+each group steps its first tag with an incrementer. The head and the tail
+group are read through multiplexers and compared with the tags of the issue
+and the write side.
+
+10. Verification
+================
 
 The unit testbench drives framer operations, checks every port beat against a
 reference model of the rules in sections 5 to 7, and applies random and long
