@@ -400,9 +400,9 @@ CR-62  rst_pulse: after a presetn_ni pulse of two    lesser       The assertion 
        read-pointer synchronizer held the old
        pointer during the combined reset
 CR-63  Timing of make synth cut every path from the  missed       The cut is removed. The release from each     make synth (reset release +528.8 ps WC,
-       reset synchronizers, and no run timed the     check        synchronizer to a stand-in port buffer of     shell removal +98.2 ps BC, on the netlist
-       top-level release of the synchronized resets               every laid-out unit is bounded by the units'  of the RTL before these fixes); not met in
-       or the SOVA tick clock-gate enable                         30 % input budget, and the reset loads of     part, known issue
+       reset synchronizers, and no run timed the     check        synchronizer to a stand-in port buffer of     shell removal +98.2 ps BC); not met in
+       top-level release of the synchronized resets               every laid-out unit is bounded by the units'  part, known issue
+       or the SOVA tick clock-gate enable                         30 % input budget, and the reset loads of
                                                                   the shells keep recovery, removal, setup and
                                                                   hold checks. The earliest release at a unit
                                                                   port and the top-level reset wires are timed
