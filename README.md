@@ -311,8 +311,8 @@ same reasons.
   after the clock, and the wires and buffer tree of the top-level reset
   nets are timed in no run, because they need a layout of the whole block,
   which is not made. Before placement the release reaches the first port
-  36.3 ps after the clock at the fast corner (`make synth`), against the 125 ps that the
-  units assume.
+  36.3 ps after the clock at the fast corner (`make synth`), against the
+  125 ps that the units assume.
 - Timing lock within 256 preamble bits is missed at 23.6 dB: 74 and 66 of 100
   RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
   lock_plus and lock_minus), 86 and 92 at P = 4 (`make test-targets-long`), and
