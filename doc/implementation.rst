@@ -491,15 +491,15 @@ the following table.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             610,022 standard cells and 50 macros, whole block
+cells simulated                             601,481 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             66 s, 6.6 GB
-run                                         110 s, 2.4 GB
+compile, Icarus                             87 s, 6.5 GB
+run                                         120 s, 2.4 GB
 result                                      passes
 ==========================================  ==================================================
 
