@@ -563,21 +563,26 @@ RTL, run by hand outside the make targets, found the netlist one clock ahead
 on most output bits with the UDP models and no difference with the plain
 models. Icarus runs keep the platform models.
 
-The results of ``make gls-test`` on the netlist of section 3 are given in
-the following table.
+The hierarchical synthesis of section 3 keeps the equalizer's lanes, slicer,
+LMS and trim as modules but dissolves the equalizer's own shell into the top,
+so the default unit list stops on the present netlist. The run below sets
+``GLS_UNITS`` to the other seven units on the command line, and the
+equalizer runs as RTL. Its results are given in the following table.
 
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             123,881 standard cells and 9 macros as gates, the
-                                            rest as RTL
-simulated time                              9,788 ``clk_i`` cycles
-Verilator build                             621 s, 2.6 GB
-case, with planning and waveform            2.9 s, 0.2 GB
+cells simulated                             54,573 standard cells and 9 macros as gates
+                                            (frontend, framer, output buffer, sequencer,
+                                            register file, counters, snapshot), the rest as
+                                            RTL
+simulated time                              10,470 ``clk_i`` cycles
+Verilator build                             413 s, 2.5 GB
+case, with planning and waveform            5.2 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
-FIR output check                            6,678 words checked, no lane differs
+FIR output check                            7,218 words checked, no lane differs
 result                                      passes
 ==========================================  ==================================================
 

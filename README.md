@@ -241,7 +241,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the DC trim (766 cells), 45 % utilization | every net routed, 0 DRC violations, setup +749.9 ps (WC), +894.2 ps (BC), hold +20.5 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
 | Layout of the register block on pclk and clk (14,034 cells), 46 % utilization | every net routed, 0 DRC violations, setup +807.4 ps (WC), +1,335.5 ps (BC), hold +38.6 ps (WC), +26.4 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Whole netlist from X in Icarus, 601,481 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
-| main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 50,240 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
+| main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 54,573 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
