@@ -425,7 +425,7 @@ same reasons.
   `make gls-test` with its default units and `make gls-top`, whose gate
   shell and FIR check bind to `rfl_equalizer`, stop on this netlist. `make
   gls-test` was run with the other seven units (`GLS_UNITS` set on the
-  command line, 50,240 cells) and passes main_4k. `make gls-top` last passed
+  command line, 54,573 cells) and passes main_4k. `make gls-top` last passed
   on the netlist of the RTL before this release's changes, and two builds of
   it on the present netlist were killed for memory (about 10 GB) while
   layouts ran. Keeping `rfl_equalizer` as a module in synthesis (the flow's
