@@ -339,7 +339,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
 ``rfl_outbuf``               8,264    51 %   +322.1    +71.3    +1,052.0  +6.0     1,664
 ``rfl_sequencer``            7,168    26 %   +444.1    +38.3    +685.5    +35.9    2
-``rfl_tim_zps``              28,060   41 %   +338.7    +53.0    +1,128.2  +27.5    368
+``rfl_tim_zps``              28,272   41 %   +302.7    +42.6    +1,119.3  +28.6    353
 ``rfl_tim_lsq``              21,345   40 %   +325.1    +29.1    +1,114.3  +42.1    24
 ``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    196
 ``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356

@@ -222,7 +222,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
 | Layout of the output buffer (8,264 cells), 51 % utilization, 9 macros | every net routed, 0 DRC violations, setup +322.1 ps (WC), +1,052.0 ps (BC), hold +71.3 ps (WC), +6.0 ps (BC), 1,664 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
 | Layout of the sequencer (7,168 cells), 26 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +444.1 ps (WC), +685.5 ps (BC), hold +38.3 ps (WC), +35.9 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
-| Layout of the zero-phase start (28,060 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +338.7 ps (WC), +1,128.2 ps (BC), hold +53.0 ps (WC), +27.5 ps (BC), 368 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
+| Layout of the zero-phase start (28,272 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +302.7 ps (WC), +1,119.3 ps (BC), hold +42.6 ps (WC), +28.6 ps (BC), 353 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
 | Layout of the least-squares solve (21,345 cells), 40 % utilization | every net routed, 0 DRC violations, setup +325.1 ps (WC), +1,114.3 ps (BC), hold +29.1 ps (WC), +42.1 ps (BC), 24 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
 | Layout of the timing sub-filters (8,817 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,195.7 ps (WC), +1,507.2 ps (BC), hold +25.4 ps (WC), +28.4 ps (BC), 196 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_subfilt` |
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
