@@ -359,16 +359,18 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_regs``                 14,034   46 %   +807.4    +38.6    +1,335.5  +26.4    1
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
-The SOVA's sideband FIFO, collector and dispatcher were laid out before
-their RAM wrapper took a reset port that only its assertion uses and
-synthesis drops. The framer, the timing sub-filters, the Horner stages and
-the NCO were laid out from RTL that has not changed since. The rows of
-``rfl_tim_pd`` and ``rfl_regs`` are of older RTL, because their runs on the
-present RTL did not finish in the time given to layout. Every other row is
-of the present RTL. The runs took from 4 minutes (lock detector) to 81
-minutes (output buffer) while three or four layouts, a synthesis and
-simulations shared the machine, and the detailed router of the output buffer
-peaked at 12.4 GB.
+The frontend, the zero-phase start, the repacker, the sequencer, the
+register block and the output buffer were laid out on the present RTL. The
+SOVA's sideband FIFO, collector and dispatcher were laid out before their RAM
+wrapper took a reset port that only its assertion uses and synthesis drops.
+The SNR code has changed since its layout only in the declaration of two
+signed arrays, and Yosys proves its netlist equal to the one laid out. The
+row of ``rfl_tim_pd`` is of older RTL, because its run on the present RTL did
+not finish in the time given to layout. Every other unit was laid out from
+RTL that has not changed since. The runs of the present RTL took from 54
+minutes (repacker) to 137 minutes (zero-phase start, paused for 16 minutes
+when memory ran short) while up to six layouts, two syntheses and the test
+runs shared the machine. OBNOTE
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of

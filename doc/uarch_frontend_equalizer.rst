@@ -656,7 +656,7 @@ wander_fast       3          4,096      0           213
 wander_fast_neg   3          4,096      0           9
 wander_3k         3          3,072      0           10,448
 wander_6lsb       6          4,096      0           15,323
-wander_2k         3          2,048      175         15,260
+wander_2k         3          2,048      118         15,260
 ================  =========  =========  ==========  ======================
 
 Case wander_2k is marked xfail. At a period of 2,048 T the frontend loop is

@@ -366,7 +366,7 @@ same reasons.
   errors at 24.0 dB (`make sync-mark`, before the soft output and the
   four-lane LMS). The cases that may miss their mark (`sync_either`) still
   program SYNC_TOL 1.
-- A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 175 bit
+- A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 118 bit
   errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_2k). The
   equalizer's DC trim fixed the same drift over 4,096 T. The trim's gain,
   share, limit and rest after an asperity are fixed values with no register.
@@ -409,9 +409,9 @@ same reasons.
   three shared parts were laid out before their RAM wrapper took an
   assertion-only reset port, which synthesis drops, and the framer, the
   timing sub-filters, the Horner stages and the NCO in an earlier run, from
-  RTL that has not changed since. The rows of `rfl_tim_pd` and `rfl_regs`
-  are of older RTL, because their runs on the present RTL did not finish in
-  the time given to layout. The whole block, the equalizer and timing
+  RTL that has not changed since. The row of `rfl_tim_pd` is of older RTL,
+  because its run on the present RTL did not finish in the time given to
+  layout. The whole block, the equalizer and timing
   shells, the SOVA wrapper and the four-lane equalizer shell were not laid
   out, and the whole block is beyond the build machine's memory. Only the
   framer and the sequencer have their clock-tree latency in the table of
