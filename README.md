@@ -105,15 +105,13 @@ in the order above when all have ended. The top-level testbench is built
 with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
 
-`.ci/run` on a clean clone with an empty HOME, pinned to two cores
-(`taskset -c 0,1`) while layout, synthesis and gate-level jobs ran on the
-other six cores, took 62.0 minutes of wall-clock time (3,721 s) on the tree
-before its last two table updates, where `make ci` failed only because
-dibit_30db_p4, then marked xfail, passed. On all eight cores, shared with
-three or four layouts and a gate-level build, the tree with those updates
-took 50.4 minutes (3,023 s), `make ci` passing with 11 expected failures.
-Later commits changed only documents, case reasons and layout constraints.
-Neither run had the machine to itself.
+`.ci/run` on a clean clone of the present tree with an empty HOME, pinned
+to four cores (`taskset -c 0-3`) while two layouts, a synthesis timing run
+and the gate-level runs used the machine, took 47.8 minutes of wall-clock
+time (2,866 s), `make ci` passing with 12 expected failures. It was not
+timed on two cores. An earlier tree took 62.0 minutes on two cores with
+layouts on the other six. Later commits changed only documents and case
+reasons.
 
 The following targets run outside `make ci`.
 
@@ -207,7 +205,7 @@ reaches BER 1e-3 with ideal timing.
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 96.6 % (757 of 784) and 95.5 % (848 of 888), all 15 cover points of the test plan hit | 90 % | `make coverage` |
+| RTL line and branch coverage over the top-level cases | 96.6 % (776 of 803) and 95.5 % (892 of 934), all 15 cover points of the test plan hit | 90 % | `make coverage` |
 | ASAP7 cells after synthesis, default build, macros not counted | 601,481 (SOVA 361,041, timing 103,995, equalizer 80,045, frontend 17,508, registers 13,404, output buffer 12,235, sequencer 7,144, framer 4,282) | the first complete synthesis per unit plus 10 %: timing, output buffer, registers and sequencer over (+61.5, +52.9, +16.6 and +25.3 %), block +13.3 % | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, 2,500 ps | +771.3 ps at the slow corner (equalizer FIR lane), +1,370.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
