@@ -359,18 +359,22 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_regs``                 14,034   46 %   +807.4    +38.6    +1,335.5  +26.4    1
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
-The frontend, the zero-phase start, the repacker, the sequencer, the
-register block and the output buffer were laid out on the present RTL. The
-SOVA's sideband FIFO, collector and dispatcher were laid out before their RAM
-wrapper took a reset port that only its assertion uses and synthesis drops.
-The SNR code has changed since its layout only in the declaration of two
-signed arrays, and Yosys proves its netlist equal to the one laid out. The
-row of ``rfl_tim_pd`` is of older RTL, because its run on the present RTL did
-not finish in the time given to layout. Every other unit was laid out from
-RTL that has not changed since. The runs of the present RTL took from 54
-minutes (repacker) to 137 minutes (zero-phase start, paused for 16 minutes
-when memory ran short) while up to six layouts, two syntheses and the test
-runs shared the machine. OBNOTE
+The frontend, the zero-phase start, the repacker, the sequencer and the
+register block were laid out on the present RTL. The SOVA's sideband FIFO,
+collector and dispatcher were laid out before their RAM wrapper took a reset
+port that only its assertion uses and synthesis drops. The SNR code has
+changed since its layout only in the declaration of two signed arrays, and
+Yosys proves its netlist equal to the one laid out. The rows of
+``rfl_tim_pd`` and ``rfl_outbuf`` are of older RTL, the output buffer's from
+before its read-end records and spill entries, because their runs on the
+present RTL did not finish in the time given to layout. Every other unit was
+laid out from RTL that has not changed since. The runs of the present RTL
+took from 54 minutes (repacker) to 137 minutes (zero-phase start, paused for
+16 minutes when memory ran short) while up to six layouts, two syntheses and
+the test runs shared the machine. The output buffer's first run on the
+present RTL was stopped by the kernel for memory in detailed routing, with
+8.7 GB in use, and its second was still in detailed routing when the time
+given to layout ran out.
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of
