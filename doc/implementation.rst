@@ -363,8 +363,8 @@ The frontend, the zero-phase start, the repacker, the sequencer and the
 register block were laid out on the present RTL. The SOVA's sideband FIFO,
 collector and dispatcher were laid out before their RAM wrapper took a reset
 port that only its assertion uses and synthesis drops. The SNR code has
-changed since its layout only in the declaration of two signed arrays, and
-Yosys proves its netlist equal to the one laid out. The rows of
+changed since its layout only in the declaration of two signed arrays, and a
+Yosys equivalence check proves it equal to the RTL laid out. The rows of
 ``rfl_tim_pd`` and ``rfl_outbuf`` are of older RTL, the output buffer's from
 before its read-end records and spill entries, because their runs on the
 present RTL did not finish in the time given to layout. Every other unit was
