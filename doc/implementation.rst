@@ -534,15 +534,16 @@ netlist of section 3.
 =======================  ==========  ===========================================
 Unit (``GLS_UNITS``)     Cells       Note
 =======================  ==========  ===========================================
-``rfl_frontend``         17,361      the gain probe binds to the shell
-``rfl_equalizer``        77,209      the FIR output check binds to the shell
-``rfl_framer``           4,248       with ``rfl_framer_sync``
-``rfl_outbuf``           7,917       with ``rfl_ob_data``, 9 fakeram7_2048x39
-``rfl_sequencer``        5,624
-``rfl_regs_file``        7,496
+``rfl_frontend``         17,508      the gain probe binds to the shell
+``rfl_equalizer``        none        the FIR output check binds to the shell,
+                                     dissolved into the top in this netlist
+``rfl_framer``           4,282       with ``rfl_framer_sync``
+``rfl_outbuf``           12,235      with ``rfl_ob_data``, 9 fakeram7_2048x39
+``rfl_sequencer``        7,144
+``rfl_regs_file``        9,378       with ``rfl_regs_cfg``
 ``rfl_regs_counters``    1,095
 ``rfl_regs_snapshot``    2,931
-total                    123,881
+total                    54,573      without the equalizer
 =======================  ==========  ===========================================
 
 The testbench's FIR output check reads the trim of each input word
