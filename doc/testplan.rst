@@ -918,9 +918,9 @@ lines into the slicer.
 Status      Rows
 ==========  =====================================================
 killed      m01, m05 to m07, m09, m10, m12 to m22, m24,
-            m26 to m29, m31, m34, m36
+            m26 to m29, m31, m32, m34, m36
 equivalent  m03, m04, m08
-waived      m32, m33
+waived      m33
 ==========  =====================================================
 
 A ``make mutants`` step of ``make ci`` on a clean clone, pinned to two cores
@@ -941,8 +941,8 @@ equiv              4     none             2 to 20
 Every copy of a top-level row spends most of its time building the
 testbench, so narrowing those rows to fewer cases saves little.
 
-Rows m32 and m33 survive and are waived with the reasons given in the table.
-Row m33 was also run against the rst_chan and offset cases, and Yosys's
+Row m33 survives and is waived with the reason given in the table. It was
+also run against the rst_chan and offset cases, and Yosys's
 equivalence passes did not prove it.
 
 8. Target measurements
