@@ -234,9 +234,9 @@ P     d         Fragments  Cases
 ====  ========  =========  ====================================================
 8     -3 to +5  190        jitter_zero, jitter_plus, jitter_minus and lock_plus
                            (``make test-targets``)
-4     0 to +5   280        lock_plus_p4 and lock_minus_p4
-                           (``make test-targets-long``), and the three jitter
-                           cases built at P = 4
+4     0 to +4   194        lock_plus_p4 and lock_minus_p4
+                           (``make test-targets-long``). The three jitter
+                           cases built at P = 4 by hand also gave +5.
 ====  ========  =========  ====================================================
 
 The sync mark is the last SYNC_LEN bits of SYNC_PATTERN, sent most

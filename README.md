@@ -177,7 +177,7 @@ reaches BER 1e-3 with ideal timing.
 | Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads (5 of 400 before the detector lane mask) | no slip | `make test-maxrun` |
 | The same at 30 dB | no slip in 400 reads | no slip | `make test-maxrun-300` |
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 74 and 66 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
-| The same at P = 4 | 86 and 92 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
+| The same at P = 4 | 87 and 88 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0279 T, 0.0238 T and 0.0280 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
 | Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.235 dB in the RTL and 23.951 dB in the model, 0.283 dB apart, 90 % interval 0.229 to 0.333 dB over sectors | 0.25 dB | `make test-targets` (ber) |
 | The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors, RTL before the 16-clock loop, the lane mask and the asperity fixes | 0.346 dB, 0.314 to 0.379 dB | 0.25 dB | `make ber-loss` |
@@ -313,7 +313,7 @@ same reasons.
   125 ps that the units assume.
 - Timing lock within 256 preamble bits is missed at 23.6 dB: 74 and 66 of 100
   RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
-  lock_plus and lock_minus), 86 and 92 at P = 4 (`make test-targets-long`), and
+  lock_plus and lock_minus), 87 and 88 at P = 4 (`make test-targets-long`), and
   73 and 80 in the floating-point model (`make test-acq`). The frequency
   estimate from a 256-bit preamble has about 225 ppm RMS error at this SNR.
   `make test-lock-snr` was last run on a build with a four-lane LMS that was
