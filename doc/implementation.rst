@@ -622,8 +622,11 @@ meet their trim. In a run by hand outside the make targets, this adapter
 was bound to the RTL equalizer beside the testbench's own check, and
 ``main_4k`` passed with neither check finding a difference.
 
-The results of ``make gls-top`` on the netlist of section 3 are given in the
-following table.
+On the netlist of section 3 the run stops, because the gate shell and the
+FIR check bind to ``rfl_equalizer``, which that netlist no longer holds as a
+module (section 5.2). The last run that passed was made on the netlist of
+earlier RTL, with 541,798 cells, and its results are given in the following
+table.
 
 ==========================================  ==================================================
 Figure                                      Result

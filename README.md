@@ -38,7 +38,7 @@ known issues).
   equalizer output beside the data DC loop, and thermal-asperity detection
   from 16 bits after the gate rise that freezes the loops and takes back
   what they learned from the asperity before it was flagged.
-- Interpolated timing recovery: NCO over P + 1 candidate positions, cubic
+- Interpolated timing recovery: NCO over P + 2 candidate positions, cubic
   Lagrange Farrow interpolator, Mueller-Muller phase detector that takes the
   midpoint at a slicer tie, second-order loop whose gains step down every
   256 bits counted at the phase detector, and a zero-phase start that fits a
@@ -66,9 +66,10 @@ known issues).
   `sw/rfl_regs.h`.
 
 The interface, registers, read format and error handling are specified in
-`doc/interface.rst`. Synthesis and layout are described in
-`doc/implementation.rst`, the tests in `doc/testplan.rst`, and the design
-review log is `doc/design_review.rst`.
+the Riffle-RDC Interface Datasheet. Synthesis and layout are described in
+Riffle-RDC Synthesis and Layout, the tests in the Riffle-RDC Top-Level Test
+Plan, and the findings of the design review in the Riffle-RDC Design Review
+Log. All of them are in `doc/`.
 
 ## Build and test
 
@@ -84,7 +85,7 @@ which runs the following targets.
 | Target | What it runs |
 |--------|--------------|
 | `make lint` | Verilator `-Wall` and slang on the default top and on every parameter build, and Verible's format of every SystemVerilog file |
-| `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA and output-buffer unit testbenches, the SOVA model's LLR calibration, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
+| `make test` | the Python model self-check, the acquisition lock check, the timing, SOVA, output-buffer and sequencer-abort unit testbenches, the SOVA model's LLR calibration, the top-level cases of `dv/tests/cases/top.cases`, the target cases of `dv/tests/cases/targets.cases`, the C header check, and the main-path cases on every parameter build |
 | `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the output buffer, and the same properties as SVA in Verilator |
 | `make coverage` | the line, branch and cover points of the top-level case runs of `make test`, against 90 % of the RTL's lines and branches and the test plan's cover points |
@@ -126,14 +127,14 @@ The following targets run outside `make ci`.
 | `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 78 minutes on four threads of a shared machine |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
-| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build takes about 11 minutes |
+| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 413 s with seven units |
 | `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 9 GB and about 20 minutes |
 
 ## Parameter builds
 
 The build is set by the `rfl_cfg_t` parameter of `rfl_rdc`. Lint runs on
 the following builds, and the top-level testbench can be built for any of
-them (`make test-top LANES=4 TAPS=8 DEPTH=16`). `make test-builds` runs the
+them (`make test-top LANES=4 TAPS=12 DEPTH=32`). `make test-builds` runs the
 main-path cases on each of them, and also the gate-rise, reset and offset
 cases on the 4-lane build.
 
@@ -174,7 +175,7 @@ reaches BER 1e-3 with ideal timing.
 | Bit slips at ±1,000 ppm, 23.6 dB, 40 reads each with 18-bit runs mixed in | no slip | no slip | `make test-targets` (slip_plus_236, slip_minus_236) |
 | Bit slips in random data at 23.6 dB, two seeds that slipped before the lane mask, 32 reads at -1,000 ppm and 24 at +1,000 ppm | no slip | no slip | `make test-targets` (slip_minus_236_rand, slip_plus_236_rand) |
 | Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 276 and 235 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
-| Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads (5 of 400 before the detector lane mask) | no slip | `make test-maxrun` |
+| Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads | no slip | `make test-maxrun` |
 | The same at 30 dB | no slip in 400 reads | no slip | `make test-maxrun-300` |
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 73 and 66 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
 | The same at P = 4 | 87 and 88 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
@@ -261,8 +262,9 @@ same reasons.
   ACQ_TA was lowered, which changed its read, but the rounding is not
   fixed. A third case (dibit_30db) was the branch metric's limit at a PDNP
   weight of 1.5 and passes since the training caps the weight at 1.0.
-- A random soak of about 1,450 simulations (56.7 Mbit) with new seeds over
-  the six parameter builds, run before the lane mask, the weight cap and the
+- A random soak of about 1,450 simulations (56.7 Mbit) of the top-level
+  testbench with new seeds over the six parameter builds, run once outside
+  the make targets before the lane mask, the weight cap and the
   asperity fixes, also found 30 dB bit errors at D = 16 (about 1.9e-6 per
   bit, single-bit errors among them), D = 64, 8 taps and 16 taps, a slip at
   D = 16 and 23.6 dB (seed 29018, read 22, preset 854 ppm off), a failing
@@ -313,7 +315,8 @@ same reasons.
   125 ps that the units assume.
 - Timing lock within 256 preamble bits is missed at 23.6 dB: 73 and 66 of 100
   RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
-  lock_plus and lock_minus), 87 and 88 at P = 4 (`make test-targets-long`), and
+  lock_plus and lock_minus), 87 and 88 at P = 4 (`make test-targets-long`,
+  lock_plus_p4 and lock_minus_p4), and
   73 and 80 in the floating-point model (`make test-acq`). The frequency
   estimate from a 256-bit preamble has about 225 ppm RMS error at this SNR.
   `make test-lock-snr` was last run on a build with a four-lane LMS that was
@@ -340,9 +343,10 @@ same reasons.
   unit-sova-llr`, 11.0 % at 31, every checked bin within a factor of 1.55).
 - The SNR measure of the loop normalization uses the coherent DFT total,
   which loses tone power to the frequency offset. At ω_nom 1.0012 and
-  +1,000 ppm it reads 52 to 54 even at 30 dB, below the first threshold of
-  56, so the SNR factor never acts in the +1,000 ppm target cases (timing
-  acquisition note, section 9.2).
+  +1,000 ppm a traced scratch build read 52 to 54 even at 30 dB, below the
+  first threshold of 56, so the SNR factor did not act in the +1,000 ppm
+  target cases, and the floating-point model reads 48 to 57 there (Timing
+  Recovery Unit, section 3.9). No make target repeats the trace.
 - In `make unit-timing` at P = 4, the pull-in of a forced ±750 ppm preset
   error on a noiseless preamble holds 0.119 and 0.114 T with the reset
   normalization, and holds 0.071 and 0.067 T with the lane mask and both
@@ -376,7 +380,8 @@ same reasons.
   below the settled gain: it ends 8 to 9 % low (agc_low cases of
   `make test-top`). The datasheet states no bound for that case.
 - LMS_MU must be 10 or more in closed loop. At 9 the main_32k scenario
-  shows 2 bit errors.
+  showed 2 bit errors in a run of `make test-top` with `+lms_mu=9` added,
+  which no case row repeats.
 - In reads whose mark may be found or missed (the lock and jitter cases),
   the scoreboard ties each sector to the candidate fragment whose written
   bits it matches best, so a sector framed from the wrong one of two such
