@@ -578,6 +578,17 @@ reads_held          six one-sector reads whose marks may be found or missed, an
                     LDPC stall of 600 clocks from data bit 2,048 of the first
                     read that holds its sector past the next gate rise, the
                     outcome settled from the sectors, every sector intact
+cfg_writes,         main_4k, split and overflow with a random CFG register
+cfg_writes_split,   written while a read holds the lock, every such write
+cfg_writes_ovf      refused and read back unchanged, IRQ_ENABLE rewritten
+                    between them, at least one write refused
+enable_off,         read A, then CTRL.ENABLE cleared and read B pushed, the next
+enable_off_b        fragment ignored with B's descriptor kept (DESC_LEVEL 1),
+                    ENABLE set again after its gate falls and B intact from the
+                    fragment after it, enable_off with ``+irq_poll``
+ram_init,           further seeds of regs whose random initial state once fired
+reset_sync_early    an assertion at start-up, in the RAM of the SOVA dispatch
+                    ring and in the channel reset synchronizer
 dibit_30db          a two-sector read at 30 dB, phase 0.41 and LMS_MU 15, every
                     bit intact (a pair of adjacent bits was swapped while the
                     training gave PDNP weights of 1.5)
@@ -707,8 +718,8 @@ x_split_stalled       split by stalled
 ====================  ==================================================================
 
 ``make coverage`` is part of ``make ci``. On the present RTL it reached
-96.3 % of the RTL lines (727 of 755) and 95.2 % of the branches (792 of
-832), and every bin of these points was hit. The per-file figures below come
+96.6 % of the RTL lines (776 of 803) and 95.5 % of the branches (892 of
+934), and every bin of these points was hit. The per-file figures below come
 from an earlier run inside ``make ci``, on the RTL before the loop
 normalization and the soft output, which reached 96.5 % of the lines (629 of
 652) and 95.8 % of the branches (669 of 698) with 50 property lines
@@ -748,8 +759,8 @@ Plusarg                 Meaning
                         rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
                         rst_rise, dc, ta_sync, lock_flush, format, abort_push,
                         drop_push, rst_drain, apb_edge, chan_edge, fifo_full,
-                        split_reads, rate_restart, rst_format, abort_retry,
-                        rst_pulse or reads (section 8.2)
+                        chan_drain, enable, split_reads, rate_restart,
+                        rst_format, abort_retry, rst_pulse or reads (section 8.2)
 ``+sector_bits=<n>``    SECTOR_BITS of every read
 ``+sectors=<n>``        sectors of the main read
 ``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
@@ -791,6 +802,7 @@ Plusarg                 Meaning
                         600 clocks after the last gate fall
 ``+lock_poll``          STATUS.CFG_LOCKED polled and judged as in the lock cases
 ``+irq_poll``           firmware counts and clears every event
+``+cfg_poke``           random CFG writes while a read holds the lock, each checked refused
 ``+dump=<file>``        observed and expected bits and the LLRs of every sector
 ``+reset_regs``         no register file, every register the testbench does not set
                         at its reset value
@@ -828,21 +840,29 @@ Target                  What it runs
 ======================  ==============================================================
 
 The build is selected with ``LANES``, ``TAPS`` and ``DEPTH``, for example
-``make test-top LANES=4 TAPS=8 DEPTH=16``. ``TB_ONLY`` limits the run to the
+``make test-top LANES=8 TAPS=12 DEPTH=16``. ``TB_ONLY`` limits the run to the
 named cases. A case marked ``xfail`` that fails is reported as XFAIL and does
 not fail the target. A case marked ``xfail`` that passes is reported as XPASS
 and fails the target, so that its mark gets removed. Any other failing case
 fails it.
 
+``make test-builds``, part of ``make test``, runs main_4k, main_32k and
+split on every parameter build other than the default. On the 4-lane build
+it also runs no_desc, rst_chan, offset_plus, offset_minus, ta, events_ta,
+ends_held, ends_held_timeout and rst_format. No other case of section 4 is
+run on a build other than the default.
+
 The error, reset and event cases (the rows of section 4.1, the edge, drain
 and events cases, overflow_64, overflow_40k, the rg_drop variants and
-fifo_full, 31 cases) were also run on the 4-lane build with
-``make test-top LANES=4 TB_ONLY="..."``. Of these, 26 pass. The cases
-no_desc, rg_drop_short_pad, apb_edge_late and fifo_full fail on a timing
-slip in one read. The model refuses overflow_64, because at P = 4 runs in
-the data give word means near TA_THRESH for four words in a row, where the
-``ta`` of the design cannot be predicted. The remaining cases and the other
-parameter builds were not run.
+fifo_full, 31 cases) were run once by hand on the 4-lane build with
+``make test-top LANES=4 TB_ONLY="..."``, on the RTL before the 16-clock
+timing loop and the detector lane mask. No target repeats that run. Of
+these, 26 passed. The cases no_desc, rg_drop_short_pad, apb_edge_late and
+fifo_full failed on a timing slip in one read, and no_desc has passed on
+the 4-lane build since, in ``make test-builds``. The model refused
+overflow_64, because at P = 4 runs in the data give word means near
+TA_THRESH for four words in a row, where the ``ta`` of the design cannot
+be predicted.
 
 7. Mutants
 ==========
@@ -1032,6 +1052,11 @@ slip_plus,           40 reads at ±1,000 ppm and 30 dB whose random data carries
 slip_minus           pair of 18-bit runs every 128 bits: no slip, every bit right
 slip_plus_236,       the same 40 reads at 23.6 dB, bit errors counted and every
 slip_minus_236       mark either found or missed: no slip
+slip_minus_236_rand  32 reads at -1,000 ppm and 23.6 dB of random data without
+                     forced runs, bit errors counted and every mark either found
+                     or missed, on a seed that slipped before the detector lane
+                     mask: no slip
+slip_plus_236_rand   the same with 24 reads at +1,000 ppm on another such seed
 maxrun_plus,         two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
 maxrun_minus         only: every read locked, no slip, every bit right
 ber_225, ber_230,    one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
@@ -1059,8 +1084,8 @@ maxrun_plus_300_1    the same reads at 30 dB (``make test-maxrun-300``)
 to _4,
 maxrun_minus_300_1
 to _4
-lock_plus_p4,        the lock cases on the 4-lane build, in the long set because
-lock_minus_p4        each runs for about five minutes
+lock_plus_p4,        the lock cases on the 4-lane build, in the long set for their
+lock_minus_p4        simulation time
 throughput_p4        64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
                      on the 4-lane build with TA_THRESH 24 (below)
 dibit_30db_p4        eight 32,768-bit sectors at 30 dB on the 4-lane build, no bit
@@ -1072,6 +1097,9 @@ zps_tap_neg_p4,      the cases zps_tap_neg, zps_split_lms, ta_data_loops and
 zps_split_lms_p4,    rate_restart on the 4-lane build. ta_data_loops_p4 sets
 ta_data_loops_p4,    TA_ASSERT to 8, so that the words that set ``ta`` span 32
 rate_restart_p4      bits as at P = 8 (below)
+zps_split_lms_p4b    a further seed of zps_split_lms_p4, marked xfail with 8 data
+                     bits wrong at LLRs of ±1 in the first fragment of read 5,
+                     with no slip
 agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,       across the data field, or a 0.5 dB step at its middle: no bit
 agc_step             error, every adapted tap within 12 LSB of its value at the end
@@ -1196,32 +1224,33 @@ Plusarg                     Meaning
 
 The figures below are those of the present RTL at the reset loop
 normalization, on the default build and on the 4-lane build where the case
-says so. The two 4-lane lock rows come from ``make test-targets-long``, run
-on a build that still held the four-lane LMS, and every other row from the
-case runs of ``make test-targets``. A read counts as locked as defined in
-section 8.1.
+says so. The two 4-lane lock rows come from ``make test-targets-long`` and
+every other row from the case runs of ``make test-targets``. A read counts
+as locked as defined in section 8.1.
 
 =====================  =====================================================  ========
 Case                   Figure                                                 Target
 =====================  =====================================================  ========
-lock_plus              63 of 100 locked, no read slipped                      missed
-lock_minus             59 of 100 locked, no read slipped                      missed
-jitter_zero            0.0311 T over 30 reads, none slipped                   missed
-jitter_plus            0.0270 T over 30 reads, none slipped                   met
-jitter_minus           0.0317 T over 30 reads, none slipped                   missed
+lock_plus              73 of 100 locked, no read slipped                      missed
+lock_minus             66 of 100 locked, no read slipped                      missed
+jitter_zero            0.0280 T over 30 reads, none slipped                   met
+jitter_plus            0.0241 T over 30 reads, none slipped                   met
+jitter_minus           0.0284 T over 30 reads, none slipped                   met
 slip_plus              no slip in 40 reads, no bit error                      met
 slip_minus             no slip in 40 reads, no bit error                      met
 slip_plus_236          no slip in 40 reads                                    met
 slip_minus_236         no slip in 40 reads                                    met
+slip_minus_236_rand    no slip in 32 reads                                    met
+slip_plus_236_rand     no slip in 24 reads                                    met
 maxrun_plus            both reads locked, no slip, no bit error               met
 maxrun_minus           both reads locked, no slip, no bit error               met
-ta_preamble_236        18 of 19 measured reads slipped, 1 mark found          missed
-ta_preamble_300        20 of 20 reads slipped (127 slips)                     missed
-ber                    BER 1e-3 at 24.231 dB (RTL) and 23.944 dB (model),     missed
-                       gap 0.286 dB with a 90 % interval of 0.233 to 0.332
+ta_preamble_236        no slip in 20 reads, preset error 276 ppm RMS          met
+ta_preamble_300        no slip in 20 reads, preset error 235 ppm RMS          met
+ber                    BER 1e-3 at 24.222 dB (RTL) and 23.951 dB (model),     missed
+                       gap 0.270 dB with a 90 % interval of 0.219 to 0.317
                        dB over sectors
-llr_236, llr           12.9 % of the LLRs at 31, \|LLR| 3 and 4 with 2.5 and   missed
-                       2.9 times the errors that their magnitude implies
+llr_236, llr           12.8 % of the LLRs at 31, \|LLR| 3 and 4 with 2.3 and  missed
+                       2.7 times the errors that their magnitude implies
                        (interface datasheet, section 10.7)
 throughput_p4          64 sectors, no idle clock inside a sector, at most 1   met
                        between sectors, no bit error
@@ -1231,10 +1260,10 @@ agc_step
 agc_step (gain)        0.63 of the step made up within 2,048 bits, then       met
                        within 0.150 dB of the expected gain
 agc_phase              every phase within 1.02 % of the mean preamble gain    met
-agc_level_236,         level scale 0.9933 at 23.6 dB and 0.9985 at 30 dB      met
+agc_level_236,         level scale 0.9940 at 23.6 dB and 0.9985 at 30 dB      met
 agc_level_300
-lock_plus_p4           82 of 100 locked, no read slipped                      missed
-lock_minus_p4          83 of 100 locked, no read slipped                      missed
+lock_plus_p4           87 of 100 locked, no read slipped                      missed
+lock_minus_p4          88 of 100 locked, no read slipped                      missed
 =====================  =====================================================  ========
 
 On the design before the data-mode gain used zero forcing, the ramp cases
@@ -1258,21 +1287,24 @@ SNR     RTL bits    RTL BER     Model BER   Loss (dB)
 25.0    655,360     3.1e-4      2.0e-4      0.41
 ======  ==========  ==========  ==========  ============
 
-The following diagnostic runs of 30 reads at +1,000 ppm were made outside
-the case list with the same plusargs as lock_plus, on the design before its
-data-mode AGC was set running through the data field. They lock 23 of 30 at
-26 dB, 29 of 30 at 28 dB and 30 of 30 at 30 dB. At ω = 1 and 23.6 dB they
-lock 12 of 30, so the slips do not come from the frequency offset. Writing
-ACQ_DFT = 0x01000010 and LOOP_GAINS = 0xC786, the settings of the timing
-acquisition note, or LMS_MU = 15 changed the count by at most two reads.
+The following diagnostic runs of 30 reads at +1,000 ppm were made once by
+hand outside the case list with the same plusargs as lock_plus, on the
+design before its data-mode AGC was set running through the data field, and
+no make target repeats them. They locked 23 of 30 at 26 dB, 29 of 30 at 28
+dB and 30 of 30 at 30 dB. At ω = 1 and 23.6 dB they locked 12 of 30, so the
+slips did not come from the frequency offset. Writing ACQ_DFT = 0x01000010
+and LOOP_GAINS = 0xC786, the settings of the timing acquisition note, or
+LMS_MU = 15 changed the count by at most two reads.
 
 8.4 Maximum-run reads and preamble asperities
 ---------------------------------------------
 
-The maximum-run sets were run on the default build at the reset loop
-normalization with ``make test-maxrun`` and ``make test-maxrun-300``. The
-figures are given in the following table, next to those of the
-floating-point model for 200 reads at each offset with the 16-clock loop
+On the present RTL ``make test-maxrun`` and ``make test-maxrun-300`` find
+no slip in the 400 reads of either set. The figures of the following table
+were measured with the same targets on the default build at the reset loop
+normalization, before the detector lane mask (TIM_NORM.PD_MASK). The model
+column gives the floating-point model for 200 reads at each offset with the
+16-clock loop, run once by hand before the model had the mask
 (``acquisition.py --data maxrun --trials 200 --ppm 1000,-1000 --snr S``).
 
 ======  ==========  ========  ========  =============  ===========  ===========
@@ -1286,11 +1318,12 @@ SNR     Offset      Slipped   Locked    Preset error   Marks found  Model
 30.0    -1,000      0         191       126            200          0, 197
 ======  ==========  ========  ========  =============  ===========  ===========
 
-At 23.6 dB, 4 of the 400 reads slip, against 5 with the 17-clock loop of
-the former normalization stage and 20 before the normalization, so the
-target of no slip is still missed. At 30 dB no read slips, every mark is
-found and the 819,200 data bits of each offset have no error. The slipped
-reads are listed below. The read is counted from 0 within its case.
+Without the mask, 4 of the 400 reads at 23.6 dB slipped, against 5 with
+the 17-clock loop of the former normalization stage and 20 before the
+normalization. At 30 dB no read slipped, every mark was found and the
+819,200 data bits of each offset had no error. The reads that slipped
+without the mask are listed below. The read is counted from 0 within its
+case.
 
 ==================  ======  ==========  ==========  ==============
 Case                Read    Offset      Slip bit    Preset error
@@ -1302,21 +1335,24 @@ maxrun_minus_236_2  8       -1,000      1,082       -728
 maxrun_minus_236_4  38      -1,000      1,202       -589
 ==================  ======  ==========  ==========  ==============
 
-Three of the four slips follow a preset below the true ω by 589 ppm or more.
+Three of the four slips followed a preset below the true ω by 589 ppm or more.
 These three reads slipped with the 17-clock loop as well, later in their
 data field, and reads 5 and 8 of maxrun_minus_236_2 and maxrun_minus_236_4
-no longer slip. Read 47 of maxrun_plus_236_3 did not slip before.
+no longer slipped. Read 47 of maxrun_plus_236_3 did not slip before.
 Before the normalization the same reads gave 20 slips, 8 at +1,000 ppm and
 12 at -1,000 ppm, between bits 1,108 and 4,043.
 
-The paragraphs below were written before the zero-phase start fitted its
-line over the sub-windows clean of ``ta``. With that fit the jump and the
-preset are taken, and the reads still slip: 20 of 20 in ta_preamble_300 and
-18 of 19 measured in ta_preamble_236.
+On the present RTL neither ta_preamble case slips (section 8.3). The
+paragraphs below describe the RTL before the zero-phase start fitted its
+line over the sub-windows clean of ``ta``. With that fit alone the jump and
+the preset were taken and the reads still slipped, 20 of 20 in
+ta_preamble_300 and 18 of 19 measured in ta_preamble_236, until the
+frontend loaded its DC estimate and gain back when ``ta`` rises (Riffle-RDC
+Frontend and Equalizer Microarchitecture, section 1.8).
 
 In ta_preamble_236 and ta_preamble_300 every read showed a preset error of
--996 to -1,002 ppm, so the NCO stayed at ω_nom after ``ta`` in the DFT span, as
-section 10.6 of the interface datasheet states. The loop did not pull the
+-996 to -1,002 ppm, so the NCO stayed at ω_nom after ``ta`` in the DFT span,
+as the interface datasheet then specified. The loop did not pull the
 offset in afterwards. At 30 dB, 9 of 20 reads slipped with 31 breaks, none
 locked, the other 11 kept 0.16 T RMS over the data field, and every read
 missed its mark and ended with SYNC_TIMEOUT. At 23.6 dB, 16 of the 18
@@ -1325,20 +1361,21 @@ which is the error of a loop that does not follow the offset at all. Two
 reads were misframed by a match in the decisions after the slip and ended
 with RG_DROP. Each flushed the descriptor of the next read, whose fragment
 was then ignored with NO_DESC. The scoreboard does not predict such a match,
-so the run also fails on the flags and counters of those reads. Each case
-takes about 25 s.
+so the run also failed on the flags and counters of those reads. Each case
+took about 25 s.
 
-The following diagnostic runs of 20 reads were made outside the case list
-with the plusargs of ta_preamble_300 (30 dB) and one change each. With the
-medium at ω_nom, so that the missing preset costs nothing, 8 reads slipped
-and no mark was found, and at 23.6 dB 11 slipped. With a 512-bit preamble,
-19 reads slipped at +1,000 ppm and 14 at ω_nom. With the asperity placed
-after the DFT span of a 512-bit preamble (from bit 288 or 320), the jump and
-the preset were taken, no read slipped and every mark was found with its
-sector right. With TA_THRESH at 200, so that ``ta`` never rose, the pulse
-entered the estimate, the preset error reached 585 ppm RMS and 13 reads
-slipped. The loop therefore fails to acquire from the phase it has without
-the jump, whatever the offset, while the frontend recovers from the
+The following diagnostic runs of 20 reads were made once by hand on that
+RTL, outside the case list and the make targets, with the plusargs of
+ta_preamble_300 (30 dB) and one change each. No target repeats them. With
+the medium at ω_nom, so that the missing preset costs nothing, 8 reads
+slipped and no mark was found, and at 23.6 dB 11 slipped. With a 512-bit
+preamble, 19 reads slipped at +1,000 ppm and 14 at ω_nom. With the asperity
+placed after the DFT span of a 512-bit preamble (from bit 288 or 320), the
+jump and the preset were taken, no read slipped and every mark was found
+with its sector right. With TA_THRESH at 200, so that ``ta`` never rose, the
+pulse entered the estimate, the preset error reached 585 ppm RMS and 13
+reads slipped. The loop therefore failed to acquire from the phase it had
+without the jump, whatever the offset, while the frontend recovered from the
 asperity in time for the mark.
 
 9. BER gap and loss table
@@ -1438,9 +1475,11 @@ and any difference or missing LLR fails the target.
 9.3 Gap and shares
 ------------------
 
-On the present RTL ``make ber-loss`` gives a gap of 0.346 dB, with a 90 %
-interval of 0.314 to 0.379 dB, against the 0.25 dB target. The tables below
-were measured on earlier designs.
+The last run of ``make ber-loss`` gave a gap of 0.346 dB, with a 90 %
+interval of 0.314 to 0.379 dB, against the 0.25 dB target. It ran on the
+RTL before the 16-clock timing loop, the detector lane mask and the
+asperity fixes, and the target has not been run since. The tables below
+were measured on earlier designs still.
 
 Each crossing of 1e-3 is interpolated on log BER between the points on either
 side, as in the BER check. The interval comes from a bootstrap of 2,000
@@ -1482,9 +1521,10 @@ four of them that were looked at (ber_loss cases bl_240c, bl_240e, bl_240i
 and bl_245h), tap 2 walks from between -1 and 2 to between 10 and 14, and
 the walk follows the data-mode gain with a correlation of 0.73 to 0.80. The floating-point chain fits its taps to the
 whole data field at once, so it has no such walk. The step size is not the
-lever. The ten reads at 24.0 dB were run again outside the case list, on
-their own waveforms and registers, with ``+lms_mu`` or with MU_DD changed in
-the register file. The errors are given in the following table.
+lever. The ten reads at 24.0 dB were run again once by hand outside the
+case list and the make targets, on their own waveforms and registers, with
+``+lms_mu`` or with MU_DD changed in the register file, and no target
+repeats these runs. The errors are given in the following table.
 
 =====================  ==============
 Setting                Bit errors
@@ -1497,17 +1537,19 @@ LMS_MU 15              6,086
 AGC_CTRL.MU_DD 15      6,635
 =====================  ==============
 
-A start nearer the walk's end helps only in part. With FIR_TAP written with
-each read's own taps at the end of its data field, the four mid-sample reads
-bl_240c, bl_240e, bl_240i and bl_240k give 2,968 errors instead of 3,203
-(2,093 in the model row), and the near-sample reads bl_240f and bl_240g give
-782 instead of 801.
+A start nearer the walk's end helps only in part. In a further run by hand,
+with FIR_TAP written with each read's own taps at the end of its data
+field, the four mid-sample reads bl_240c, bl_240e, bl_240i and bl_240k gave
+2,968 errors instead of 3,203 (2,093 in the model row), and the near-sample
+reads bl_240f and bl_240g gave 782 instead of 801.
 
 The detector's share of 0.041 dB on these waveforms is smaller than the
-0.083 dB mean loss of ``make ber-detector``, which is measured at ideal
-timing on the model's own records. The two were not reconciled. The mean
-squared error of the detector input rises by 0.19 dB from the model row to
-the ``dc_trim`` row at 24.0 dB, 0.08 dB of it in the two LMS rows.
+0.083 dB mean loss that ``make ber-detector`` gave with the detector tables
+of that design, which is measured at ideal timing on the model's own
+records. The two were not reconciled. The loss of the present tables is
+given in the Riffle-RDC SOVA Detector Microarchitecture, section 5.1. The
+mean squared error of the detector input rises by 0.19 dB from the model row
+to the ``dc_trim`` row at 24.0 dB, 0.08 dB of it in the two LMS rows.
 
 The figures above were measured on the design before the data-mode gain
 loop was changed to zero forcing and the adapted taps were given their leak.
