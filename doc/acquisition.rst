@@ -8,8 +8,10 @@ Riffle-RDC Timing Acquisition Note
 Timing acquisition measures the phase and frequency of the 2T preamble once,
 applies both to the NCO in a single clock and then closes the Mueller-Muller
 loop. The floating-point model ``dv/py/acquisition.py`` runs the schedule
-below clock by clock at P = 8. Every figure in this note names the command
-that produced it. The commands are run from ``dv/py``.
+below clock by clock at P = 8. Every figure in this note names the make
+target or the model command that produced it. The commands are run from
+``dv/py``, and ``make test-acq`` is the only make target that runs the
+model.
 
 1.1 Measurement
 ---------------
@@ -19,9 +21,10 @@ input, from ACQ_DFT_START = 16 to ACQ_DFT_END = 256 bits after the read gate
 rise. I and Q are sums of plus and minus samples, so no multiplier is needed.
 The span is cut into sub-windows of 16 samples (two words), which gives 15
 phases. The timing unit uses every whole sub-window of the span, up to 32.
-The frontend output reaches the Farrow through a delay line of 20 clocks
-that lies outside the timing loop. The estimate is therefore ready when the
-interpolator reaches the last word of the measured span.
+The frontend output reaches the Farrow 20 clocks later, through a delay
+line of 16 words that lies outside the timing loop. The estimate is
+therefore ready when the interpolator reaches the last word of the measured
+span.
 
 Samples are taken at Ts rather than T. The reference turns by exactly a
 quarter period per sample, so the sub-window phases carry a slope of
@@ -30,7 +33,7 @@ quarter period per sample, so the sub-window phases carry a slope of
 1.2 Estimate
 ------------
 
-Each sub-window phase comes from a 12-iteration vectoring CORDIC. The phases
+Each sub-window phase comes from an 11-iteration vectoring CORDIC. The phases
 are unwrapped, and a straight line is fitted to them over the sub-window
 centres by least squares. The slope gives ω directly, and the line's value
 at the centre of the span gives the phase. Two short windows are never used
@@ -212,7 +215,7 @@ Setting                Value            Register or model constant
 =====================  ===============  ================================================
 DFT span               16 to 256 bits   ACQ_DFT = 0x01000010
 sub-window             16 samples       fixed in the timing unit
-delay to the Farrow    20 clocks        fixed in the timing unit
+delay to the Farrow    20 clocks        16-word delay line, fixed in the timing unit
 acquisition gains      KP 5, KI 6       LOOP_GAINS[7:0] = 0x65
 tracking gains         KP 7, KI 10      LOOP_GAINS[15:8] = 0xA7
 gear-down start        640 bits         ACQ_GEAR = 0x280
@@ -239,7 +242,7 @@ and 4,096 data bits, random unless the maximum-run pattern of section 8 is
 named. The sampling phase, the lead, the data and the noise are drawn from
 the trial's seed. The NCO runs at ω_nom = 1.0012 and the
 medium at ω_nom(1 + ppm · 10^-6). The tables of sections 5 and 6 use
-seeds 1 to 100, and ``acq_check.py`` uses seeds 5001 to 5100.
+seeds 1 to 100, and ``make test-acq`` uses seeds 5001 to 5100.
 
 The following are modelled exactly: the clock of every NCO decision, the
 16-clock loop latency as a delay of 16 words, the repacking into words of P
@@ -247,7 +250,8 @@ interpolants, blanking, the gear steps by the word's bit count, the loop
 normalization of section 9 and the cubic Lagrange Farrow. The frontend is ideal (trained gain, no DC), the FIR
 is fixed with LMS off, and the NCO, Farrow, FIR and loop filter are in
 floating point. The CORDIC and the 8-bit frontend output are modelled only
-with ``--cordic 12``, which leaves the lock counts within one trial.
+with ``--cordic N``. A run with 12 iterations, one more than the timing
+unit's 11, left the lock counts within one trial.
 
 Sections 4 and 6 and the first table of section 7 were measured with the
 earlier 13-clock estimator, one gain switch at 1,024 bits and a tracking KI
@@ -267,7 +271,8 @@ slipped. Jitter is the RMS of the same error over the data field.
 ====================
 
 The timeline below counts clocks from the first clock in which
-``rd_gate_i`` is high (``acquisition.py --timeline``).
+``rd_gate_i`` is high, with the settings of section 1.6
+(``acquisition.py --timeline``).
 
 =====  =========================================================================
 Clock  Event
@@ -282,16 +287,16 @@ Clock  Event
 55     unwrap, fit, scaling and extrapolation done. Phase jump and frequency
        preset in the NCO decision for word 31. Loop closed
 57     first NCO decision of a word that is not blanked (word 33)
-75     first correction from an unblanked word
-152    first NCO decision of a word at bit 1,024 (tracking sideband)
-170    first correction with tracking gains
+73     first correction from an unblanked word
+104    first NCO decision of a word at bit 640 (ACQ_GEAR)
+120    first correction with the first gear step
 =====  =========================================================================
 
 The estimator takes 20 clocks from the last DFT word to the jump: 2 for the
 DFT, 6 for the CORDIC at two iterations per clock and 12 for unwrapping, the
 running sums, the least-squares scaling, extrapolation and the jump. The
 scaling multiplies by constants of the sub-window count as 10-bit mantissa
-products, which takes four of those clocks. The delay line adds 20 clocks to
+products, which takes four of those clocks. The delay line adds 16 clocks to
 the latency from the ADC to the AXI4-Stream port.
 
 4. Measurement Site
@@ -359,8 +364,8 @@ SNR     Locked    RMS (T)     90th        Largest
 =============
 
 The lock target is not met at 23.6 dB. Against the 99 of 100 trials
-required, the model with the settings of section 9 locks 71 at
-+1,000 ppm and 62 at -1,000 ppm on the check seeds (``make test-acq``).
+required, the model with the settings of section 9 locks 73 at
++1,000 ppm and 80 at -1,000 ppm on the check seeds (``make test-acq``).
 Before the loop normalization and with a loop latency of 18 clocks the
 counts were 57 and 53.
 The acquisition gains of KP 6 and KI 7 locked 76 and 82 but slipped far
@@ -368,7 +373,7 @@ more often (section 8).
 With the earlier settings (tracking KI 12, one gain switch) the counts were
 92 and 97 on seeds 1 to 100 and 93 and 91 on the check seeds, at the cost of
 far more slips (section 8). The jitter target is met by the locked trials
-with 2.42 % and 2.40 % of T against 3 %.
+with 2.25 % and 2.33 % of T against 3 % (``make test-acq``).
 
 The limit is the frequency measured on 240 preamble samples. Its error is
 about 225 ppm RMS at this SNR whatever the true offset (section 1.3), which
@@ -496,17 +501,19 @@ shorter path to its first correction or a detector gain that does not
 double from 23.6 to 30 dB.
 
 The RTL unit testbench (``make unit-timing``) forces the frequency preset
-±750 ppm off the true ω without noise, at P = 8 and P = 4. No instant slips,
-the phase error peaks at 0.15 T, and from 400 clocks after the jump it stays
-within 0.022 T at P = 8 and 0.059 T at P = 4, where the bound is 0.06 T.
-``lock_o`` is set at the end of the fragment.
+±750 ppm off the true ω without noise, at P = 8 and P = 4, and requires the
+phase error to stay within 0.06 T from 400 clocks after the jump. At P = 4
+the hold misses that tolerance at the reset registers, and also with the
+detector lane mask of section 9.8 and the normalization factors off, so both
+checks are expected failures. The figures are given in section 6 of
+the Riffle-RDC Timing Recovery Unit note.
 
 8.4 Loop latency
 ----------------
 
 The table below gives the reads that locked and slipped out of 400 (200 at
 each of ±1,000 ppm, seeds 1 to 200) at 23.6 dB for model loop latencies from
-18 words, the model's figure for the present RTL, down to 8 words
+18 words, the model's figure for the RTL of that time, down to 8 words
 (``acquisition.py --latency L --trials 200 --ppm 1000,-1000``, with
 ``--data maxrun`` for the maximum-run columns). The other settings are those
 of section 1.6.
@@ -583,9 +590,10 @@ of the testbench, and the table above from a scratch script. No make target
 repeats them.
 
 The detector now gives a tie y itself as its decision (section 3.5 of the
-Timing Recovery Unit note). The same scratch script put both effects into
-the model and replayed the two lock reads that slipped. With ties to the smaller
-magnitude and y at 0.96, read 19 of lock_plus slipped. With the tie rule it
+Timing Recovery Unit note). The same scratch script, which no make target
+repeats either, put both effects into the model and replayed the two lock
+reads that slipped. With ties to the smaller magnitude and y at 0.96, read
+19 of lock_plus slipped. With the tie rule it
 did not, and read 68 of lock_minus slipped with either rule, and also with
 y at 0.96 alone. The gain loop's share is not removed by the tie rule and
 belongs to the frontend.
@@ -650,7 +658,8 @@ ACQ_GEAR  Tracking  y       lock_plus    lock_minus   slip_*_236   Jitter zero, 
 
 The row of 640 bits with KP 7 and KI 10 is the reset setting, measured with
 ``make test-targets`` after the equalizer's adapted taps were made to leak
-toward their loaded values. The other rows, run before that change, ran the same case lines on builds
+toward their loaded values and before the loop normalization of section 9.
+The other rows, run before the tap leak, ran the same case lines on builds
 whose reset values were changed. In the rows with a tracking KP or KI of 8,
 LOOP_GAINS was written through the testbench option ``+loop_gains``
 instead. ACQ_GEAR of 512 bits counted at the detector is close to
@@ -666,20 +675,21 @@ whose residual frequency error needs KP 7 to be held, and KI 8 slipped read
 25 of slip_plus_236. Gear steps of 128 bits instead of 256 raised the
 jitter of jitter_zero to 0.0323 T at 640 bits and 0.0334 T at 768 bits.
 
-With KP 7 and KI 10, a start at 640 bits slips in none of the four cases
-and keeps the jitter of jitter_zero and jitter_plus within the limit, so it
-is the reset setting. Its margins are small. With LOOP_GAINS written through
+With KP 7 and KI 10, a start at 640 bits slips in none of the four cases and
+keeps the jitter of jitter_zero and jitter_plus within the limit, so it is
+the reset setting. Its margins are small. With LOOP_GAINS written through
 ``+loop_gains``, which starts the reads a few clocks later on the same
-waveforms, read 0 of maxrun_minus at 30 dB peaked at 0.1029 T at bit 801
-and missed its lock check, whereas with the reset value it peaks at
-0.0605 T. At P = 4 the unit testbench's pull-in of a preset forced 750 ppm
-off holds within 0.0588 T against its bound of 0.06 T. Starts at 576 and
-608 bits slip read 29 of slip_plus_236 (at bit 3,301 after a preset error
-of -315 ppm at 608 bits, read from a probe of the frequency preset added to
-a scratch build, which no make target repeats), and 608 and 624 bits break
-the unit pull-in bound at P = 4 (0.0636 and 0.0620 T). A start at 768 bits
-with KP 7 and KI 10 slips in none of the four cases but misses the jitter
-limit in jitter_zero.
+waveforms, read 0 of maxrun_minus at 30 dB peaked at 0.1029 T at bit 801 and
+missed its lock check, whereas with the reset value it peaked at 0.0605 T.
+At P = 4 the unit testbench's pull-in of a preset forced 750 ppm off held
+within 0.0588 T against its bound of 0.06 T on the RTL of these runs, before
+the loop normalization and the lane mask (section 8.3 gives the present
+check). Starts at 576 and 608 bits slipped read 29 of slip_plus_236 (at bit
+3,301 after a preset error of -315 ppm at 608 bits, read from a probe of the
+frequency preset added to a scratch build, which no make target repeats),
+and 608 and 624 bits broke the unit pull-in bound at P = 4 (0.0636 and
+0.0620 T). A start at 768 bits with KP 7 and KI 10 slips in none of the four
+cases but misses the jitter limit in jitter_zero.
 
 Before the tap leak, the start at 640 bits gave 2 bit errors in sector 23
 of throughput_p4 (64 sectors of 32,768 bits at P = 4 and 30 dB), with
@@ -726,7 +736,11 @@ two clean sub-windows after them. The runs were ``acquisition.py --trials
 23.6 dB, with ``--ta-min-run 0`` for the behaviour before the fit, ``--ta-fit
 run`` for the clean-run fit and without ``--ta-preamble`` for the reads
 without an asperity. The figures give the locked and slipped reads of 200
-and the RMS preset error of the two fits.
+and the RMS preset error of the two fits. The clean-set column was run with
+the 16-clock loop and the loop normalization of section 9, with the mask
+off, and the other columns under the conditions of section 2. Section 3.8 of
+the Riffle-RDC Timing Recovery Unit note gives the clean-run fit under the
+same conditions as the clean-set column.
 
 ======  ======  ===============  ===============  ===============  ===============  ==========
 SNR     Offset  No fit           Clean-run fit    Clean-set fit    No asperity      Preset RMS
@@ -804,9 +818,9 @@ Before the frontend restored its DC and gain after an asperity, the reads of
 the top-level cases ta_preamble_300 and ta_preamble_236 of ``make
 test-targets`` slipped whatever the fit (20 of 20 at 30 dB), also with a
 512-bit preamble and the DFT span moved past the asperity
-(``+acq_dft=02000120``). With the restore and the clean-set fit,
-ta_preamble_300 slips no read and ta_preamble_236 slips 1 of 20 (section
-3.8 of the Riffle-RDC Timing Recovery Unit note).
+(``+acq_dft=02000120``). With the restore, the clean-set fit and the
+detector lane mask of section 9.8, neither case slips a read (section 3.8 of
+the Riffle-RDC Timing Recovery Unit note).
 
 9. Loop Normalization
 =====================
@@ -881,7 +895,9 @@ to 30 dB the measure rises by 27 to 30 at 0 and -1,000 ppm and the slope by
 At 30 dB the factor is -3 or -4 at -1,000 ppm, -2 to -4 at 0 ppm and 0 or
 -1 at +1,000 ppm. The SNR code cannot correct the gain at +1,000 ppm and
 30 dB, so the loop shifts must stay stable at 30 dB without it, and the
-acquisition shifts were not raised.
+acquisition shifts were not raised. Section 3.9 of the Riffle-RDC Timing
+Recovery Unit note gives the measure that the RTL read in the +1,000 ppm
+target cases at 30 dB.
 
 A sum of the sub-window powers in place of the coherent total would remove
 the offset from the measure. In a script run once on the same reads, with
@@ -999,11 +1015,12 @@ TIM_SLOPE7        0x00000000    weights of indices 56 to 63
 9.5 Results
 -----------
 
-The slip and jitter figures of the chosen setting come from 200 reads per
-offset (``acquisition.py --trials 200 --ppm 1000,0,-1000 --snr S``, with
-``--data maxrun`` and the offsets ±1,000 ppm for maximum runs). Jitter is
-the RMS over the data field of every read that did not slip (column
-``jit_rms``). The results are listed in the following table.
+The slip and jitter figures of the chosen setting, taken before the detector
+mask of section 9.8, come from 200 reads per offset (``acquisition.py
+--trials 200 --ppm 1000,0,-1000 --snr S``, with ``--data maxrun`` and the
+offsets ±1,000 ppm for maximum runs). Jitter is the RMS over the data field
+of every read that did not slip (column ``jit_rms``). The results are listed
+in the following table.
 
 =============  ======  ===========  ===========  ===========  ===========
 Data           SNR     Offset       Slipped      Locked       Jitter
@@ -1020,23 +1037,24 @@ random         30.0    +1,000       0            166          0.0216
 random         30.0    -1,000       0            200          0.0114
 =============  ======  ===========  ===========  ===========  ===========
 
-The slip requirement is missed by maximum runs at 23.6 dB. Read 64 at
-+1,000 ppm slips at bit 3,080 after a preset error of -204 ppm. The setting
-was chosen on seeds 1 to 200, so the same runs on seeds 201 to 400
-(``--seed 201``) measure it without that bias. There it slips in 3 of 400
-maximum-run reads, reads 308 (bit 1,603 after +305 ppm) and 312 (bit 893
-after +814 ppm) at +1,000 ppm and read 269 (bit 1,342 after +551 ppm) at
--1,000 ppm, against 19 without the normalization. The lag of the pattern
-code (section 9.3) accounts for read 269. With ``CODE_LAG`` set to 0 the
-check seeds slip only reads 308 and 312, and seeds 1 to 200 slip the same
-read as with the lag and lock 85 and 93 maximum-run reads at ±1,000 ppm.
-The jitter requirement is met at all three offsets. Lock on the check seeds,
-100 reads per offset with random data, is 71 and 62 at ±1,000 ppm and 23.6
-dB (``make test-acq``), and 83 and 100 at 30 dB (``acquisition.py --seed
-5001 --trials 100 --ppm 1000,-1000 --snr 30``), against 99 of 100. Without
-the SNR code (``--snr-norm 0``), random data at 30 dB locks 162 and 165 of
-200 at ±1,000 ppm and does not slip, so the SNR code raises the lock count
-at -1,000 ppm, where it measures the SNR well.
+The slip requirement is missed by maximum runs at 23.6 dB. Read 64 at +1,000
+ppm slips at bit 3,080 after a preset error of -204 ppm. The setting was
+chosen on seeds 1 to 200, so the same runs on seeds 201 to 400 (``--seed
+201``) measure it without that bias. There it slips in 3 of 400 maximum-run
+reads, reads 308 (bit 1,603 after +305 ppm) and 312 (bit 893 after +814 ppm)
+at +1,000 ppm and read 269 (bit 1,342 after +551 ppm) at -1,000 ppm, against
+19 without the normalization. The lag of the pattern code (section 9.3)
+accounts for read 269. With ``CODE_LAG`` set to 0 the check seeds slip only
+reads 308 and 312, and seeds 1 to 200 slip the same read as with the lag and
+lock 85 and 93 maximum-run reads at ±1,000 ppm. The jitter requirement is
+met at all three offsets. Lock on the check seeds, 100 reads per offset with
+random data, is 71 and 62 at ±1,000 ppm and 23.6 dB (``acquisition.py --seed
+5001 --trials 100 --ppm 1000,-1000 --pd-mask 0``, the lock run of ``make
+test-acq`` with the mask off), and 83 and 100 at 30 dB (the same with
+``--snr 30``), against 99 of 100. Without the SNR code (``--snr-norm 0``),
+random data at 30 dB locks 162 and 165 of 200 at ±1,000 ppm and does not
+slip, so the SNR code raises the lock count at -1,000 ppm, where it measures
+the SNR well.
 
 9.6 Settings tried
 ------------------
@@ -1065,9 +1083,9 @@ PAT_WINDOW 0, PAT_REF 0x3E, PAT_MAX 6, KI_ACQ 5            15           not run
 
 A code from the first 32 words removes most of the slips that follow a
 large preset error. The remaining slip of each PAT_WINDOW 0 row comes from
-a different read. In reads 64 and 115 of those rows, traced with a scratch
-script, the phase error rested between 0.2 and 0.48 T for more than 1,000 bits
-before it slipped. The noise of a lane's detector output grows with the
+a different read. In reads 64 and 115 of those rows, traced once with a
+scratch script that no make target repeats, the phase error rested between
+0.2 and 0.48 T for more than 1,000 bits before it slipped. The noise of a lane's detector output grows with the
 decisions it multiplies, and maximum runs hold mostly decisions of ±32, so
 a higher gain on them also raises their phase noise. The maximum-run jitter
 at 23.6 dB is 0.037 and 0.038 T at the chosen setting against 0.032 T at
@@ -1232,9 +1250,9 @@ off.
 
 The detector mask is the chosen fix. It removes every maximum-run slip of
 the table, and also of seeds 201 to 400 at both latencies, and it raises
-the lock count and lowers the jitter of random data. On the check seeds
-random data locks 73 and 80 of 100 at ±1,000 ppm against 71 and 62
-(``acquisition.py --seed 5001 --trials 100 --ppm 1000,-1000``).
+the lock count and lowers the jitter of random data. On the check seeds it
+raises the random-data lock at ±1,000 ppm from 71 and 62 of 100 to the
+counts of section 7 (``make test-acq``).
 The pull-in of section 8.3 improves as well. With a preset forced 900 ppm
 off on either side, no read of 40 slips against 15 with the mask off
 (``acquisition.py --trials 20 --ppm 1000 --preset-error E``).
@@ -1274,15 +1292,17 @@ The mask is the TIM_NORM field PD_MASK, set at reset, and the model runs
 with it unless ``--pd-mask 0`` is given. A lane's detector output is
 replaced by 0 when the TIM_SLOPE weight of its pair is 0, with the same
 slicer slots that the pattern sum uses. The figures of sections 9.5 to 9.7
-were taken with the mask off. With the mask, ``make test-acq`` locks 73 and
-80 of 100 random reads on the check seeds at ±1,000 ppm.
+were taken with the mask off.
 
-The RTL with the mask was run on both maximum-run sets and on the target
-cases whose figures the mask changes. The figures without the mask are
-those recorded for the same cases before it, and for the two random-data
-cases those of a build with PD_MASK clear at reset. They are listed in the
-following table (``make test-maxrun``, ``make test-maxrun-300`` and
-``make test-targets``).
+When the mask was added, the RTL with the mask was run on both maximum-run
+sets and on the target cases whose figures the mask changes. The figures
+without the mask are those recorded for the same cases on the RTL just
+before it, with the 16-clock loop and the loop normalization, and for the
+two random-data cases those of a build with PD_MASK clear at reset. They are
+listed in the following table (``make test-maxrun``, ``make
+test-maxrun-300`` and ``make test-targets``). The figures of these cases on
+the present RTL are given in sections 8.3 and 8.4 of the Riffle-RDC
+Top-Level Test Plan.
 
 ===============================  ======  =====  ===============  ===============
 Case                             SNR     Reads  Mask off         Mask on

@@ -521,7 +521,8 @@ word sum had 1,159 ps and the lane pairs of the second stage, whose four
 path through the shift fold was not timed. With the lane mask of section 3.5
 the same run gives 985 ps into the plain word sum, 1,086 ps into the scaled
 sum, 1,138 ps into the lane pairs behind the zeroing, 1,016 ps into the
-products and 1,613 ps into the lane flags.
+products and 1,613 ps into the lane flags. These mappings were run once by
+hand, and no make target repeats them.
 
 At ±1,000 ppm the preamble tone turns by about 0.38 rad over the reset
 window of 240 samples. About 1.2 % of its power then falls outside the
@@ -532,19 +533,22 @@ preambles at both offsets and 136 to 138 at ω = 1 with noise at about
 
 The target cases run at ω_nom 1.0012, so +1,000 ppm puts the tone about
 2,200 ppm off a quarter of the sample rate, where it turns by about 0.83 rad
-over the window. A trace of a scratch build read snr 52 to 54 there at 30 dB
-without an asperity, below the first reset threshold of 56, so the SNR code
-was 0. At ω = 1 the same build read 71 to 74 (code -3 and -4). The SNR
-factor therefore leaves the loop gain unscaled in every read at that offset,
-with or without an asperity.
+over the window. A trace of a scratch build, run once and repeated by no
+make target, read snr 52 to 54 there at 30 dB without an asperity, below
+the first reset threshold of 56, so the SNR code was 0. At ω = 1 the same
+build read 71 to 74 (code -3 and -4). The SNR factor therefore left the loop
+gain unscaled in every traced read at that offset, with or without an
+asperity. The floating-point model reads 48 to 57 at that offset and 30 dB,
+so some of its reads reach the first threshold there (section 9.2 of the
+Timing Acquisition Note).
 
 4. Latency and timeline
 =======================
 
-A word on ``data_i`` reaches the NCO 20 cycles later. The NCO to word out
-latency is 6 cycles. The loop latency, from an NCO decision to the first NCO
-cycle that uses the correction, is 16 cycles with a 5-cycle equalizer
-(budget 18). It is made up of 6 in the unit, 5 in the equalizer, 3 in the
+A word on ``data_i`` reaches the NCO 20 cycles later, 16 of them in the
+input delay. The NCO to word out latency is 6 cycles. The loop latency, from
+an NCO decision to the first NCO cycle that uses the correction, is 16
+cycles with a 5-cycle equalizer (budget 18). It is made up of 6 in the unit, 5 in the equalizer, 3 in the
 phase detector, 1 in the loop filter and 1 for the registered steps. It is
 the same with either normalization factor on.
 
@@ -711,8 +715,9 @@ sectors, 288 to 352 preamble bits, PW50/T = 2, 30 dB) on seeds 5001 to 5040
 with the reset loop gains. The DFT window of these runs is bits 64 to 192
 (K = 8), which gave a frequency preset error of about 350 ppm RMS with the
 earlier fit of two half sums. These runs predate the least-squares fit over
-the whole span and the reset window of bits 16 to 256. A read fails when any
-bit is wrong. The results are listed below.
+the whole span and the reset window of bits 16 to 256, and no make target
+repeats them. A read fails when any bit is wrong. The results are listed
+below.
 
 =================================  ==========  ================================
 Condition                          Passed      Failures
@@ -768,14 +773,15 @@ reads started with a preset error of 342 ppm or more.
 At P = 4 the proportional shift was once fixed at 11, which gave half the
 phase correction per bit of P = 8 at the same integrator gain. The lock cases
 at P = 4 then locked 70 reads of 100 at each sign with 9 slipped. With the
-shift of section 3.6 they lock 86 of 100, with 6 and 7 slipped.
+shift of section 3.6 they locked 86 of 100, with 6 and 7 slipped, at the
+former acquisition gains.
 
-With the present reset gains (LOOP_GAINS 0xA765) and the gear counted at the
-phase detector from ACQ_GEAR 640, the lock cases give 66 and 60 reads locked
-of 100 with none slipped at P = 8 with the reset normalization and the
-16-clock loop (``make test-targets``), and 84 and 85 of 100 with none
-slipped at P = 4 (cases lock_plus_p4 and lock_minus_p4 of
-``make test-targets-long``).
+The lock cases of the present RTL, at the reset gains (LOOP_GAINS 0xA765),
+the gear counted at the phase detector from ACQ_GEAR 640, the reset
+normalization and the 16-clock loop, are run by ``make test-targets`` at
+P = 8 and by ``make test-targets-long`` at P = 4 (lock_plus_p4 and
+lock_minus_p4). Their lock counts are given in section 8.3 of the
+Riffle-RDC Top-Level Test Plan.
 
 7. Area
 =======
