@@ -8,10 +8,12 @@ Riffle-RDC Design Review Log
 Before design work, concrete cases were worked through the architecture plan
 and its budgets were recomputed. Each finding below is a case that failed on
 the plan, with its severity, the change made and the test or run that covers
-it. A finding whose test does not exist or does not pass yet is marked so in
-the last column, and it stands in the project's list of known issues. A case
-marked xfail in its case list covers a finding only as a known failure, and
-the row says xfail wherever it names one.
+it. The figures of a failing case are those of the plan, the model or the
+RTL before the row's fix, and were not measured again after it. A finding
+whose test does not exist or does not pass yet is marked so in the last
+column, and it stands in the project's list of known issues. A case marked
+xfail in its case list covers a finding only as a known failure, and the row
+says xfail wherever it names one.
 
 1.1 First review
 ----------------
@@ -21,8 +23,8 @@ The first review produced the following findings.
 =====  ============================================  ===========  ============================================  ==========================================
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
-DR-1   At +1,000 ppm with a 256-bit preamble, a      missed       DFT on the unequalized samples with the       not met: make test-acq (float model, 50
-       phase measured after the equalizer and a      target       expected phase rotated by the FIR's own       and 48 of 100 locked, an expected
+DR-1   At +1,000 ppm with a 256-bit preamble, a      missed       DFT on the unequalized samples with the       not met: make test-acq (float model, 73
+       phase measured after the equalizer and a      target       expected phase rotated by the FIR's own       and 80 of 100 locked, an expected
        frequency preset applied late left about 0.2               phase, frequency from a least-squares phase   failure), make test-targets (lock_plus,
        T of phase error at bit 256                                slope over every sub-window of the span, one  lock_minus, both xfail)
                                                                   combined correction
@@ -32,8 +34,9 @@ DR-2   The loop, closed right after the phase jump,  missed       Phase-detector
        it a second time                                                                                         lands within 0.004 T and moves at most
                                                                                                                 0.049 T over the next 32 words against a
                                                                                                                 quarter of the jump. A copy with the
-                                                                                                                blanking forced off moved 0.28 to 0.34 T
-                                                                                                                and failed
+                                                                                                                blanking forced off, run once outside the
+                                                                                                                make targets, moved 0.28 to 0.34 T and
+                                                                                                                failed
 DR-3   A preamble AGC on the sum of magnitudes       missed       Power estimate (sum of squares over whole 2T  make test-targets (agc_phase over
        moves by 3 dB with the sampling phase         target       periods)                                      agc_phase_0 to agc_phase_7, sampling phase
                                                                                                                 0 to 7/8 T): every settled preamble gain,
@@ -56,7 +59,7 @@ DR-8   A descriptor pushed while an aborted read's   data         Without an act
        read that no longer existed
 DR-9   The last U core bits of each SOVA block were  lesser       Window tail of D + U with U = D/2             make unit-sova-ref, no LLR differs at 23.5
        decided on unsettled states                                                                              dB; tolerance in the datasheet
-DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 340,689 cells against
+DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 361,041 cells against
        buffers in enable flops put the SOVA over                  wrappers or clock-gated storage. The first    343,925 + 10 %
        its cell budget                                            budgets were replaced by the figures of the
                                                                   first complete synthesis
@@ -114,23 +117,23 @@ CR-1   Read B of rst_chan and no_desc at P = 4, 30   data         The fit had us
        dB: the zero-phase start's frequency preset   corruption   power-of-two count of sub-windows, so a       make test-builds (no_desc, rst_chan,
        was 902 and 778 ppm off, beyond the loop's                 240-bit span became 128 samples. A            offset_plus, offset_minus at P = 4), make
        pull-in, and the read slipped a bit                        least-squares line now runs through every     unit-timing (preset within 20 ppm, no slip
-                                                                  whole sub-window of the span, the reset       after the jump, 750 ppm pull-in)
-                                                                  window is bits 16 to 256, the jump lands on
+                                                                  whole sub-window of the span, the reset       after the jump, 750 ppm pull-in at P = 8,
+                                                                  window is bits 16 to 256, the jump lands on   an expected failure at P = 4, see CR-55)
                                                                   the last word of the span and the gains step
                                                                   down every 256 bits
-CR-2   23.6 dB, ±1,000 ppm, 4,096-bit reads: reads   data         Acquisition gains raised to KP 5 and KI 6     not met: make test-targets (lock_plus,
-       slip in the data field, and a preset error    corruption   (LOOP_GAINS 0x9765). In the float model       lock_minus, jitter_zero and jitter_minus,
-       of 900 ppm is not pulled in                                max-run slips fell from 45 to 6 of 400 reads  all xfail), make test-acq (an expected
-                                                                  and 900 ppm pull-in slips from 40 to 15 of    failure)
+CR-2   23.6 dB, ±1,000 ppm, 4,096-bit reads: reads   data         Acquisition gains raised to KP 5 and KI 6     not met: make test-targets (lock_plus and
+       slip in the data field, and a preset error    corruption   (LOOP_GAINS 0x9765). In the float model       lock_minus, both xfail, while jitter_zero
+       of 900 ppm is not pulled in                                max-run slips fell from 45 to 6 of 400 reads  and jitter_minus pass), make test-acq (an
+                                                                  and 900 ppm pull-in slips from 40 to 15 of    expected failure)
                                                                   40. The rest needs a shorter loop path; open
 CR-3   At P = 4 the loop's proportional shift was    data         The proportional shift is 14 - log2(P), so P  make unit-timing. Not met: make
        the same as at P = 8, which halved the phase  corruption   = 8 is unchanged                              test-targets-long (lock_plus_p4 and
-       correction per bit: 70 of 100 reads locked                                                               lock_minus_p4, both xfail, 82 and 83 of
+       correction per bit: 70 of 100 reads locked                                                               lock_minus_p4, both xfail, 87 and 88 of
        and 9 slipped at 23.6 dB                                                                                 100 locked, none slipped)
 CR-4   The data-mode AGC was held once the LMS ran,  missed       The decision-directed AGC runs through the    make test-targets (agc_ramp_up,
        so an amplitude change in a long read was     target       data field, and the LMS holds C - 1 as well   agc_ramp_down, agc_step: 0 errors, tap
-       never corrected. With the gain free, the                   as the cursor pair C and C + 1                drift at most 6 LSB, phase drift at most
-       free tap before the cursor let gain, taps                                                                0.017 T), make test-top (main_4k_lms10,
+       never corrected. With the gain free, the                   as the cursor pair C and C + 1                drift at most 7 LSB, phase drift at most
+       free tap before the cursor let gain, taps                                                                0.0111 T), make test-top (main_4k_lms10,
        and phase drift together                                                                                 main_32k_lms10)
 CR-5   From a start 3 dB low the preamble AGC ended  missed       The preamble AGC step is scaled by the        make test-top (agc_low_0, agc_low_3,
        about 2 dB low, and the first data bits took  target       target's leading power of two, and the        agc_low_5, wander, wander_b)
@@ -140,14 +143,15 @@ CR-6   Synthesis built the gated clocks from a       lesser       The flow defin
        generic latch and an AND gate, because the                 netlist holds 37 ICGx1 cells and no latch,
        library's clock-gate cell was only used                    and the enable setup and hold checks are
        under a define that the flow did not set                   reported at both corners
-CR-7   The clock crossings were only declared        data         Every path between the domains is bounded to  make synth (worst crossing +1,596.7 ps)
+CR-7   The clock crossings were only declared        data         Every path between the domains is bounded to  make synth (worst crossing +1,661.4 ps)
        asynchronous, so after placement the bits of  corruption   2,500 ps with the clock latency ignored, and
        a Gray pointer or a handshake bus could                    hold is not checked across the clocks
        arrive more than one period apart
-CR-8   The SOVA dispatcher's tick drove the delay    missed       Every engine has its own delay RAM address    make synth (SOVA +868.4 ps), make
+CR-8   The SOVA dispatcher's tick drove the delay    missed       Every engine has its own delay RAM address    make synth (SOVA +825.7 ps), make
        RAM address of all 12 engines and the ring    target       counter, and its read address is taken from   unit-sova-ref
        read slots through one net of 2,460 ps,                    the same counter
-       leaving -1,181 ps
+       leaving the ring read address 1,178 ps short
+       of the clock before placement
 CR-9   The first form of the per-engine address      lesser       The read address is derived from the          make test-top (sync_err2, overflow and 10
        counters kept read and write addresses in                  engine's own write counter                    more that had failed)
        two registers, which met in the first clock
@@ -156,10 +160,11 @@ CR-9   The first form of the per-engine address      lesser       The read addre
 CR-10  make test reported the expected failure of    lesser       Expected failures are counted and listed      make test summary
        the acquisition check as a pass, and a case                apart, and a case marked xfail that passes
        marked xfail that passed went unnoticed                    fails its target
-CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   make synth (541,798 cells against 530,646
-       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      + 10 %; timing 18 % over, with its reason)
-       arithmetic was sized, so every complete                    past its figure by at most 10 % with a
-       synthesis missed them                                      reason in its microarchitecture note
+CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   not met: make synth (601,481 cells against
+       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      530,646 + 10 %, and the timing unit,
+       arithmetic was sized, so every complete                    past its figure by at most 10 % with a        output buffer, registers and sequencer
+       synthesis missed them                                      reason in its microarchitecture note          more than 10 % over, each with its
+                                                                                                                reason), known issue
 CR-12  Nothing compared the equalizer output with    lesser       Bound FIR checker on the equalizer's ports    make test-top (every case)
        the FIR rule, so a rounding fault (mutant
        m02) passed every case
@@ -168,21 +173,21 @@ CR-13  A read aborted while its first fragment was   hang         Case only, the
        as finished, or CFG_LOCKED stays set (mutant
        m22 passed lock_flush)
 CR-14  DC of 3 LSB plus a 3 LSB baseline drift over  missed       The DC trim of the equalizer, see CR-21       make test-top (wander_fast,
-       4,096 T: 158 bit errors in a 32,768-bit       target                                                     wander_fast_neg, wander_3k, wander_6lsb).
-       sector                                                                                                   wander_2k, at a period of 2,048 T, still
+       4,096 T gave bit errors in a 32,768-bit       target                                                     wander_fast_neg, wander_3k, wander_6lsb).
+       sector (wander_fast, see CR-21)                                                                          wander_2k, at a period of 2,048 T, still
                                                                                                                 fails (xfail)
 CR-15  At P = 4 the reset TA_ASSERT of 4 words       lesser       None yet. Firmware must program TA_ASSERT to  make test-targets (throughput_p4 programs
        spans only 16 bits, so runs in random data                 8 or more at P = 4                            TA_THRESH 24)
        can raise ta on plain data
 CR-16  lock_minus_p4 at P = 4: random backpressure   testbench    Sectors are taken in order and never before   make test-top (reads_held), make
-       held a sector past the next gate rise, and    defect       their fragment's data has arrived, and a      test-targets-long (lock_minus_p4, 937 bit
-       the scoreboard, which tied sectors to                      sector whose mark outcome is open is tied to  errors in 389,120, xfail on its lock
-       fragments by time, counted 4,169 wrong bits                the candidate fragment whose written bits it  count)
+       held a sector past the next gate rise, and    defect       their fragment's data has arrived, and a      test-targets-long (lock_minus_p4, xfail on
+       the scoreboard, which tied sectors to                      sector whose mark outcome is open is tied to  its lock count)
+       fragments by time, counted 4,169 wrong bits                the candidate fragment whose written bits it
        of 8,192                                                   matches
-CR-17  The PDNP metric scale 1.5 x the smallest      lesser       The training searches the scale over one      make ber-detector, loss 0.083 dB mean over
+CR-17  The PDNP metric scale 1.5 x the smallest      lesser       The training searched the scale over one      make ber-detector, loss 0.068 dB mean over
        class variance rounded classes whose                       octave for the rounded weights that best      22.5 to 25 dB
-       variances differ by 10 % to shift-add                      keep the class ratios
-       weights 1.5 apart, a detector loss of 0.134
+       variances differ by 10 % to shift-add                      keep the class ratios (0.083 dB), and now
+       weights 1.5 apart, a detector loss of 0.134                fixes it at 20 units per nat (DR-22)
        dB at 24.0 dB
 CR-18  The BER check ran the floating-point chain    missed       The floating-point chain with the             make test-targets (ber, xfail against the
        on its own records at ideal timing, not on    target       acquisition model's timing loop is replayed   0.25 dB target)
@@ -191,8 +196,8 @@ CR-18  The BER check ran the floating-point chain    missed       The floating-p
                                                                   1e-3
 CR-19  ber_230 at 23.0 dB, ω = 1: an integer y       data         A tie takes y itself as the phase detector's  make unit-timing (every used word sum
        exactly between two level magnitudes went to  corruption   decision, the mean of its two levels          bit-exact against a reference with the tie
-       the smaller level, which cut the detector's                                                              rule), make test-targets (ber_230, and
-       restoring force by about a fifth, and a 287                                                              jitter_minus, xfail)
+       the smaller level, which cut the detector's                                                              rule), make test-targets (ber_230,
+       restoring force by about a fifth, and a 287                                                              jitter_minus)
        ppm preset error walked the phase into a
        slip at bit 4,297
 CR-20  The frontend's data-mode gain loop settles    lesser       Zero forcing on the decisions, see CR-23      make test-targets (agc_level_236,
@@ -201,14 +206,15 @@ CR-20  The frontend's data-mode gain loop settles    lesser       Zero forcing o
        takes about 15 % more of the detector gain
 CR-21  wander_fast: a baseline drift of 3 LSB over   data         A DC trim of y in the equalizer with an       make test-top (wander_fast,
        4,096 T gave 213 bit errors, because the      corruption   8-word loop, half of it added back to the     wander_fast_neg, wander_3k, wander_6lsb,
-       data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta, events_ta, ta_erase, also on 4 lanes);
-       of the zero-phase start's delay line                       preamble and for 255 words after an asperity  wander_2k still fails (xfail)
+       data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta, events_ta, ta_erase), make test-builds
+       of the zero-phase start's delay line                       preamble and for 255 words after an asperity  (ta and events_ta at P = 4); wander_2k
+                                                                                                                still fails (xfail)
 CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL 2, see CR-25                   make test-targets (ber_240b, and ber,
        fell in the 16-bit mark, which the reset      target                                                     xfail)
        SYNC_TOL of 1 refuses, so the read was lost
        and the BER check formed no curve
 CR-23  The data-mode gain loop descended the         lesser       Zero forcing on the decisions (-Σ e·ŷ) holds  make test-targets (agc_level_236,
-       squared slicer error and left y at 0.946 of                y at 0.993 and 0.999 of the level scale. The  agc_level_300, agc_ramp_up, agc_ramp_down,
+       squared slicer error and left y at 0.946 of                y at 0.994 and 0.999 of the level scale. The  agc_level_300, agc_ramp_up, agc_ramp_down,
        the level scale at 23.6 dB and at 0.981 at                 adapted taps leak 2^-15 per update towards    agc_step, throughput_p4). The gain alone
        30 dB, read against the target levels of the               their loaded values, which bounds their       did not remove the slips of lock_plus read
        written bits                                               drift over a long read and costs no bit       19 and lock_minus read 68, CR-24 did
@@ -226,10 +232,10 @@ CR-25  A case that counted bit errors still          missed       Reset SYNC_TOL
        23.6 dB lose their mark, because the                       expects the distance of the specified
        detector's errors come mostly in pairs                     search on them. The BER cases program
                                                                   SYNC_TOL 2
-CR-26  36 reads of 40,960-bit sectors at 22.5 to     missed       None yet. The loss table splits the gap by    not met: make ber-loss (0.290 dB before
-       25.5 dB, ω = 1: the RTL reaches BER 1e-3      target       stage, and the two LMS rows hold 0.170 dB,    the zero-forcing gain and the tap leak)
-       0.333 dB after the floating-point chain on                 mostly in reads sampled near mid-sample,
-       the same waveforms (90 % interval 0.301 to                 where the free taps walk with the data-mode
+CR-26  36 reads of 40,960-bit sectors at 22.5 to     missed       None yet. The loss table splits the gap by    not met: make ber-loss (0.346 dB, 90 %
+       25.5 dB, ω = 1: the RTL reaches BER 1e-3      target       stage, and the two LMS rows hold 0.170 dB,    interval 0.314 to 0.379 dB, on the RTL
+       0.333 dB after the floating-point chain on                 mostly in reads sampled near mid-sample,      before the 16-clock loop, the lane mask
+       the same waveforms (90 % interval 0.301 to                 where the free taps walk with the data-mode   and the asperity fixes, not rerun since)
        0.363 dB), against 0.25 dB                                 gain. LMS_MU from 10 to 15 and a slower
                                                                   data-mode gain do not close it. Open
 CR-27  Maximum-run data (alternating 16-bit runs)    data         SNR and pattern normalization of the loop     make test-maxrun (0 of 400), make
@@ -242,20 +248,20 @@ CR-28  A 64-bit asperity at preamble bit 160,        data         The zero-phase
        and the loop does not acquire on the 2T                    came from the frontend's DC loop (CR-42) and  (ta_preamble_236, ta_preamble_300)
        preamble (30 dB: 9 of 20 reads slip, every                 from the preset error of the run ahead of
        mark lost; 23.6 dB: 16 of 18 slip)                         the asperity (CR-43)
-CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model piece starts with the block ahead  make ber-loss (0 of 18,022,400 differ),
-       87 (in a rerun 102) of 18,022,400 bits                     of it, the block phase comes from the         make unit-sova-ref (model run in pieces,
-       apart: the model ran in pieces that                        record, and any difference or missing model   fails with the former script)
-       restarted from zero samples, and the block                 LLR fails
+CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model piece starts with the block ahead  make ber-loss (0 of 18,022,400 differ, on
+       87 (in a rerun 102) of 18,022,400 bits                     of it, the block phase comes from the         the RTL of CR-26), make unit-sova-ref
+       apart: the model ran in pieces that                        record, and any difference or missing model   (model run in pieces, fails with the
+       restarted from zero samples, and the block                 LLR fails                                     former script)
        phase was guessed from the RTL
-CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, xfail, 0.286 dB,
-       0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors  interval up to 0.332 dB)
+CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, xfail, 0.270 dB,
+       0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors  interval up to 0.317 dB)
        0.333 dB                                                   is within 0.25 dB. The known issues state
                                                                   the target from make ber-loss alone
 CR-31  An LLR of 0 on a data bit stopped the BER     test defect  An erased data bit counts as an error         make test-targets (ber and llr, both
        check on a count mismatch instead of                                                                     xfail)
        counting an error
-CR-32  The LMS adapted one lane per word, and the    missed       A four-lane LMS on the mean of the lanes'     not met: make ber-loss (0.346 dB, 90 %
-       loss table put 0.170 dB of the 0.333 dB gap   target       gradients took the gap to 0.224 dB, but gave  interval 0.314 to 0.379 dB)
+CR-32  The LMS adapted one lane per word, and the    missed       A four-lane LMS on the mean of the lanes'     not met: make ber-loss, see CR-26
+       loss table put 0.170 dB of the 0.333 dB gap   target       gradients took the gap to 0.224 dB, but gave
        on the LMS (lanes 0.079, held taps 0.045,                  bit errors at P = 4 (CR-41) and was taken
        leak 0.044, start 0.029 dB)                                out. The one-lane LMS stays
 CR-41  throughput_p4 (64 sectors of 32,768 bits at   data         The four-lane LMS was taken out               make test-targets (throughput_p4)
@@ -269,9 +275,9 @@ CR-33  The output buffer's tready reached            lesser       The read end f
 CR-34  rd_gate_i reached the descriptor FIFO's read  lesser       The pop is registered, and a rise or an       make test-top (36 cases), three
        pointer in the register block through the                  abort in the clock after a pop is judged one  assertions; no directed case
        sequencer's pop within one clock                           clock later
-CR-35  Unit layouts took their port delays from the  lesser       A virtual port clock per unit with the        make pnr UNIT=rfl_framer (0 hold buffers);
-       clock at the port, so hold repair added                    unit's tree latency as source latency, from   the other units have no table entry yet
-       2,136 buffers at the output buffer's inputs                a table in the constraints
+CR-35  Unit layouts took their port delays from the  lesser       A virtual port clock per unit with the        make pnr UNIT=rfl_framer and
+       clock at the port, so hold repair added                    unit's tree latency as source latency, from   UNIT=rfl_sequencer (0 and 2 hold buffers);
+       2,136 buffers at the output buffer's inputs                a table in the constraints                    the other units have no table entry yet
        and 135 at the framer's
 CR-36  The mantissa of the normalization had a       missed       The phase detector's last stage forms (4 +    make unit-timing (16 clocks at codes 0 and
        stage of its own, which added a loop clock    target       frac) times the word sum with two more LSBs,  3, P 8 and 4, bit-exact); make
@@ -282,16 +288,16 @@ CR-36  The mantissa of the normalization had a       missed       The phase dete
 CR-37  A fragment's SNR code was written while the   data         Two code slots chosen by fragment parity      make unit-timing (two-fragment runs)
        previous fragment's words were still in the   corruption
        loop
-CR-38  The coherent SNR measure loses tone power to  lesser       None yet. A sum of sub-window powers reads    acquisition.py --codes
-       the frequency offset, so at +1,000 ppm and                 72 to 87 at 30 dB at every offset in the
-       30 dB it reads 48 to 57 and the factor is                  model
-       only 0 or -1
+CR-38  The coherent SNR measure loses tone power to  lesser       None yet. A sum of sub-window powers would    not met: no make target measures the
+       the frequency offset, so at +1,000 ppm and                 remove the offset from the measure            offset's effect; make unit-timing checks
+       30 dB the factor stays at 0 or -1 in the                                                                 the SNR code bit-exact
+       model (timing acquisition note, section 9.2)
 CR-39  With the PDNP metric fixed at 20 units per    lesser       The training caps the weight, now at 1.0      make test-py (PDNP weights)
        nat, classes with a variance below 6.7 LSB²                (CR-46), and the self-check expects the cap
        need a weight above the format's 1.5
 CR-40  The RTL's LLRs at 23.6 dB overstate their     missed       None yet                                      not met: make test-targets (llr, xfail)
-       confidence: magnitudes 3 and 4 carry 2.5 and  target
-       2.9 times the errors that 1.28 nats per LSB
+       confidence: magnitudes 3 and 4 carry 2.3 and  target
+       2.7 times the errors that 1.28 nats per LSB
        implies, because the PDNP tables are trained
        on a record with less noise than the RTL's
        equalizer output
@@ -306,17 +312,18 @@ CR-43  ta_preamble_236: 4 of 20 reads slipped at     data         The zero-phase
        fitted over the 9 clean sub-windows ahead of               of its denominator from a 512-entry table     (ta_preamble_236)
        the asperity                                               and one product; the jump keeps its clock
 CR-44  Maximum-run reads at 23.6 dB slipped 4 of     data         TIM_NORM.PD_MASK, set at reset: a lane whose  make test-maxrun and make test-maxrun-300
-       400, and soak seeds slipped random-data       corruption   level pair has TIM_SLOPE weight 0 adds        (0 of 400 each); make test-targets
-       reads at ±1,000 ppm. The integrator kept 215               nothing to the word sum                       (slip_minus_236_rand, slip_plus_236_rand);
-       to 520 ppm past bit 1,024, and the lanes of                                                              make unit-timing (mask on and off)
-       a level pair of weight 0 add noise and no
-       slope, so the maximum-run S-curve fell to
-       zero at 0.4 T
-CR-45  An asperity before preamble bit 128, the      data         Reset ACQ_TA of 16 bits                       acquisition.py --ta-preamble B,64,60 at
-       former reset ACQ_TA, was never flagged, so    corruption                                                 bits 16 to 200 (0 of 400 at each); no
-       its phases entered the fit: at bit 16, 148                                                               top-level case, the testbench's model
-       and 145 of 200 model reads slipped at 23.6                                                               refuses such an asperity
-       dB
+       400 with the 16-clock loop (5 with the        corruption   level pair has TIM_SLOPE weight 0 adds        (0 of 400 each); make test-targets
+       17-clock loop of CR-36), and soak seeds                    nothing to the word sum                       (slip_minus_236_rand, slip_plus_236_rand);
+       slipped random-data reads at ±1,000 ppm. The                                                             make unit-timing (mask on and off)
+       integrator kept 215 to 520 ppm past bit
+       1,024, and the lanes of a level pair of
+       weight 0 add noise and no slope, so the
+       maximum-run S-curve fell to zero at 0.4 T
+CR-45  An asperity before preamble bit 128, the      data         Reset ACQ_TA of 16 bits                       no make target: the testbench's model
+       former reset ACQ_TA, was never flagged, so    corruption                                                 refuses such an asperity, so no top-level
+       its phases entered the fit: at bit 16, 148                                                               case has one. The acquisition model slips
+       and 145 of 200 model reads slipped at 23.6                                                               no read with it at bits 16 to 200 (timing
+       dB                                                                                                       acquisition note, section 8.8)
 CR-46  dibit_30db: above about 25.5 dB the training  data         The training caps the weight at 1.0           make test-top (dibit_30db); make test-py
        gave PDNP weights of 1.5, so the branch       corruption                                                 (PDNP weights)
        metric reached its limit of 255 from a 13
@@ -328,15 +335,16 @@ CR-47  dibit_30db_b: the taps are trained at the     data         None yet (trai
        taps while LMS_MU 15 converges, so bits 1510
        and 1511 of sector 3 swap, as in the
        floating-point detector on the same y
-CR-48  dibit_30db_p4: at P = 4 and 30 dB the         data         None yet (fraction bits in the prediction     not met: make test-targets (dibit_30db_p4,
-       integer prediction and the 8-bit BRANCH_M     corruption   and in BRANCH_M)                              xfail)
-       turn a pair that the floating-point detector
-       keeps by 10 LSB² into a swap by 27 LSB²
+CR-48  dibit_30db_p4: at P = 4 and 30 dB the         data         None yet (fraction bits in the prediction     make test-targets (dibit_30db_p4, passes
+       integer prediction and the 8-bit BRANCH_M     corruption   and in BRANCH_M)                              since the reset ACQ_TA was lowered and
+       turn a pair that the floating-point detector                                                             changed its read); the rounding is not
+       keeps by 10 LSB² into a swap by 27 LSB²                                                                  fixed, known issue
 CR-49  dc_offset_b: random data set ta at TA_THRESH  data         The reload is made only after a run of words  make test-top (dc_offset, dc_offset_b,
        8, and the TA_MAX release reloaded the DC     corruption   all over the threshold, otherwise the         dc_offset_c); assertion
        estimate from one data word's mean, 9.62 LSB               estimate is kept; the testbench model         a_dc_kept_at_release
        off, so ta cascaded and the loop lost lock                 follows the same rule
-       (87 bit errors)
+       (87 bit errors in make test-top before the
+       fix)
 CR-50  dc_offset_c checked no data bit, and          test defect  The model frees bits only from the first run  make test-top (dc_offset, dc_offset_c)
        dc_offset only 1,139 of 8,192, because the                 of possible ta words that reaches the data
        model freed every bit from the preamble to                 field (8,087 bits checked)
@@ -377,13 +385,13 @@ CR-57  ta_data_loops: the equalizer feedback of the  data         Every data-fie
        the read
 CR-58  ends_held: ten one-sector reads under a       lost event   A read end that finds the eight records in    make formal-outbuf (ends task, depth 15),
        stall wrote ten read-end records into a FIFO               use joins the newest one, which counts its    make unit-outbuf, make test-top
-       of eight, so one READ_DONE was lost and the                ends and reports them one per clock when the  (ends_held, ends_held_timeout, also at P =
-       configuration lock stayed closed; ten reads                newest is due; TRUNCATED of refused sectors   4)
+       of eight, so one READ_DONE was lost and the                ends and reports them one per clock when the  (ends_held, ends_held_timeout), make
+       configuration lock stayed closed; ten reads                newest is due; TRUNCATED of refused sectors   test-builds (the same at P = 4)
        ending in SYNC_TIMEOUT behind one held                     moved to runs of tags
        sector did the same
 CR-59  rst_format: after presetn_ni alone with the   protocol     Two spill entries take a run of a new length  make formal-outbuf (sectors task), make
-       sector queue full, refused sectors of a new                while the queue is full, and the datasheet    unit-outbuf, make test-top (rst_format,
-       SECTOR_BITS joined the run of the old length               limits such changes to two per stall          also at P = 4)
+       sector queue full, refused sectors of a new                while the queue is full, and the datasheet    unit-outbuf, make test-top (rst_format),
+       SECTOR_BITS joined the run of the old length               limits such changes to two per stall          make test-builds (rst_format at P = 4)
        and left with its beat count
 CR-60  rate_restart: after a RATE_ERR abort the      data loss    At a rise the repacker drops the newest       make unit-timing (restart after an
        repacker still held 2P interpolants at the                 whole words it holds, so a fragment starts    overflow), make test-top (rate_restart,
@@ -425,10 +433,10 @@ DR-18  Reliability shifted by REL_SHIFT 5 at 23.6    missed       Output magnitu
        units truncates to 0, the erasure code, so                 unsigned 2.2, so 0 stays the erasure code of  test-targets (ber and llr, both xfail)
        the weakest detected bits lose their                       ta alone. The BER check counts an LLR of 0
        decision                                                   as an error
-DR-19  A normalization that reads 1.5 times high at  missed       The SNR factor is 0 at 23.6 dB on random      not met: make test-targets (jitter_zero
-       the operating point adds about 0.0017 T of    target       data at every offset (thresholds from 56,     0.0311 T, jitter_minus 0.0317 T, both
-       jitter, past 0.03 T at 0 and -1,000 ppm                    highest measure 51) and only lowers the gain  xfail; the added loop clock costs 0.0012 T
-                                                                  above it                                      at 0 ppm), CR-36
+DR-19  A normalization that reads 1.5 times high at  missed       The SNR factor is 0 at 23.6 dB on random      make test-targets (jitter_zero,
+       the operating point adds about 0.0017 T of    target       data at every offset (thresholds from 56,     jitter_plus and jitter_minus, 0.0280,
+       jitter, past 0.03 T at 0 and -1,000 ppm                    highest measure 51) and only lowers the gain  0.0241 and 0.0284 T), CR-36
+                                                                  above it
 DR-20  Transition density taken as the slope: a      data         The slope that the decided levels predict,    make test-maxrun and make test-maxrun-300
        transition between long runs gives about 3.4  corruption   from a 64-entry table per lane, summed over   (0 of 400 each), make unit-timing (codes
        times the detector sum of a random-data                    blocks of 32 words outside the recursion,     bit-exact)
@@ -442,8 +450,8 @@ DR-21  Slicer error power as the SNR proxy: at 30    data         SNR measured o
        nothing                                                    ta was seen in the window                     (ta_preamble_236, ta_preamble_300)
 DR-22  LLR calibration had no unit, a 1e6-bit run    lesser       20 metric units per nat in the PDNP format,   make unit-sova-llr (model, 11.0 % at 31,
        could check only the lowest bins, and a fine               1.28 nats per LSB at the reset REL_SHIFT 5    within 1.55), not met: make test-targets
-       scale after the 5-bit saturation caps the                  and LLR_SCALE 1.25, a 7-bit reliability, and  (llr: 12.9 % at 31, magnitudes 3 and 4 at
-       output                                                     a calibration check of bins with at least 20  2.5 and 2.9 times their implied errors,
+       scale after the 5-bit saturation caps the                  and LLR_SCALE 1.25, a 7-bit reliability, and  (llr: 12.8 % at 31, magnitudes 3 and 4 at
+       output                                                     a calibration check of bins with at least 20  2.3 and 2.7 times their implied errors,
                                                                   expected errors                               xfail)
 =====  ============================================  ===========  ============================================  ==========================================
 
