@@ -337,7 +337,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    0
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    321
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
-``rfl_outbuf``               8,264    51 %   +322.1    +71.3    +1,052.0  +6.0     1,664
+``rfl_outbuf``               12,869   51 %   +18.5     +84.8    +988.5    +15.6    1,877
 ``rfl_sequencer``            7,168    26 %   +444.1    +38.3    +685.5    +35.9    2
 ``rfl_tim_zps``              28,272   41 %   +302.7    +42.6    +1,119.3  +28.6    353
 ``rfl_tim_lsq``              21,345   40 %   +325.1    +29.1    +1,114.3  +42.1    24
@@ -359,22 +359,23 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_regs``                 14,034   46 %   +807.4    +38.6    +1,335.5  +26.4    1
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
-The frontend, the zero-phase start, the repacker, the sequencer and the
-register block were laid out on the present RTL. The SOVA's sideband FIFO,
+The frontend, the zero-phase start, the repacker, the output buffer, the
+sequencer and the register block were laid out on the present RTL. The SOVA's sideband FIFO,
 collector and dispatcher were laid out before their RAM wrapper took a reset
 port that only its assertion uses and synthesis drops. The SNR code has
 changed since its layout only in the declaration of two signed arrays, and a
-Yosys equivalence check proves it equal to the RTL laid out. The rows of
-``rfl_tim_pd`` and ``rfl_outbuf`` are of older RTL, the output buffer's from
-before its read-end records and spill entries, because their runs on the
-present RTL did not finish in the time given to layout. Every other unit was
-laid out from RTL that has not changed since. The runs of the present RTL
-took from 54 minutes (repacker) to 137 minutes (zero-phase start, paused for
-16 minutes when memory ran short) while up to six layouts, two syntheses and
-the test runs shared the machine. The output buffer's first run on the
-present RTL was stopped by the kernel for memory in detailed routing, with
-8.7 GB in use, and its second was still in detailed routing when the time
-given to layout ran out.
+Yosys equivalence check proves it equal to the RTL laid out. The row of
+``rfl_tim_pd`` is of older RTL, because its run on the present RTL did not
+finish in the time given to layout. Every other unit was laid out from RTL
+that has not changed since. The runs of the present RTL took from 54 minutes
+(repacker) to 137 minutes (zero-phase start, paused for 16 minutes when
+memory ran short) while up to six layouts, two syntheses and the test runs
+shared the machine. The output buffer needs the most memory of the units in
+the table: its detailed routing peaked at 14.8 GB on six threads and took
+46 minutes. A run beside other layouts was stopped by the kernel for memory
+in detailed routing. The run in the table took up the flow from the global
+routing of a stopped run of the same RTL and configuration, and routed with
+only a test run on two cores beside it.
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of
@@ -426,9 +427,12 @@ input paths. Its worst setup path ran from ``tready`` through the unit to
 ``read_end_o`` without a register, and it crossed 19 of those hold buffers
 (about 490 ps) on its way. The read end and the sector statistics are now
 decoded from registers. The layout of the present RTL, still without a
-latency entry, passes with +322.1 ps of setup slack at WC, and hold repair
-added 1,664 buffers. Its tree reaches its sinks from 154.2 ps (BC) to
-381.6 ps (WC), the figures for its entry in section 4.2.
+latency entry, passes with +18.5 ps of setup slack at WC, and hold repair
+added 1,877 buffers. Its worst setup path runs from ``ob_ctl_i`` to
+``trunc_last_q`` of the truncated-sector groups through 42 of those buffers
+(1,178.9 ps), so hold repair on the input paths, not the logic, sets the
+slack. Its tree reaches its sinks from 163.9 ps (BC) to 407.5 ps (WC), the
+figures for its entry in section 4.2.
 
 4.4 Units not laid out
 ----------------------

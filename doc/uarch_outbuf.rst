@@ -293,12 +293,10 @@ truncated run sectors within the clock, and no output.
 
 Before placement the unit has +958.2 ps of setup slack at the slow corner
 and +1,370.3 ps at the fast corner, both at ``sent_seq_q`` (``make synth``).
-The layout of the RTL before the read end and the sector statistics were
-taken from registers (``make pnr UNIT=rfl_outbuf``) holds 8,113 cells, and
-its worst setup path, +59.2 ps at the WC corner, ran from ``tready`` to
-``read_end_o``. The registers now end that path inside the unit. The spill
-entries, the counts of the read-end records and the truncated-sector groups
-came later still, and the unit has not been laid out since.
+In the layout (``make pnr UNIT=rfl_outbuf``) the worst setup path at the WC
+corner, +18.5 ps, runs from ``ob_ctl_i`` to ``trunc_last_q``, and most of its
+delay is hold buffers on the input path. The figures of the layout are given
+in section 4.3 of Riffle-RDC Synthesis and Layout.
 
 9. Area
 =======

@@ -219,7 +219,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the SOVA collector (510 cells), 24 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
 | Layout of the SOVA dispatcher (746 cells), 45 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC), 321 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
-| Layout of the output buffer (8,264 cells), 51 % utilization, 9 macros, RTL before its read-end records and spill entries | every net routed, 0 DRC violations, setup +322.1 ps (WC), +1,052.0 ps (BC), hold +71.3 ps (WC), +6.0 ps (BC), 1,664 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
+| Layout of the output buffer (12,869 cells), 51 % utilization, 9 macros | every net routed, 0 DRC violations, setup +18.5 ps (WC), +988.5 ps (BC), hold +84.8 ps (WC), +15.6 ps (BC), 1,877 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
 | Layout of the sequencer (7,168 cells), 26 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +444.1 ps (WC), +685.5 ps (BC), hold +38.3 ps (WC), +35.9 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
 | Layout of the zero-phase start (28,272 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +302.7 ps (WC), +1,119.3 ps (BC), hold +42.6 ps (WC), +28.6 ps (BC), 353 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
 | Layout of the least-squares solve (21,345 cells), 40 % utilization | every net routed, 0 DRC violations, setup +325.1 ps (WC), +1,114.3 ps (BC), hold +29.1 ps (WC), +42.1 ps (BC), 24 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
@@ -412,18 +412,16 @@ same reasons.
   three shared parts were laid out before their RAM wrapper took an
   assertion-only reset port, which synthesis drops, and the framer, the
   timing sub-filters, the Horner stages and the NCO in an earlier run, from
-  RTL that has not changed since. The rows of `rfl_tim_pd` and `rfl_outbuf`
-  are of older RTL, the output buffer's from before its read-end records
-  and spill entries (about 4,000 more cells in `make synth`), because their
-  runs on the present RTL did not finish in the time given to layout. The
-  output buffer's first run on the present RTL was stopped for memory in
-  detailed routing. The whole block, the equalizer and timing shells, the
+  RTL that has not changed since. The row of `rfl_tim_pd` is of older RTL,
+  because its run on the present RTL did not finish in the time given to
+  layout. The whole block, the equalizer and timing shells, the
   SOVA wrapper and the four-lane equalizer shell were not laid out, and the
   whole block is beyond the build machine's memory. Only the framer and the
   sequencer have their clock-tree latency in the table of port clocks. Hold
-  repair still adds 2,225 buffers at the SOVA engine's inputs and 1,664 at
-  the output buffer's (its older run), whose runs with their latency were
-  not made.
+  repair still adds 2,225 buffers at the SOVA engine's inputs and 1,877 at
+  the output buffer's, whose runs with their latency were not made. In the
+  output buffer 42 of them lie on its worst setup path, which keeps only
+  +18.5 ps at WC.
 - Gate level: `make gls-reset` passes on the netlist of the present RTL. The
   hierarchical synthesis now keeps the equalizer's lanes, slicer, LMS and
   trim as modules but flattens the equalizer's own shell into the top, so
