@@ -236,7 +236,8 @@ P     d         Fragments  Cases
                            (``make test-targets``)
 4     0 to +4   194        lock_plus_p4 and lock_minus_p4
                            (``make test-targets-long``). The three jitter
-                           cases built at P = 4 by hand also gave +5.
+                           cases also gave +5 at P = 4, in one run outside
+                           the make targets that is not repeatable.
 ====  ========  =========  ====================================================
 
 The sync mark is the last SYNC_LEN bits of SYNC_PATTERN, sent most
@@ -356,8 +357,9 @@ the record's length. SYNC_TOL 2 loses 10 to 40 times fewer reads than 1. After
 a missed mark at SYNC_TOL 2, the data hold a match inside the window in 44 %
 of reads, so such a read is misframed rather than ended with SYNC_TIMEOUT,
 and the LDPC decoder fails its sectors. The misframed share of all reads is
-still lower than at 1 (4.4e-4 against 6.8e-4 in the RTL). The figures are
-measured by ``make sync-mark``.
+still lower than at 1 (4.4e-4 against 6.8e-4 in the RTL). The figures were
+measured by ``make sync-mark`` on RTL before the soft output and the
+four-lane LMS trial, and were not measured again since.
 
 5. Internal interfaces
 ======================
@@ -683,35 +685,34 @@ The budget of each unit is its cell count in the first complete synthesis of
 the block. The bottom-up budgets set before the arithmetic was sized
 (240,000 cells in all) were replaced by these figures. A unit may grow past
 its budget by at most 10 % without a reason in its microarchitecture note.
-The following table gives the budgets and the cell counts of ``make synth``
-(the OpenROAD flow's synthesis at the slow corner), macros not counted. The
+The budgets are given in the following table, macros not counted. The cell
+counts of ``make synth`` (the OpenROAD flow's synthesis at the slow corner)
+against them are given in Riffle-RDC Synthesis and Layout, section 3. The
 timing unit, the output buffer, the register block and the sequencer are
 more than 10 % over their budgets, each with the reason in its
 microarchitecture note.
 
-===============  ========  ========  =======  ============================================
-Unit             Budget    make      Growth   Main items
-                           synth
-===============  ========  ========  =======  ============================================
-frontend         16,184    17,508    +8.2 %   multiplies for gain and power, loops, TA
-timing           64,406    103,995   +61.5 %  9 Farrow outputs with 3 multiplies each,
-                                              repacker, NCO candidates, DFT, CORDIC,
-                                              least-squares solve, loop normalization,
-                                              16-word delay line
-equalizer        75,287    80,045    +6.3 %   96 multiplies 10x8, 8 adder trees, LMS,
-                                              DC trim
-SOVA             343,925   361,041   +5.0 %   12 engines of branch metrics, ACS, register
-                                              exchange and reliability, plus 41
-                                              fakeregfile
-framer           4,300     4,282     -0.4 %   8 Hamming distances of 32 bits, aligner
-output buffer    8,000     12,235    +52.9 %  staging, sector queue, plus 9
-                                              fakeram7_2048x39
-registers        11,500    13,404    +16.6 %  configuration registers, snapshot, counters,
-                                              descriptor FIFO
-sequencer        5,700     7,144     +25.3 %  captured configuration
-top level                  1,827
-total            530,646   601,481   +13.3 %
-===============  ========  ========  =======  ============================================
+===============  ========  ============================================
+Unit             Budget    Main items
+===============  ========  ============================================
+frontend         16,184    multiplies for gain and power, loops, TA
+timing           64,406    9 Farrow outputs with 3 multiplies each,
+                           repacker, NCO candidates, DFT, CORDIC,
+                           least-squares solve, loop normalization,
+                           16-word delay line
+equalizer        75,287    96 multiplies 10x8, 8 adder trees, LMS,
+                           DC trim
+SOVA             343,925   12 engines of branch metrics, ACS, register
+                           exchange and reliability, plus 41
+                           fakeregfile
+framer           4,300     8 Hamming distances of 32 bits, aligner
+output buffer    8,000     staging, sector queue, plus 9
+                           fakeram7_2048x39
+registers        11,500    configuration registers, snapshot, counters,
+                           descriptor FIFO
+sequencer        5,700     captured configuration
+total            530,646
+===============  ========  ============================================
 
 10. Signal processing rules
 ===========================

@@ -358,22 +358,15 @@ the framer.
 4. Area
 =======
 
-Neither unit holds a macro. The cell counts of the following table come
-from ``make synth``, which synthesizes the whole block at the default build,
-and from ``make pnr``, which lays each unit out on its own (Riffle-RDC
-Synthesis and Layout, sections 3 and 4.3). The sequencer is 25.3 % over its
+Neither unit holds a macro. Their cell counts in ``make synth``, which
+synthesizes the whole block at the default build, are given against their
+budgets in Riffle-RDC Synthesis and Layout, section 3, and those of ``make
+pnr``, which lays each unit out on its own, with the utilization after
+layout in section 4.3 of that note. The sequencer is more than 10 % over its
 budget because its captured configuration grew with the registers added
 after the budget was set (the loop normalization, LLR_SCALE and ACQ_GEAR).
 The captured configuration is now 1,353 flops with load enables, which
 cost a multiplexer each on ASAP7.
-
-===============  ========  ===============  ==============  ============
-Unit             Budget    ``make synth``   ``make pnr``    Utilization
-                                                            after layout
-===============  ========  ===============  ==============  ============
-rfl_sequencer    5,700     7,144            7,352           26 %
-rfl_framer       4,300     4,282            4,390           43 %
-===============  ========  ===============  ==============  ============
 
 The sequencer has 2,802 port bits, more than the die edge holds at 40 % or
 25 % core utilization, so it is laid out at 20 %.

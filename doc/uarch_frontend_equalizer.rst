@@ -60,10 +60,12 @@ word after it is the first to see the new estimate. With that delay the
 preamble loop is stable for MU_PRE of 2 and more.
 
 The data loop is much slower to respond. A correction passes the rest of the
-frontend, the timing unit (21 clocks, 11 of them the zero-phase start delay
-line) and the equalizer before it shows in e, so the round trip is about 33
-words. Its loop gain per word is K·2^-MU_DD, with K the DC gain from an ADC
-LSB to the slicer input (the frontend gain times the tap sum, about 2.2 at the
+frontend, the timing unit (26 clocks, 16 of them the zero-phase start delay
+line) and the equalizer before it shows in e. The round trip was about 33
+words when the delay line held 11 words, and the phase margin below and the
+loop analysis of section 2.7 were worked out for that round trip. The 5 words
+that the delay line has grown since were not taken into them. The loop gain
+per word is K·2^-MU_DD, with K the DC gain from an ADC LSB to the slicer input (the frontend gain times the tap sum, about 2.2 at the
 testbench's operating point). At the reset MU_DD of 6 this is 1/29, which
 leaves about 25 degrees of phase margin. A sine drift of amplitude A ADC LSB
 and period N·T is followed with an error at the slicer of about
@@ -118,7 +120,7 @@ frontend). The present design also leaks the adapted taps (section 2.3).
 =======  ===============  ==============
 SNR      -Σ e·y           -Σ e·ŷ
 =======  ===============  ==============
-23.6 dB  0.9459           0.9933
+23.6 dB  0.9459           0.9940
 30 dB    0.9811           0.9985
 =======  ===============  ==============
 
@@ -146,16 +148,19 @@ level scale from bit 8,192     0.985       0.999       1.000
 =============================  ==========  ==========  ================
 
 The gain rose over the first 262,144 bits in every run, and the first column
-is the design before this one. These runs added ``+tap_watch`` and
-``+level_report`` to the case's line and were not made by a make target.
+is the design before this one. These runs were made once, on the RTL of
+each design with ``+tap_watch`` and ``+level_report`` added to the case's
+line, outside the make targets, and cannot be repeated.
 
 The trained taps are the least-squares solution at the trained gain, which
 already shrinks y with the noise, and the preamble loop returns to about that
 gain. The data loop therefore starts each read below the level scale and
 closes the gap with its time constant of about 1,300 bits. In cases lock_plus
-and lock_minus (23.6 dB) the last gain of a read was 5.0 % and 2.0 % above
-the settled preamble gain on average over the 100 reads. Read 19 of
-lock_plus and read 68 of lock_minus still slip in that stretch.
+and lock_minus (23.6 dB), on the RTL before the 16-clock timing loop and the
+detector lane mask, the last gain of a read was 5.0 % and 2.0 % above the
+settled preamble gain on average over the 100 reads, and read 19 of lock_plus
+and read 68 of lock_minus slipped in that stretch. No read of either case
+slips on the present RTL (``make test-targets``).
 
 The data loop runs for the whole data field, while the LMS adapts, so the
 gain follows amplitude changes during a long read. This relies on the
@@ -185,9 +190,10 @@ testbench's AGC_TARGET of 512. From a GAIN_INIT 3 dB below the trained gain
 (cases agc_low_3 and agc_low_5), the gain then ended ACQ_TRACK about 2 dB low,
 and the slow data loop had not made up the rest before the first data bits,
 which gave 2 and 3 bit errors. With the scaling, the gain of case agc_low_5
-ends ACQ_TRACK at 1,692 instead of 1,517, against 1,895 trained, and both
-cases are free of errors. The gains in this section were read from a trace of
-the gain accumulator added to a scratch build, not from a make target.
+ended ACQ_TRACK at 1,692 instead of 1,517, against 1,895 trained, and both
+cases were free of errors. These gains were read once from a trace of the
+gain accumulator added to a scratch build of the RTL of that time, outside
+the make targets, and cannot be repeated.
 
 On data the loop gain per word is about (E[ŷ²] / G)·2^(k - MU - 11), with G
 in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[ŷ²] of
@@ -201,10 +207,10 @@ The runs below took the default build with the trained registers of the
 testbench and the reset values of AGC_CTRL.MU_DD and LMS_MU, at PW50/T = 2,
 30 dB and ω = 1. The amplitude of the waveform was scaled after the channel
 model by a ramp from -1 dB to +1 dB across the fragment and a step of +0.5 dB
-at its middle. These were scratch runs with that scaling added to a copy of
-the waveform generator, not a make target. The following table compares the
-previous design, in which the data loop held once the LMS ran and tap C - 1
-adapted, with the present one.
+at its middle. These runs were made once, with that scaling added to a copy
+of the waveform generator outside the make targets, and cannot be repeated.
+The following table compares the previous design, in which the data loop
+held once the LMS ran and tap C - 1 adapted, with the present one.
 
 =============================================  ================  ============
 Figure over one 40,960-bit sector              Previous design   This design
@@ -222,10 +228,10 @@ After a step of 0.5 dB alone (6 seeds), the gain made up half of the step
 within 660 to 1,060 bits. From 6,144 bits after the step on, it stayed within
 0.16 dB of the value that compensates the step.
 
-A second set of scratch runs used the amplitude events of the testbench's own
-generator, which scale the signal but not the noise. It took ramps from 0 to
-+1 dB and to -1 dB across the data field and +0.5 dB steps at its middle, 6
-seeds each. It gave at most 7.4 LSB of tap drift, 0.026 T of phase drift (as
+A second set of runs, made once in the same way, used the amplitude events
+of the testbench's own generator, which scale the signal but not the noise.
+It took ramps from 0 to +1 dB and to -1 dB across the data field and +0.5 dB
+steps at its middle, 6 seeds each. It gave at most 7.4 LSB of tap drift, 0.026 T of phase drift (as
 in the table), no bit error, and half of each step made up within 710 to
 1,070 bits. The previous design reached 15.6 LSB and 0.080 T on the ramps.
 
@@ -241,9 +247,9 @@ agc_step of make test-targets moved the adapted taps by at most 3, 4 and 7
 LSB and the mean phase by 0.0016, 0.0016 and 0.0103 T, without a bit error.
 In agc_step the gain made up 0.63 of the step within 2,048 bits and stayed
 within 0.156 dB of the compensating gain from 8,192 bits after the step on.
-Over the twelve BER cases of make test-targets that find their sync mark
-(ber_225 to ber_255 without ber_240b), the bit errors were 8,522 in all,
-against 8,589 with -Σ e·y.
+On the RTL of the zero-forcing change, the twelve BER cases of make
+test-targets that found their sync mark (ber_225 to ber_255 without
+ber_240b) had 8,522 bit errors in all, against 8,589 with -Σ e·y.
 
 1.5 Phase independence of the preamble power
 --------------------------------------------
@@ -255,9 +261,10 @@ bit rate. At PW50/T = 2 its amplitude is exp(-π)/3 of the fundamental, which
 is about 1.4 %, so the settled gain moves by about ±1.4 % with the initial
 phase. A sum of magnitudes would move by 3 dB.
 
-This was checked with a frontend-only simulation outside the make targets. It
-fed the frontend a 2T preamble from the testbench's channel model at 30 dB,
-with 16 initial phases from 0 to 15/16 T and two noise seeds. Started from a
+This was checked once with a frontend-only simulation outside the make
+targets, which cannot be repeated. It fed the frontend a 2T preamble from the
+testbench's channel model at 30 dB, with 16 initial phases from 0 to 15/16 T
+and two noise seeds. Started from a
 GAIN_INIT of 1,400 and of 2,600 alike, the gain averaged over words 2,000 to
 3,000 lay between 1,872 and 1,934, which is ±1.6 % around the mean. That run
 predates the (Σ y)² / P term and the 2^-t scaling of the step. On a preamble
@@ -310,7 +317,7 @@ register to the gain accumulator, and a margin of 8. An assertion checks that
 every usable data feedback word that is registered between such a restore
 and the first feedback word with ``ta`` still finds more than 4 clocks of the
 hold left. In scratch runs of asperities in the data field at P = 8 and
-P = 4, the last of those words was registered 32 or 33 clocks after the
+P = 4, made once and not repeatable, the last of those words was registered 32 or 33 clocks after the
 restore at ω = 1 and with ω above 1 by 1,000 and 3,000 ppm, where the timing
 unit leaves out words. It took 34 clocks with ω below 1 by 1,000 ppm, where
 the repacker fills up.
@@ -370,14 +377,16 @@ four words from data bit 6,660 of the read set ``ta`` and the estimate was
 restored to 13.97 LSB. TA_MAX then reloaded it from a word whose mean lay 9.62
 LSB below the offset, which gave 4.35 LSB. That error set ``ta`` again 11
 words later, and the next forced release loaded 20.40 LSB. The decisions then
-took one sign and the timing loop lost lock (72 bit errors). The reload is
+took one sign and the timing loop lost lock, and ``make test-top`` found 87
+bit errors in the checked bits of sector 1. The reload is
 therefore made only after a run of words that were all over the threshold,
 which is how a DC offset above TA_THRESH looks. A run set by the data usually
 dips under the threshold within TA_MAX words, and the DC loops keep the
 estimate they had. The cost is an offset that appears in the data field so
 close to TA_THRESH that some of its words fall under it. Such an offset is not
-reloaded, and ``ta`` recurs on it. The figures were read from a trace of the
-accumulators in a scratch build of the testbench.
+reloaded, and ``ta`` recurs on it. The estimates in this paragraph were read
+once from a trace of the accumulators in a scratch build of the testbench,
+which cannot be repeated.
 
 Without the restore an asperity inside the preamble cost the read. In case
 ta_preamble_300 (64 bits of 60 LSB from preamble bit 160, 30 dB,
@@ -395,8 +404,8 @@ passed. The phase detector took its sums from the wrong levels meanwhile,
 and all 20 reads of the case slipped (127 slips). With the restore the
 estimate stays at 0.13 LSB while ``ta`` is set and is 0.77 LSB when the data
 loop takes over, and none of the 20 reads slips (``make test-targets``). The
-estimates and gains in this paragraph were read from a trace of the
-accumulators in a scratch build of the testbench.
+estimates and gains in this paragraph were read once from a trace of the
+accumulators in a scratch build of the testbench, which cannot be repeated.
 
 The tail of an asperity can clear ``ta`` and set it again. In case ta_twice
 (60 LSB, 8 lanes) the corrected word means fell to between 13.0 and 15.6 LSB
@@ -511,12 +520,13 @@ descends the squared error while the gain holds y at the level scale
 over a long read. Its time constant of 32,768 updates is five times that of
 the slowest LMS mode at the reset LMS_MU of 12 (6,100 updates, section 2.4),
 so the LMS still corrects the taps for the sampling phase that the timing
-loop settles to. A faster leak costs bit errors. Cases ber_240c, ber_245c,
-ber_250 and ber_255 of make test-targets had 1,746 bit errors in all with
+loop settles to. A faster leak costs bit errors. On the RTL of the leak's
+introduction, cases ber_240c, ber_245c, ber_250 and ber_255 of make
+test-targets had 1,746 bit errors in all with
 -Σ e·y and no leak, and 1,708 with -Σ e·ŷ and no leak. A leak of 2^-10 held
 the taps within 4 LSB over a read of 64 sectors but raised the four cases to
 2,893, and a leak of 2^-13 gave 2,059. With 2^-15 they had 1,702. The leaks
-of 2^-10 and 2^-13 were scratch builds.
+of 2^-10 and 2^-13 were scratch builds, run once and not repeatable.
 
 2.4 Step size
 -------------
@@ -662,9 +672,10 @@ wander_2k         3          2,048      118         15,260
 Case wander_2k is marked xfail. At a period of 2,048 T the frontend loop is
 near its crossover, where its 25 degrees of phase margin leave a residual
 about as large as the drift, and \|E/D\| is still 0.40 there. Scratch builds of
-the other shares gave the following bit errors on the same cases, together
-with seven asperity cases (ta, ta_erase, events_ta and four more seeds of
-case ta). The row for a = 1 took the first three only.
+the other shares, run once and not repeatable, gave the following bit errors
+on the same cases, together with seven asperity cases (ta, ta_erase,
+events_ta and four more seeds of case ta). The row for a = 1 took the first
+three only.
 
 ========  =============  ===========  ==========  ===================
 Share a   Trim gain      wander_6lsb  wander_2k   Asperity cases
@@ -691,29 +702,28 @@ which the eight-lane equalizer as one unit is not. Each is accepted by
 ``make pnr UNIT=<submodule>`` at its default parameters (8 lanes, 12 taps).
 The submodules are listed in the following table.
 
-===================  =========  ===========================================  =======
-Submodule            Instances  Contents                                     Cells
-===================  =========  ===========================================  =======
-``rfl_eq_window``    1          history of N - 1 samples and the window of   352
+===================  =========  ===========================================
+Submodule            Instances  Contents
+===================  =========  ===========================================
+``rfl_eq_window``    1          history of N - 1 samples and the window of
                                 P + N - 1 samples that the lanes and the
                                 LMS read
-``rfl_eq_fir_lane``  P          N products, adder tree, rounding and         5,900
+``rfl_eq_fir_lane``  P          N products, adder tree, rounding and
                                 saturation of one output lane (stages 1
                                 to 3)
-``rfl_eq_slicer``    1          levels from the target, stages 4 and 5, and  3,668
+``rfl_eq_slicer``    1          levels from the target, stages 4 and 5, and
                                 the delay of ``valid_i`` and ``side_i``
-``rfl_eq_lms``       1          tap accumulators, tap loads, the taps used   9,214
+``rfl_eq_lms``       1          tap accumulators, tap loads, the taps used
                                 by the lanes, and the LMS update
-``rfl_eq_trim``      1          DC trim loop and ``trim_o``                  569
-===================  =========  ===========================================  =======
+``rfl_eq_trim``      1          DC trim loop and ``trim_o``
+===================  =========  ===========================================
 
 The slicer forms its level sums with ``rfl_target_levels`` of ``rfl_pkg``,
 the same function that the timing unit uses.
 
-The cell counts come from Yosys alone (generic synthesis, then ABC on the
-ASAP7 RVT slow-corner cells), run on each submodule outside the make targets.
-They are lower than the flow's counts, which put the eight-lane equalizer of
-one LMS lane per word at 80,045 cells (``make synth``).
+The cells of each submodule in its own layout run are given in Riffle-RDC
+Synthesis and Layout, section 4.3, and the equalizer's count in ``make
+synth`` in section 3 of the same note.
 
 The split itself moved no register and changed no function. Cases main_4k and
 bl_225 (of make ber-loss) gave byte-identical sector dumps and equalizer
@@ -741,15 +751,18 @@ The word at which the updates start can differ by a word from ACQ_LMS / P
 words after the read start, and a first update can leave every tap as it
 was. The model therefore takes the start, among that word and the words just
 before the first tap change, that fits the recorded taps best over 2,048
-words. It then reproduces the RTL's taps in all 36 cases. The one-lane column
-was measured with the start ACQ_LMS / P words after the read start, or at
-the first tap change in the 13 cases where that word was one early, and the
-model reproduced the RTL's taps in every case.
+words. It then reproduced the RTL's taps in all 36 cases of the four-lane
+column. The one-lane column was measured with the start ACQ_LMS / P words
+after the read start, or at the first tap change in the 13 cases where that
+word was one early, and the model reproduced the RTL's taps in every case.
 
 The following table gives the share of each row in the crossing at BER 1e-3
 (interpolated, with the 90 % interval of the bootstrap over sectors), for the
-present design with one lane per word and for a four-lane LMS that was
-built, measured and taken out again.
+design with one lane per word and for a four-lane LMS that was built,
+measured and taken out again. Both columns were measured on RTL before the
+16-clock timing loop, the detector lane mask and the asperity fixes, the
+one-lane column on the RTL ahead of the four-lane trial, whose whole gap was
+0.333 dB. ``make ber-loss`` has not been rerun on the present RTL.
 
 ===========  ==========================================  ========================  ========================
 Row          Aspect added                                One lane (dB)             Four lanes (dB)
@@ -781,12 +794,11 @@ took the whole gap of make ber-loss from 0.333 dB to 0.224 dB (90 % interval
 with the metric fixed at 20 units per nat. At P = 4, however, it gave 2 bit
 errors in sector 23 of throughput_p4 (64 sectors of 32,768 bits at 30 dB),
 which the one-lane LMS reads without error, and no cause was found. A bit
-error at 30 dB is data corruption, so the one-lane LMS stays, and the LMS
-share of the gap stays as in the one-lane column. The leak is the next
-largest aspect. In model runs outside the make targets on cases bl_240,
-bl_240c and bl_245, a leak of 2^-17 took about 1.5 % off the bit errors of
-the four-lane LMS and no leak about 6 %, but the leak bounds the tap drift
-over long reads (section 2.3).
+error at 30 dB is data corruption, so the one-lane LMS stays. The leak is
+the next largest aspect. In model runs made once outside the make targets on
+cases bl_240, bl_240c and bl_245, which cannot be repeated, a leak of 2^-17
+took about 1.5 % off the bit errors of the four-lane LMS and no leak about
+6 %, but the leak bounds the tap drift over long reads (section 2.3).
 
 2.10 Trained taps and the sampling phase
 ----------------------------------------
@@ -814,16 +826,18 @@ sample the detector input is thus about 1.3 dB noisier than in that chain
 until the LMS has converged, which at an LMS_MU of 15 takes longer than a
 4,096-bit sector.
 
-Cases dibit_30db_b (phase 0.49, LMS_MU 15) and dibit_30db_p4 (P = 4, phase
-0.70, LMS_MU 12) of the test plan each swap one pair of adjacent bits at
-30 dB with LLRs of magnitude 1. In dibit_30db_b the RTL's y has 7.8 LSB^2
-against 5.7 LSB^2 with least-squares taps, and the floating-point PDNP
-detector on the RTL's y makes the same swap, so the cause lies ahead of the
-detector. In dibit_30db_p4 the RTL's y has 6.0 LSB^2 against 5.4 LSB^2. There
-the floating-point detector on the RTL's y keeps the pair by a margin of
-about 10 LSB^2 in the squared prediction error, and the integer prediction
-and the rounded BRANCH_M of the detector (Riffle-RDC SOVA Detector
-Microarchitecture, section 5.1) turn it into a swap by 27 LSB^2. Both cases
-stay marked xfail. Training the taps on interpolated samples, or at the
+Case dibit_30db_b (phase 0.49, LMS_MU 15) of the test plan swaps one pair
+of adjacent bits at 30 dB with LLRs of magnitude 1, and case dibit_30db_p4
+(P = 4, phase 0.70, LMS_MU 12) did the same before the reset ACQ_TA was
+lowered. In dibit_30db_b the RTL's y has 7.8 LSB^2 against 5.7 LSB^2 with
+least-squares taps, and the floating-point PDNP detector on the RTL's y makes
+the same swap, so the cause lies ahead of the detector. In dibit_30db_p4 the
+RTL's y had 6.0 LSB^2 against 5.4 LSB^2. There the floating-point detector
+on the RTL's y kept the pair by a margin of about 10 LSB^2 in the squared
+prediction error, and the integer prediction and the rounded BRANCH_M of the
+detector (Riffle-RDC SOVA Detector Microarchitecture, section 5.1) turned it
+into a swap by 27 LSB^2. Case dibit_30db_b stays marked xfail. Case
+dibit_30db_p4 passes since the lower ACQ_TA changed its read, but the
+rounding is not fixed. Training the taps on interpolated samples, or at the
 phase that the read settles to, would remove the phase dependence of the
 table above.

@@ -118,9 +118,10 @@ reset. DESC_LEVEL reads 0 and pushes and pops are refused then, and the
 FIFO's range checks are disabled in the combined reset of the side they
 check.
 
-The following durations were measured in a simulation with ``pclk`` at
-102.7 MHz and ``clk`` at 400 MHz. They are counted from the release of the
-synchronized reset and include one cycle of the measuring monitor.
+The following durations were measured once, in a simulation outside the
+make targets that cannot be repeated, with ``pclk`` at 102.7 MHz and ``clk``
+at 400 MHz. They are counted from the release of the synchronized reset and
+include one cycle of the measuring monitor.
 
 ======================  ====================  ====================
 Reset                   ``clk`` side ends     ``pclk`` side ends
@@ -230,24 +231,15 @@ from STATUS and BRANCH_M, whose fields it checks on their own.
 9. Area
 =======
 
-The register block synthesizes to 13,404 cells (``make synth``), 16.6 %
-over its budget of 11,500 cells. The growth is the configuration registers
-added after that budget was set: the loop normalization (TIM_NORM,
-TIM_SNR_THRESH, TIM_SNR_GAIN and the eight TIM_SLOPE words), LLR_SCALE and
-ACQ_GEAR, each held in flops with load enables, which cost a multiplexer per
-bit on ASAP7, and the wider read multiplexer. The cells of its modules are
-given in the following table, from the hierarchy report of the previous run
-of ``make synth``. These modules have not changed since, and the present run
-reports the block's total only.
-
-=======================  ========
-Module                   Cells
-=======================  ========
-``rfl_regs_cfg``         8,123
-``rfl_regs_snapshot``    2,931
-``rfl_regs_file``        1,116
-``rfl_regs_counters``    1,095
-=======================  ========
-
-The descriptor FIFO, its synchronizers and the command toggles make up the
-rest.
+The register block is more than 10 % over its budget in ``make synth``
+(Riffle-RDC Synthesis and Layout, section 3). The growth is the
+configuration registers added after that budget was set: the loop
+normalization (TIM_NORM, TIM_SNR_THRESH, TIM_SNR_GAIN and the eight
+TIM_SLOPE words), LLR_SCALE and ACQ_GEAR, each held in flops with load
+enables, which cost a multiplexer per bit on ASAP7, and the wider read
+multiplexer. The block's count is that of ``rfl_regs_file`` with
+``rfl_regs_cfg``, ``rfl_regs_snapshot`` and ``rfl_regs_counters``, whose
+cells in the same netlist are given in section 5.2 of that note. The
+hierarchical synthesis dissolves the rest of ``rfl_regs`` (the descriptor
+FIFO, its synchronizers and the command toggles) into the top level, where
+``make synth`` counts it.

@@ -309,16 +309,18 @@ there, because the update sees only competitors that merge within U bits,
 but these bins hold too few errors to count.
 
 On the RTL the scale is less accurate. In the ber-loss cases bl_240 and
-bl_240c at 24.0 dB (983,040 bits, the LLR report of ``make ber-loss``),
-14.1 % of the LLRs sit at 31, but the magnitudes 3 and 4 carry 1.7 and 3.1
+bl_240c at 24.0 dB (983,040 bits, the LLR report of ``make ber-loss`` on RTL
+before the 16-clock timing loop, the detector lane mask and the asperity
+fixes, not rerun since), 14.1 % of the LLRs sit at 31, but the magnitudes 3 and 4 carry 1.7 and 3.1
 times the implied errors (120 against 69, and 97 against 32). The detector
 input of the RTL, behind the adaptive equalizer and the DC trim, is noisier
 than the record the tables were trained on, so its metric differences
 overstate the nats. A line through the origin over the magnitudes below 31
 gives 0.82 nats per LSB against the stated 1.28. The llr line of ``make
-test-targets`` finds the same on the 655,360 data bits of llr_236 at
-23.6 dB: 12.9 % of the LLRs sit at 31, but the magnitudes 3 and 4 carry 2.5
-and 2.9 times the implied errors, so the case is marked xfail.
+test-targets`` finds the same on the present RTL, on the 655,360 data bits
+of llr_236 at 23.6 dB. There 12.8 % of the LLRs sit at 31, but the magnitudes
+3 and 4 carry 2.3 and 2.7 times the implied errors, so the llr line is marked
+xfail.
 
 4. Microarchitecture
 ====================
@@ -441,8 +443,8 @@ takes 2,460 ps before placement at the slow corner, which leaves the ring read
 address 1,178 ps short of the clock. Each counter steps from its own value,
 so synthesis cannot merge the copies, and assertion ``a_delay_addr`` checks
 every copy against the tick. With the copies, the worst SOVA path before
-placement has +825.7 ps of slack at the slow corner, in the branch metrics
-(``make synth``).
+placement lies in the branch metrics, with the slack given in Riffle-RDC
+Synthesis and Layout, section 3 (``make synth``).
 
 4.5 Collector
 -------------
@@ -509,10 +511,9 @@ P     D     W     N_E   T_W   Latency  Limit
 4     64    240   8     256   237      288
 ====  ====  ====  ====  ====  =======  =====
 
-``make synth`` counts 361,041 ASAP7 cells for the detector at the default
-build, 5.0 % over its budget of 343,925 cells (interface datasheet,
-section 9), plus 41 register-file macros. The main items are given in the
-following table. Their counts were taken before the reliability grew from 5
+The detector's cells in ``make synth`` at the default build, against its
+budget, are given in Riffle-RDC Synthesis and Layout, section 3. It holds 41
+register-file macros. The main items are given in the following table. Their counts were taken before the reliability grew from 5
 to 7 bits, which widens the delay RAM word from 96 to 128 bits (no more
 macros), adds a shifter and widens 16 registers from 5 to 12 bits in every
 engine.
@@ -526,9 +527,8 @@ register exchange, rho, eta   N_E        5.0k
 ============================  =========  ===========
 
 One engine and the three shared parts were also laid out alone with ``make
-pnr`` (Riffle-RDC Synthesis and Layout, section 4.3). The engine, laid out
-before the 7-bit reliability, holds 26,491 cells, and the dispatcher, the
-collector and the sideband FIFO of the present RTL hold 746, 510 and 352.
+pnr``. Their cells and slacks, and the RTL that each was laid out from, are
+given in Riffle-RDC Synthesis and Layout, section 4.3.
 
 5.1 Detection loss
 ------------------
