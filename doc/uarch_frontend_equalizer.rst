@@ -65,17 +65,17 @@ line) and the equalizer before it shows in e. The round trip was about 33
 words when the delay line held 11 words, and the phase margin below and the
 loop analysis of section 2.7 were worked out for that round trip. The 5 words
 that the delay line has grown since were not taken into them. The loop gain
-per word is K·2^-MU_DD, with K the DC gain from an ADC LSB to the slicer input (the frontend gain times the tap sum, about 2.2 at the
-testbench's operating point). At the reset MU_DD of 6 this is 1/29, which
-leaves about 25 degrees of phase margin. A sine drift of amplitude A ADC LSB
-and period N·T is followed with an error at the slicer of about
-A·(2πP / N)·2^MU_DD Y LSB, independent of K. For 3 LSB over 4,096 T that is
-2.4 Y LSB against a decision margin of 8, and a scratch trace showed the
-word mean of e swinging by that much. With this loop alone, case wander_fast
-fails with short bursts of bit errors and no timing slip (section 2.7).
-Doubling the data gain made it worse (1,402 errors in wander_fast, and 1,024
-in wander_b), so a faster drift needs a shorter round trip rather than a
-larger MU_DD.
+per word is K·2^-MU_DD, with K the DC gain from an ADC LSB to the slicer input
+(the frontend gain times the tap sum, about 2.2 at the testbench's operating
+point). At the reset MU_DD of 6 this is 1/29, which leaves about 25 degrees of
+phase margin. A sine drift of amplitude A ADC LSB and period N·T is followed
+with an error at the slicer of about A·(2πP / N)·2^MU_DD Y LSB, independent of
+K. For 3 LSB over 4,096 T that is 2.4 Y LSB against a decision margin of 8,
+and a scratch trace showed the word mean of e swinging by that much. With this
+loop alone, case wander_fast fails with short bursts of bit errors and no
+timing slip (section 2.7). Doubling the data gain made it worse (1,402 errors
+in wander_fast, and 1,024 in wander_b), so a faster drift needs a shorter
+round trip rather than a larger MU_DD.
 
 The equalizer's DC trim provides that round trip. The data loop adds half of
 the trim back to e, so it takes over the DC that the trim holds and still
@@ -228,12 +228,13 @@ After a step of 0.5 dB alone (6 seeds), the gain made up half of the step
 within 660 to 1,060 bits. From 6,144 bits after the step on, it stayed within
 0.16 dB of the value that compensates the step.
 
-A second set of runs, made once in the same way, used the amplitude events
-of the testbench's own generator, which scale the signal but not the noise.
-It took ramps from 0 to +1 dB and to -1 dB across the data field and +0.5 dB
-steps at its middle, 6 seeds each. It gave at most 7.4 LSB of tap drift, 0.026 T of phase drift (as
-in the table), no bit error, and half of each step made up within 710 to
-1,070 bits. The previous design reached 15.6 LSB and 0.080 T on the ramps.
+A second set of runs, made once in the same way, used the amplitude events of
+the testbench's own generator, which scale the signal but not the noise. It
+took ramps from 0 to +1 dB and to -1 dB across the data field and +0.5 dB
+steps at its middle, 6 seeds each. It gave at most 7.4 LSB of tap drift,
+0.026 T of phase drift (as in the table), no bit error, and half of each step
+made up within 710 to 1,070 bits. The previous design reached 15.6 LSB and
+0.080 T on the ramps.
 
 On a read of 64 sectors of 32,768 bits (the scenario of case throughput_4kib
 and a second seed), the gain settled within the first sector, 6 % and 11 %
@@ -264,12 +265,11 @@ phase. A sum of magnitudes would move by 3 dB.
 This was checked once with a frontend-only simulation outside the make
 targets, which cannot be repeated. It fed the frontend a 2T preamble from the
 testbench's channel model at 30 dB, with 16 initial phases from 0 to 15/16 T
-and two noise seeds. Started from a
-GAIN_INIT of 1,400 and of 2,600 alike, the gain averaged over words 2,000 to
-3,000 lay between 1,872 and 1,934, which is ±1.6 % around the mean. That run
-predates the (Σ y)² / P term and the 2^-t scaling of the step. On a preamble
-free of DC the term takes off no more than one P-th of the noise power, and
-the step size does not move the equilibrium.
+and two noise seeds. Started from a GAIN_INIT of 1,400 and of 2,600 alike, the
+gain averaged over words 2,000 to 3,000 lay between 1,872 and 1,934, which is
+±1.6 % around the mean. That run predates the (Σ y)² / P term and the 2^-t
+scaling of the step. On a preamble free of DC the term takes off no more than
+one P-th of the noise power, and the step size does not move the equilibrium.
 
 1.6 Loads and blanking
 ----------------------
@@ -311,16 +311,16 @@ equalizer                                           5
 feedback register                                   1
 ==================================================  ======
 
-A data step is dropped for 46 clocks after a restore on a data word
-(section 1.8). That is the 34 clocks of the path, 4 more from the feedback
-register to the gain accumulator, and a margin of 8. An assertion checks that
-every usable data feedback word that is registered between such a restore
-and the first feedback word with ``ta`` still finds more than 4 clocks of the
-hold left. In scratch runs of asperities in the data field at P = 8 and
-P = 4, made once and not repeatable, the last of those words was registered 32 or 33 clocks after the
-restore at ω = 1 and with ω above 1 by 1,000 and 3,000 ppm, where the timing
-unit leaves out words. It took 34 clocks with ω below 1 by 1,000 ppm, where
-the repacker fills up.
+A data step is dropped for 46 clocks after a restore on a data word (section
+1.8). That is the 34 clocks of the path, 4 more from the feedback register to
+the gain accumulator, and a margin of 8. An assertion checks that every usable
+data feedback word that is registered between such a restore and the first
+feedback word with ``ta`` still finds more than 4 clocks of the hold left. In
+scratch runs of asperities in the data field at P = 8 and P = 4, made once and
+not repeatable, the last of those words was registered 32 or 33 clocks after
+the restore at ω = 1 and with ω above 1 by 1,000 and 3,000 ppm, where the
+timing unit leaves out words. It took 34 clocks with ω below 1 by 1,000 ppm,
+where the repacker fills up.
 
 1.8 TA detector
 ---------------
@@ -515,18 +515,18 @@ LMS shapes the rest of the response only, so neither loop has a partner that
 can absorb its correction.
 
 The free taps drift slowly towards a smaller response, because the LMS
-descends the squared error while the gain holds y at the level scale
-(section 1.3), and the gain follows them upwards. The leak bounds that drift
-over a long read. Its time constant of 32,768 updates is five times that of
-the slowest LMS mode at the reset LMS_MU of 12 (6,100 updates, section 2.4),
-so the LMS still corrects the taps for the sampling phase that the timing
-loop settles to. A faster leak costs bit errors. On the RTL of the leak's
+descends the squared error while the gain holds y at the level scale (section
+1.3), and the gain follows them upwards. The leak bounds that drift over a
+long read. Its time constant of 32,768 updates is five times that of the
+slowest LMS mode at the reset LMS_MU of 12 (6,100 updates, section 2.4), so
+the LMS still corrects the taps for the sampling phase that the timing loop
+settles to. A faster leak costs bit errors. On the RTL of the leak's
 introduction, cases ber_240c, ber_245c, ber_250 and ber_255 of make
-test-targets had 1,746 bit errors in all with
--Σ e·y and no leak, and 1,708 with -Σ e·ŷ and no leak. A leak of 2^-10 held
-the taps within 4 LSB over a read of 64 sectors but raised the four cases to
-2,893, and a leak of 2^-13 gave 2,059. With 2^-15 they had 1,702. The leaks
-of 2^-10 and 2^-13 were scratch builds, run once and not repeatable.
+test-targets had 1,746 bit errors in all with -Σ e·y and no leak, and 1,708
+with -Σ e·ŷ and no leak. A leak of 2^-10 held the taps within 4 LSB over a
+read of 64 sectors but raised the four cases to 2,893, and a leak of 2^-13
+gave 2,059. With 2^-15 they had 1,702. The leaks of 2^-10 and 2^-13 were
+scratch builds, run once and not repeatable.
 
 2.4 Step size
 -------------

@@ -311,8 +311,9 @@ but these bins hold too few errors to count.
 On the RTL the scale is less accurate. In the ber-loss cases bl_240 and
 bl_240c at 24.0 dB (983,040 bits, the LLR report of ``make ber-loss`` on RTL
 before the 16-clock timing loop, the detector lane mask and the asperity
-fixes, not rerun since), 14.1 % of the LLRs sit at 31, but the magnitudes 3 and 4 carry 1.7 and 3.1
-times the implied errors (120 against 69, and 97 against 32). The detector
+fixes, not rerun since), 14.1 % of the LLRs sit at 31, but the magnitudes 3
+and 4 carry 1.7 and 3.1 times the implied errors (120 against 69, and 97
+against 32). The detector
 input of the RTL, behind the adaptive equalizer and the DC trim, is noisier
 than the record the tables were trained on, so its metric differences
 overstate the nats. A line through the origin over the magnitudes below 31
@@ -513,10 +514,10 @@ P     D     W     N_E   T_W   Latency  Limit
 
 The detector's cells in ``make synth`` at the default build, against its
 budget, are given in Riffle-RDC Synthesis and Layout, section 3. It holds 41
-register-file macros. The main items are given in the following table. Their counts were taken before the reliability grew from 5
-to 7 bits, which widens the delay RAM word from 96 to 128 bits (no more
-macros), adds a shifter and widens 16 registers from 5 to 12 bits in every
-engine.
+register-file macros. The main items are given in the following table.
+Their counts were taken before the reliability grew from 5 to 7 bits, which
+widens the delay RAM word from 96 to 128 bits (no more macros), adds a
+shifter and widens 16 registers from 5 to 12 bits in every engine.
 
 ============================  =========  ===========
 Item                          Instances  Cells each
