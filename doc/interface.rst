@@ -1006,11 +1006,15 @@ reset LLR_SCALE. At 23.6 dB, where the floating-point model reaches BER
 An erased data bit (LLR 0) counts as an error. The unit u is 1.28 nats per
 LSB at the reset REL_SHIFT and LLR_SCALE (section 10.3).
 
-The figures were measured on the present RTL by ``make test-targets`` (cases
-llr_236 and llr) over one read of 16 sectors of 40,960 bits at ω = 1, which
-holds 655,360 data bits and 1,148 errors (BER 1.75e-3). No data bit was
-erased. The histogram of the magnitudes is given in the following table.
-Magnitudes 2, 7, 12, 17, 22 and 27 do not occur at LLR_SCALE 1.25.
+The check is made by ``make test-targets`` (cases llr_236 and llr) over one
+read of 16 sectors of 40,960 bits at ω = 1, which holds 655,360 data bits. On
+the present RTL 12.8 % of the LLRs sit at 31, which meets its limit, but
+bins 3 and 4 carry 2.3 and 2.7 times their expected errors and miss theirs.
+The tables below are of the same check on RTL before the 16-clock timing
+loop, the detector lane mask and the asperity fixes, where the read held
+1,148 errors (BER 1.75e-3) and no erased data bit. The histogram of the
+magnitudes is given in the following table. Magnitudes 2, 7, 12, 17, 22 and
+27 do not occur at LLR_SCALE 1.25.
 
 ==========  ==========  ========  ========
 \|LLR|      Bits        Share     Errors
@@ -1037,11 +1041,10 @@ The bins with at least 20 expected errors are given in the following table.
 4       4,417       76        26.2        2.90
 ======  ==========  ========  ==========  =======
 
-The share at 31 (12.9 %) meets its limit, and bins 3 and 4 miss theirs.
-The measured rate falls with the magnitude as about 1 / (1 + exp(0.9 m)),
-so the RTL's LLRs overstate their confidence by about 40 %. The PDNP tables
-are trained on a record with less noise than the RTL's equalizer output,
-so the metric differences overstate the nats. On the SOVA model's own
+On that RTL the measured rate falls with the magnitude as about
+1 / (1 + exp(0.9 m)), so the RTL's LLRs overstate their confidence by about
+40 %. The PDNP tables are trained on a record with less noise than the RTL's
+equalizer output, so the metric differences overstate the nats. On the SOVA model's own
 decisions the calibration holds (``make unit-sova-llr``: 11.0 % at 31, every
 checked bin within a factor of 1.55).
 

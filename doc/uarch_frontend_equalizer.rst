@@ -244,10 +244,10 @@ gain and 0.19 T in phase, and tap C - 1 by 26 LSB.
 
 The runs above used the data error -Σ e·y. With the zero-forcing error of
 section 1.3 and the leak of section 2.3, cases agc_ramp_up, agc_ramp_down and
-agc_step of make test-targets moved the adapted taps by at most 3, 4 and 7
-LSB and the mean phase by 0.0016, 0.0016 and 0.0103 T, without a bit error.
-In agc_step the gain made up 0.63 of the step within 2,048 bits and stayed
-within 0.156 dB of the compensating gain from 8,192 bits after the step on.
+agc_step of make test-targets move the adapted taps by at most 7 LSB and the
+mean phase by at most 0.0111 T, without a bit error. In agc_step the gain
+makes up 0.63 of the step within 2,048 bits and stays within 0.150 dB of the
+compensating gain from 8,192 bits after the step on.
 On the RTL of the zero-forcing change, the twelve BER cases of make
 test-targets that found their sync mark (ber_225 to ber_255 without
 ber_240b) had 8,522 bit errors in all, against 8,589 with -Σ e·y.
