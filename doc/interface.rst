@@ -236,7 +236,8 @@ P     d         Fragments  Cases
                            (``make test-targets``)
 4     0 to +4   194        lock_plus_p4 and lock_minus_p4
                            (``make test-targets-long``). The three jitter
-                           cases built at P = 4 by hand also gave +5.
+                           cases also gave +5 at P = 4, in one run outside
+                           the make targets that is not repeatable.
 ====  ========  =========  ====================================================
 
 The sync mark is the last SYNC_LEN bits of SYNC_PATTERN, sent most
@@ -356,8 +357,9 @@ the record's length. SYNC_TOL 2 loses 10 to 40 times fewer reads than 1. After
 a missed mark at SYNC_TOL 2, the data hold a match inside the window in 44 %
 of reads, so such a read is misframed rather than ended with SYNC_TIMEOUT,
 and the LDPC decoder fails its sectors. The misframed share of all reads is
-still lower than at 1 (4.4e-4 against 6.8e-4 in the RTL). The figures are
-measured by ``make sync-mark``.
+still lower than at 1 (4.4e-4 against 6.8e-4 in the RTL). The figures were
+measured by ``make sync-mark`` on RTL before the soft output and the
+four-lane LMS trial, and were not measured again since.
 
 5. Internal interfaces
 ======================
@@ -683,35 +685,34 @@ The budget of each unit is its cell count in the first complete synthesis of
 the block. The bottom-up budgets set before the arithmetic was sized
 (240,000 cells in all) were replaced by these figures. A unit may grow past
 its budget by at most 10 % without a reason in its microarchitecture note.
-The following table gives the budgets and the cell counts of ``make synth``
-(the OpenROAD flow's synthesis at the slow corner), macros not counted. The
+The budgets are given in the following table, macros not counted. The cell
+counts of ``make synth`` (the OpenROAD flow's synthesis at the slow corner)
+against them are given in Riffle-RDC Synthesis and Layout, section 3. The
 timing unit, the output buffer, the register block and the sequencer are
 more than 10 % over their budgets, each with the reason in its
 microarchitecture note.
 
-===============  ========  ========  =======  ============================================
-Unit             Budget    make      Growth   Main items
-                           synth
-===============  ========  ========  =======  ============================================
-frontend         16,184    17,508    +8.2 %   multiplies for gain and power, loops, TA
-timing           64,406    103,995   +61.5 %  9 Farrow outputs with 3 multiplies each,
-                                              repacker, NCO candidates, DFT, CORDIC,
-                                              least-squares solve, loop normalization,
-                                              16-word delay line
-equalizer        75,287    80,045    +6.3 %   96 multiplies 10x8, 8 adder trees, LMS,
-                                              DC trim
-SOVA             343,925   361,041   +5.0 %   12 engines of branch metrics, ACS, register
-                                              exchange and reliability, plus 41
-                                              fakeregfile
-framer           4,300     4,282     -0.4 %   8 Hamming distances of 32 bits, aligner
-output buffer    8,000     12,235    +52.9 %  staging, sector queue, plus 9
-                                              fakeram7_2048x39
-registers        11,500    13,404    +16.6 %  configuration registers, snapshot, counters,
-                                              descriptor FIFO
-sequencer        5,700     7,144     +25.3 %  captured configuration
-top level                  1,827
-total            530,646   601,481   +13.3 %
-===============  ========  ========  =======  ============================================
+===============  ========  ============================================
+Unit             Budget    Main items
+===============  ========  ============================================
+frontend         16,184    multiplies for gain and power, loops, TA
+timing           64,406    9 Farrow outputs with 3 multiplies each,
+                           repacker, NCO candidates, DFT, CORDIC,
+                           least-squares solve, loop normalization,
+                           16-word delay line
+equalizer        75,287    96 multiplies 10x8, 8 adder trees, LMS,
+                           DC trim
+SOVA             343,925   12 engines of branch metrics, ACS, register
+                           exchange and reliability, plus 41
+                           fakeregfile
+framer           4,300     8 Hamming distances of 32 bits, aligner
+output buffer    8,000     staging, sector queue, plus 9
+                           fakeram7_2048x39
+registers        11,500    configuration registers, snapshot, counters,
+                           descriptor FIFO
+sequencer        5,700     captured configuration
+total            530,646
+===============  ========  ============================================
 
 10. Signal processing rules
 ===========================
@@ -1005,11 +1006,15 @@ reset LLR_SCALE. At 23.6 dB, where the floating-point model reaches BER
 An erased data bit (LLR 0) counts as an error. The unit u is 1.28 nats per
 LSB at the reset REL_SHIFT and LLR_SCALE (section 10.3).
 
-The figures were measured on the present RTL by ``make test-targets`` (cases
-llr_236 and llr) over one read of 16 sectors of 40,960 bits at ω = 1, which
-holds 655,360 data bits and 1,148 errors (BER 1.75e-3). No data bit was
-erased. The histogram of the magnitudes is given in the following table.
-Magnitudes 2, 7, 12, 17, 22 and 27 do not occur at LLR_SCALE 1.25.
+The check is made by ``make test-targets`` (cases llr_236 and llr) over one
+read of 16 sectors of 40,960 bits at ω = 1, which holds 655,360 data bits. On
+the present RTL 12.8 % of the LLRs sit at 31, which meets its limit, but
+bins 3 and 4 carry 2.3 and 2.7 times their expected errors and miss theirs.
+The tables below are of the same check on RTL before the 16-clock timing
+loop, the detector lane mask and the asperity fixes, where the read held
+1,148 errors (BER 1.75e-3) and no erased data bit. The histogram of the
+magnitudes is given in the following table. Magnitudes 2, 7, 12, 17, 22 and
+27 do not occur at LLR_SCALE 1.25.
 
 ==========  ==========  ========  ========
 \|LLR|      Bits        Share     Errors
@@ -1036,11 +1041,10 @@ The bins with at least 20 expected errors are given in the following table.
 4       4,417       76        26.2        2.90
 ======  ==========  ========  ==========  =======
 
-The share at 31 (12.9 %) meets its limit, and bins 3 and 4 miss theirs.
-The measured rate falls with the magnitude as about 1 / (1 + exp(0.9 m)),
-so the RTL's LLRs overstate their confidence by about 40 %. The PDNP tables
-are trained on a record with less noise than the RTL's equalizer output,
-so the metric differences overstate the nats. On the SOVA model's own
+On that RTL the measured rate falls with the magnitude as about
+1 / (1 + exp(0.9 m)), so the RTL's LLRs overstate their confidence by about
+40 %. The PDNP tables are trained on a record with less noise than the RTL's
+equalizer output, so the metric differences overstate the nats. On the SOVA model's own
 decisions the calibration holds (``make unit-sova-llr``: 11.0 % at 31, every
 checked bin within a factor of 1.55).
 
