@@ -227,7 +227,7 @@ package rfl_reg_pkg;
       32'h0000_0000, 32'h0000_0000, 32'h007E_00EF, 32'h00F0_0080,
       32'h0000_0000, 32'h0000_0000, 32'h00F0_007E, 32'h0000_00F0
   };
-  localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0200;
+  localparam logic [ApbDataWidth-1:0] AgcTargetReset   = 32'h0000_0100;
   localparam logic [ApbDataWidth-1:0] AgcCtrlReset = 32'h0044_0200;
   localparam logic [ApbDataWidth-1:0] DcCtrlReset  = 32'h0000_0064;
   localparam logic [ApbDataWidth-1:0] TaCtrlReset       = 32'h0004_0410;
@@ -319,7 +319,7 @@ package rfl_reg_pkg;
     cfg.snr_thresh            = TimSnrThreshReset;
     cfg.snr_gain              = TimSnrGainReset;
     cfg.slope                 = TimSlopeReset;
-    cfg.agc_target            = 16'h0200;
+    cfg.agc_target            = 16'h0100;
     cfg.agc_gain_init         = 12'h200;
     cfg.agc_mu_pre            = 4'h4;
     cfg.agc_mu_dd             = 4'h4;

@@ -272,7 +272,7 @@
 #define RFL_LOOP_GAINS_RESET         0x0000A765u
 #define RFL_LOCK_CTRL_RESET          0x00002010u
 #define RFL_ZPS_TRIM_RESET           0x00000000u
-#define RFL_AGC_TARGET_RESET         0x00000200u
+#define RFL_AGC_TARGET_RESET         0x00000100u
 #define RFL_AGC_CTRL_RESET           0x00440200u
 #define RFL_DC_CTRL_RESET            0x00000064u
 #define RFL_TA_CTRL_RESET            0x00040410u

@@ -51,6 +51,7 @@ WEIGHT_MAX     = 1.0     # a 16 LSB branch error just reaches the clip at 255
 
 FIR_TAP     = 0x100
 TARGET      = 0x0C4
+AGC_TARGET  = 0x0A0
 AGC_CTRL    = 0x0A4
 PDNP_PRED   = 0x200
 PDNP_WEIGHT = 0x220
@@ -247,6 +248,7 @@ class Training:
         channel = scn.channel()
         samples, a = training_record(channel, seed)
         self.target = tuple(scn.target)
+        self.agc_target = scn.agc_target
         self.gain = train_gain(samples, scn.agc_target)
         self.x = frontend(samples, self.gain)
         self.a = a
@@ -261,6 +263,7 @@ class Training:
         writes = [(FIR_TAP + 4 * i, int(w) & 0x3FF) for i, w in enumerate(self.taps)]
         g0, g1, g2 = self.target
         writes.append((TARGET, (g0 & 0x3F) | (g1 & 0x3F) << 8 | (g2 & 0x3F) << 16))
+        writes.append((AGC_TARGET, self.agc_target & 0xFFFF))
         writes.append((AGC_CTRL, self.gain | MU_PRE << 16 | MU_DD << 20))
         pdnp = self.pdnp
         for c in range(8):

@@ -164,7 +164,7 @@ class rfl_tb_regmap;
       RegOmegaNom:      value = 32'h1000000;
       RegLoopGains:     value = 32'hA765;
       RegLockCtrl:      value = 32'h2010;
-      RegAgcTarget:     value = 32'h200;
+      RegAgcTarget:     value = 32'h100;
       RegAgcCtrl:       value = 32'h440200;
       RegDcCtrl:        value = 32'h64;
       RegTaCtrl:        value = 32'h00040410;
