@@ -415,6 +415,11 @@ CR-63  Timing of make synth cut every path from the  missed       The cut is rem
                                                                   hold checks. The earliest release at a unit
                                                                   port and the top-level reset wires are timed
                                                                   in no run
+CR-64  zps_split_lms_p4b: at the reset registers     data         AGC_TARGET resets to 256, the preamble power  make test-targets (zps_split_lms_p4b,
+       the preamble AGC set the gain 1.37 times      corruption   of the reset target with the reset taps, and  zps_split_lms_p4c, 8 and 3 bit errors
+       the data-field gain, both DC loops took the                the testbench loads the AGC_TARGET that its   before), make test-top (regs, rst_apb)
+       gain error as DC on data of nonzero mean,                  gain was trained for
+       and y moved by -6 LSB: 8 bits wrong at P = 4
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale

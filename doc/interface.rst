@@ -484,7 +484,7 @@ Offset    Name              Access  Reset        Fields
                                                  [23:16] PAT_MIN, [31:24] PAT_MAX (signed)
 0x094     TIM_SNR_THRESH    CFG     0x4A443E38   [8i+7:8i] SNR_THRESH[i], i 0 to 3, unsigned
 0x098     TIM_SNR_GAIN      CFG     0xFCFDFEFF   [8i+7:8i] SNR_GAIN[i], i 0 to 3, signed
-0x0A0     AGC_TARGET        CFG     0x200        [15:0] mean x² of the preamble at the
+0x0A0     AGC_TARGET        CFG     0x100        [15:0] mean x² of the preamble at the
                                                  frontend output
 0x0A4     AGC_CTRL          CFG     0x440200     [11:0] GAIN_INIT (unsigned 4.8),
                                                  [19:16] MU_PRE, [23:20] MU_DD (right shifts)
@@ -753,6 +753,12 @@ fragment it drives the correlation of the slicer error e with the decision ŷ
 to zero with AGC_CTRL.MU_DD, while the LMS adapts, which holds y at the level
 scale of the target. Both loops hold while ``ta`` is set, and later fragments
 of a read keep the gain.
+
+The reset AGC_TARGET of 256 is the preamble power that the reset target
+gives with the reset FIR taps (a 2T preamble gives y = ±16). Firmware that
+loads trained taps and a target must load the AGC_TARGET that they were
+trained with. A preamble gain above the data-field gain is taken as DC by
+both DC loops wherever the data has a nonzero mean level.
 
 The following table gives the bounds that the gain and the adaptation meet
 at the default build. They hold with the trained FIR_TAP, GAIN_INIT and

@@ -1097,9 +1097,9 @@ zps_tap_neg_p4,      the cases zps_tap_neg, zps_split_lms, ta_data_loops and
 zps_split_lms_p4,    rate_restart on the 4-lane build. ta_data_loops_p4 sets
 ta_data_loops_p4,    TA_ASSERT to 8, so that the words that set ``ta`` span 32
 rate_restart_p4      bits as at P = 8 (below)
-zps_split_lms_p4b    a further seed of zps_split_lms_p4, marked xfail with 8 data
-                     bits wrong at LLRs of ±1 in the first fragment of read 5,
-                     with no slip
+zps_split_lms_p4b,   two further seeds of zps_split_lms_p4, no bit error. At the
+zps_split_lms_p4c    former reset AGC_TARGET of 512 they had 8 and 3 data bits
+                     wrong
 agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,       across the data field, or a 0.5 dB step at its middle: no bit
 agc_step             error, every adapted tap within 12 LSB of its value at the end

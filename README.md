@@ -160,7 +160,7 @@ reaches BER 1e-3 with ideal timing.
 | Main path, 6 sectors of 4,096 bits and 2 of 32,768 bits, random backpressure | 0 bit errors, every sector full length, SOS and TLAST right | 0 | `make test-top` (main_4k, main_32k) |
 | Adjacent-bit swap cases at 30 dB found by a soak: main path at a PDNP weight of 1.5, and four lanes | 0 bit errors in 8,192 and 262,144 bits | 0 | `make test-top` (dibit_30db), `make test-targets` (dibit_30db_p4) |
 | DC offset of 14 LSB from the gate rise, TA_THRESH 8, TA_MAX 4, ACQ_TA 0, DC_CTRL.MU_PRE 8, ACQ_DFT 96 to 224, three seeds | 0 bit errors, 8,087, 8,087 and 8,071 bits checked | 0 | `make test-top` (dc_offset, dc_offset_b, dc_offset_c) |
-| Zero-phase start with FIR_TAP[C+1] and FIR_TAP[C+2] at -1/256, and split reads whose second fragment starts with the taps the LMS left, clean PR channel at the reset registers, P 8 and 4 | 0 bit errors, every mark found | 0 | `make test-top` (zps_tap_neg, zps_split_lms), `make test-targets` (zps_tap_neg_p4, zps_split_lms_p4) |
+| Zero-phase start with FIR_TAP[C+1] and FIR_TAP[C+2] at -1/256, and split reads whose second fragment starts with the taps the LMS left, clean PR channel at the reset registers, P 8 and 4 | 0 bit errors, every mark found | 0 | `make test-top` (zps_tap_neg, zps_split_lms), `make test-targets` (zps_tap_neg_p4, zps_split_lms_p4, zps_split_lms_p4b, zps_split_lms_p4c) |
 | Square asperities of 34 LSB lasting 10 to 20 words in the data field, P 8, and P 4 with TA_ASSERT 8 | no bit wrong outside the asperity spans, gain after each asperity within 0.2 dB of the gain before it | 0, 0.2 dB | `make test-top` (ta_data_loops), `make test-targets` (ta_data_loops_p4) |
 | Two restart reads after each of two RATE_ERR aborts at ω 0.995, P 8 and 4 | every restart read intact with READ_DONE | 0 | `make test-top` (rate_restart, rate_restart_b), `make test-targets` (rate_restart_p4) |
 | Ten reads ending under an LDPC stall, and ten SYNC_TIMEOUT reads behind one held sector, P 8 and 4 | every read end reported, the lock open once the last sector has left | no event lost | `make test-top` (ends_held, ends_held_timeout), `make test-builds` at P = 4 |
@@ -272,11 +272,6 @@ same reasons.
   (seed 23092). The cases files run only the default and the four-lane
   builds, so these have no case row, and they were not rerun on the present
   RTL.
-- At P = 4 a split read on the clean partial-response channel at the reset
-  registers, seed 6001, has 8 data bits wrong with LLRs of ±1 at bits 244 to
-  267 of its sixth read, inside the first fragment and with no slip
-  (`make test-targets`, zps_split_lms_p4b, xfail). The cause was not
-  found. It may be the same detector rounding as dibit_30db_p4.
 - The equalizer's DC trim, the LMS and the timing loop still take the words
   of an asperity that come before its TA flag, because they see those words
   before the flag is raised and have no restore. The trim's clamp limits
