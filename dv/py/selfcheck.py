@@ -250,7 +250,7 @@ def check_command_line():
     gate = wave[:, 0]
     edges = np.flatnonzero(np.diff(gate)) + 1
     offsets = [int(r[0], 16) for r in regs]
-    expected = ([0x100 + 4 * i for i in range(12)] + [0x0C4, 0x0A4]
+    expected = ([0x100 + 4 * i for i in range(12)] + [0x0C4, 0x0A0, 0x0A4]
                 + [0x200 + 4 * c for c in range(8)] + [0x220 + 4 * c for c in range(8)]
                 + [0x280 + 4 * t for t in range(32)])
     samples = wave[:, 1:]
@@ -258,7 +258,7 @@ def check_command_line():
           wave.shape[1] == 9 and samples.min() >= -32 and samples.max() <= 31
           and len(edges) == 4 and edges[0] == scn.lead and edges[2] - edges[1] == 30
           and len(gate) - edges[3] == 4000 and offsets == expected
-          and int(regs[13][1], 16) >> 16 == 0x44,
+          and int(regs[13][1], 16) == 1024 and int(regs[14][1], 16) >> 16 == 0x44,
           f"{len(wave)} words, gate edges {edges.tolist()}, {len(regs)} register writes")
 
 
