@@ -338,14 +338,14 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    321
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
 ``rfl_outbuf``               12,869   51 %   +18.5     +84.8    +988.5    +15.6    1,877
-``rfl_sequencer``            7,168    26 %   +444.1    +38.3    +685.5    +35.9    2
+``rfl_sequencer``            7,168    26 %   +471.0    +54.9    +696.2    +35.4    3
 ``rfl_tim_zps``              28,272   41 %   +302.7    +42.6    +1,119.3  +28.6    353
 ``rfl_tim_lsq``              21,345   40 %   +325.1    +29.1    +1,114.3  +42.1    24
 ``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    196
 ``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356
 ``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    2
 ``rfl_tim_repack``           2,718    41 %   +1,113.5  +12.9    +1,460.7  +38.2    158
-``rfl_tim_pd``               12,141   41 %   +201.6    +45.0    +718.6    +30.7    4
+``rfl_tim_pd``               14,928   41 %   +194.2    +36.4    +700.7    +30.6    163
 ``rfl_tim_pattern``          5,579    42 %   +525.8    +12.2    +1,184.3  +30.8    0
 ``rfl_tim_snr``              6,855    41 %   +832.7    +22.0    +929.8    +30.6    1
 ``rfl_tim_norm``             200      48 %   +1,312.4  +51.4    +1,555.1  +50.6    0
@@ -356,20 +356,19 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_eq_slicer``            4,523    43 %   +1,154.9  +15.8    +1,490.1  +26.2    131
 ``rfl_eq_lms``               13,629   42 %   +545.2    +28.5    +791.5    +30.2    121
 ``rfl_eq_trim``              766      45 %   +749.9    +20.5    +894.2    +30.6    1
-``rfl_regs``                 14,034   46 %   +807.4    +38.6    +1,335.5  +26.4    1
+``rfl_regs``                 14,034   46 %   +804.7    +38.5    +1,333.8  +25.4    3
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
-The frontend, the zero-phase start, the repacker, the output buffer, the
-sequencer and the register block were laid out on the present RTL. The SOVA's sideband FIFO,
-collector and dispatcher were laid out before their RAM wrapper took a reset
-port that only its assertion uses and synthesis drops. The SNR code has
-changed since its layout only in the declaration of two signed arrays, and a
-Yosys equivalence check proves it equal to the RTL laid out. The row of
-``rfl_tim_pd`` is of older RTL, because its run on the present RTL did not
-finish in the time given to layout. Every other unit was laid out from RTL
-that has not changed since. The runs of the present RTL took from 54 minutes
-(repacker) to 137 minutes (zero-phase start, paused for 16 minutes when
-memory ran short) while up to six layouts, two syntheses and the test runs
+The frontend, the zero-phase start, the repacker, the phase detector, the
+output buffer, the sequencer and the register block were laid out on the
+present RTL. The SOVA's sideband FIFO, collector and dispatcher were laid out
+before their RAM wrapper took a reset port that only its assertion uses and
+synthesis drops. The SNR code has changed since its layout only in the
+declaration of two signed arrays, and a Yosys equivalence check proves it
+equal to the RTL laid out. Every other unit was laid out from RTL that has
+not changed since. The runs of the present RTL took from 46 minutes
+(sequencer) to 137 minutes (zero-phase start, paused for 16 minutes when
+memory ran short) while up to six layouts, a synthesis and the test runs
 shared the machine. The output buffer needs the most memory of the units in
 the table: its detailed routing peaked at 14.8 GB on six threads and took
 46 minutes. A run beside other layouts was stopped by the kernel for memory

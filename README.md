@@ -124,7 +124,7 @@ The following targets run outside `make ci`.
 | `make test-lock-snr` | lock_plus and lock_minus at 24.5, 25 and 26 dB, failing if no SNR locks 99 of 100 reads at both offsets | 600 reads, a measurement |
 | `make sync-mark` | the sync mark's least distance to the windows before it, and the reads lost or misframed at each SYNC_TOL | needs the BER case folders of `make test-targets` |
 | `make ber-loss` | the BER gap over 36 reads with its 90 % interval, and the loss table stage by stage | about 9 minutes of simulation and 25 minutes of analysis on three slots, fails while the gap is over 0.25 dB |
-| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 78 minutes on four threads of a shared machine |
+| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 51 minutes on two threads of a shared machine |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
 | `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 413 s with seven units |
@@ -220,14 +220,14 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the SOVA dispatcher (746 cells), 45 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC), 321 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
 | Layout of the output buffer (12,869 cells), 51 % utilization, 9 macros | every net routed, 0 DRC violations, setup +18.5 ps (WC), +988.5 ps (BC), hold +84.8 ps (WC), +15.6 ps (BC), 1,877 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
-| Layout of the sequencer (7,168 cells), 26 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +444.1 ps (WC), +685.5 ps (BC), hold +38.3 ps (WC), +35.9 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
+| Layout of the sequencer (7,168 cells), 26 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +471.0 ps (WC), +696.2 ps (BC), hold +54.9 ps (WC), +35.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
 | Layout of the zero-phase start (28,272 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +302.7 ps (WC), +1,119.3 ps (BC), hold +42.6 ps (WC), +28.6 ps (BC), 353 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
 | Layout of the least-squares solve (21,345 cells), 40 % utilization | every net routed, 0 DRC violations, setup +325.1 ps (WC), +1,114.3 ps (BC), hold +29.1 ps (WC), +42.1 ps (BC), 24 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
 | Layout of the timing sub-filters (8,817 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,195.7 ps (WC), +1,507.2 ps (BC), hold +25.4 ps (WC), +28.4 ps (BC), 196 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_subfilt` |
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
 | Layout of the NCO (5,332 cells), 42 % utilization | every net routed, 0 DRC violations, setup +671.7 ps (WC), +1,249.0 ps (BC), hold +28.1 ps (WC), +32.3 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_nco` |
 | Layout of the repacker (2,718 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,113.5 ps (WC), +1,460.7 ps (BC), hold +12.9 ps (WC), +38.2 ps (BC), 158 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_repack` |
-| Layout of the phase detector (12,141 cells), 41 % utilization, RTL before the scaled word sum and the lane mask | every net routed, 0 DRC violations, setup +201.6 ps (WC), +718.6 ps (BC), hold +45.0 ps (WC), +30.7 ps (BC), 4 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
+| Layout of the phase detector (14,928 cells), 41 % utilization | every net routed, 0 DRC violations, setup +194.2 ps (WC), +700.7 ps (BC), hold +36.4 ps (WC), +30.6 ps (BC), 163 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
 | Layout of the pattern code (5,579 cells), 42 % utilization | every net routed, 0 DRC violations, setup +525.8 ps (WC), +1,184.3 ps (BC), hold +12.2 ps (WC), +30.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pattern` |
 | Layout of the SNR code (6,855 cells), 41 % utilization | every net routed, 0 DRC violations, setup +832.7 ps (WC), +929.8 ps (BC), hold +22.0 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_snr` |
 | Layout of the normalization code (200 cells), 48 % utilization | every net routed, 0 DRC violations, setup +1,312.4 ps (WC), +1,555.1 ps (BC), hold +51.4 ps (WC), +50.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_norm` |
@@ -238,7 +238,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the slicer (4,523 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,154.9 ps (WC), +1,490.1 ps (BC), hold +15.8 ps (WC), +26.2 ps (BC), 131 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_slicer` |
 | Layout of the LMS (13,629 cells), 42 % utilization | every net routed, 0 DRC violations, setup +545.2 ps (WC), +791.5 ps (BC), hold +28.5 ps (WC), +30.2 ps (BC), 121 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_lms` |
 | Layout of the DC trim (766 cells), 45 % utilization | every net routed, 0 DRC violations, setup +749.9 ps (WC), +894.2 ps (BC), hold +20.5 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
-| Layout of the register block on pclk and clk (14,034 cells), 46 % utilization | every net routed, 0 DRC violations, setup +807.4 ps (WC), +1,335.5 ps (BC), hold +38.6 ps (WC), +26.4 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
+| Layout of the register block on pclk and clk (14,034 cells), 46 % utilization | every net routed, 0 DRC violations, setup +804.7 ps (WC), +1,333.8 ps (BC), hold +38.5 ps (WC), +25.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Whole netlist from X in Icarus, 601,481 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 54,573 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
@@ -407,9 +407,7 @@ same reasons.
   three shared parts were laid out before their RAM wrapper took an
   assertion-only reset port, which synthesis drops, and the framer, the
   timing sub-filters, the Horner stages and the NCO in an earlier run, from
-  RTL that has not changed since. The row of `rfl_tim_pd` is of older RTL,
-  because its run on the present RTL did not finish in the time given to
-  layout. The whole block, the equalizer and timing shells, the
+  RTL that has not changed since. The whole block, the equalizer and timing shells, the
   SOVA wrapper and the four-lane equalizer shell were not laid out, and the
   whole block is beyond the build machine's memory. Only the framer and the
   sequencer have their clock-tree latency in the table of port clocks. Hold
