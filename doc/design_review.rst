@@ -232,10 +232,10 @@ CR-25  A case that counted bit errors still          missed       Reset SYNC_TOL
        23.6 dB lose their mark, because the                       expects the distance of the specified
        detector's errors come mostly in pairs                     search on them. The BER cases program
                                                                   SYNC_TOL 2
-CR-26  36 reads of 40,960-bit sectors at 22.5 to     missed       None yet. The loss table splits the gap by    not met: make ber-loss (0.346 dB, 90 %
-       25.5 dB, ω = 1: the RTL reaches BER 1e-3      target       stage, and the two LMS rows hold 0.170 dB,    interval 0.314 to 0.379 dB, on the RTL
-       0.333 dB after the floating-point chain on                 mostly in reads sampled near mid-sample,      before the 16-clock loop, the lane mask
-       the same waveforms (90 % interval 0.301 to                 where the free taps walk with the data-mode   and the asperity fixes, not rerun since)
+CR-26  36 reads of 40,960-bit sectors at 22.5 to     missed       None yet. The loss table splits the gap by    not met: make ber-loss (0.339 dB, 90 %
+       25.5 dB, ω = 1: the RTL reaches BER 1e-3      target       stage, and the LMS rows hold 0.184 dB,        interval 0.302 to 0.373 dB)
+       0.333 dB after the floating-point chain on                 mostly in reads sampled near mid-sample,
+       the same waveforms (90 % interval 0.301 to                 where the free taps walk with the data-mode
        0.363 dB), against 0.25 dB                                 gain. LMS_MU from 10 to 15 and a slower
                                                                   data-mode gain do not close it. Open
 CR-27  Maximum-run data (alternating 16-bit runs)    data         SNR and pattern normalization of the loop     make test-maxrun (0 of 400), make

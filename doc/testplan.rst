@@ -1460,10 +1460,10 @@ detector   the RTL's decisions from the sector dump
 =========  ======================================================================
 
 The rows lms_ideal to lms are described in the Riffle-RDC Frontend and
-Equalizer Microarchitecture, section 2.9, with their shares. The tables of
-section 9.3 come from earlier designs, whose loss table had one row
-lms_mean (the RTL's taps averaged over the data field and rounded) in place
-of the rows lms_ideal to lms_acc.
+Equalizer Microarchitecture, section 2.9. The older tables of section 9.3
+come from earlier designs, whose loss table had one row lms_mean (the RTL's
+taps averaged over the data field and rounded) in place of the rows
+lms_ideal to lms_acc.
 
 Two figures check the record. The output rule with the recorded taps and
 trim gives the recorded output on every sample whose taps held still, and
@@ -1475,18 +1475,48 @@ and any difference or missing LLR fails the target.
 9.3 Gap and shares
 ------------------
 
-The last run of ``make ber-loss`` gave a gap of 0.346 dB, with a 90 %
-interval of 0.314 to 0.379 dB, against the 0.25 dB target. It ran on the
-RTL before the 16-clock timing loop, the detector lane mask and the
-asperity fixes, and the target has not been run since. The tables below
-were measured on earlier designs still.
-
 Each crossing of 1e-3 is interpolated on log BER between the points on either
 side, as in the BER check. The interval comes from a bootstrap of 2,000
 draws. In each draw the sectors of every SNR point are drawn with
 replacement, the same draw for every row, and the crossings are found again.
-The 5th and 95th percentiles give the 90 % interval. The results are given in
-the following table.
+The 5th and 95th percentiles give the 90 % interval. The present RTL gives
+the following table (``make ber-loss``).
+
+=========  ==========  =========  ==================
+Row        SNR at      Share      90 % interval
+           1e-3 (dB)   (dB)       (dB)
+=========  ==========  =========  ==================
+model      23.869
+gain       23.881      +0.012     +0.005 to +0.019
+instants   23.880      -0.000     -0.005 to +0.005
+dc         23.889      +0.008     +0.003 to +0.014
+frontend   23.902      +0.013     +0.005 to +0.022
+fir_quant  23.943      +0.041     +0.029 to +0.054
+lms_ideal  23.943      -0.000     -0.014 to +0.014
+lms_start  23.986      +0.043     +0.027 to +0.063
+lms_held   24.022      +0.036     +0.016 to +0.054
+lms_lane   24.097      +0.075     +0.052 to +0.094
+lms_leak   24.152      +0.054     +0.038 to +0.073
+lms_acc    24.151      -0.000     -0.013 to +0.013
+lms        24.127      -0.024     -0.040 to -0.009
+dc_trim    24.134      +0.007     -0.009 to +0.022
+detector   24.207      +0.073     +0.057 to +0.096
+gap        24.207      +0.339     +0.302 to +0.373
+=========  ==========  =========  ==================
+
+The RTL needs 0.339 dB more SNR than the floating-point chain, against the
+0.25 dB target, and the whole interval lies above the target. With the
+crossing taken from a straight line through log BER from 23.4 to 24.6 dB the
+gap is also 0.339 dB (0.314 to 0.368 dB), and drawing whole reads in place
+of sectors widens the interval to 0.214 to 0.424 dB. The LMS rows hold
+0.184 dB, the FIR's rounding 0.041 dB and the detector 0.073 dB. The LMS
+rows are described in the Riffle-RDC Frontend and Equalizer
+Microarchitecture, section 2.9.
+
+The tables and runs below were measured on earlier designs, before the
+16-clock timing loop, the detector lane mask and the asperity fixes. The
+first of them is of the design before the zero-forcing data-mode gain and
+the leak of the adapted taps.
 
 =========  ==========  =========  ==================
 Row        SNR at      Share      90 % interval
@@ -1505,9 +1535,9 @@ detector   24.164      +0.041     +0.027 to +0.056
 gap        24.164      +0.290     +0.264 to +0.314
 =========  ==========  =========  ==================
 
-The RTL needs 0.290 dB more SNR than the floating-point chain, against the
-0.25 dB target, and the whole interval lies above the target. With the crossing taken from a straight line through log BER at
-23.5, 24.0 and 24.5 dB, the gap is 0.286 dB (0.267 to 0.308 dB). Drawing
+That design needed 0.290 dB more SNR than the floating-point chain. With
+the crossing taken from a straight line through log BER at 23.5, 24.0 and
+24.5 dB, the gap was 0.286 dB (0.267 to 0.308 dB). Drawing
 whole reads in place of sectors keeps the spread between reads in the
 interval and widens it to 0.211 to 0.340 dB.
 
@@ -1574,9 +1604,11 @@ gap        24.203      +0.333     +0.301 to +0.363
 
 The gap grew by 0.043 dB, mostly in the rows of the FIR rounding and the
 detector, which saw y at the full level scale. The LMS rows still held the
-largest share (0.170 dB). The BER check of ``make test-targets`` gives
-0.248 dB on its 13 reads of the same design (0.201 to 0.285 dB over
-sectors), inside the spread that the whole-read interval above shows.
+largest share (0.170 dB). The BER check of ``make test-targets`` gave
+0.248 dB on its 13 reads of that design (0.201 to 0.285 dB over sectors),
+inside the spread that the whole-read interval above shows. A last run
+before the 16-clock loop, the lane mask and the asperity fixes gave 0.346 dB
+(0.314 to 0.379 dB).
 
 9.4 LLR magnitudes
 ------------------

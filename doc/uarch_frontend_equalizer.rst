@@ -751,30 +751,27 @@ The word at which the updates start can differ by a word from ACQ_LMS / P
 words after the read start, and a first update can leave every tap as it
 was. The model therefore takes the start, among that word and the words just
 before the first tap change, that fits the recorded taps best over 2,048
-words. It then reproduced the RTL's taps in all 36 cases of the four-lane
-column. The one-lane column was measured with the start ACQ_LMS / P words
-after the read start, or at the first tap change in the 13 cases where that
-word was one early, and the model reproduced the RTL's taps in every case.
+words. It then reproduced the RTL's taps in all 36 cases of both columns of the
+table below.
 
 The following table gives the share of each row in the crossing at BER 1e-3
 (interpolated, with the 90 % interval of the bootstrap over sectors), for the
-design with one lane per word and for a four-lane LMS that was built,
-measured and taken out again. Both columns were measured on RTL before the
-16-clock timing loop, the detector lane mask and the asperity fixes, the
-one-lane column on the RTL ahead of the four-lane trial, whose whole gap was
-0.333 dB. ``make ber-loss`` has not been rerun on the present RTL.
+present design with one lane per word (``make ber-loss``, whose whole gap is
+0.339 dB) and for a four-lane LMS that was built, measured and taken out
+again. The four-lane column was measured on RTL before the 16-clock timing
+loop, the detector lane mask and the asperity fixes.
 
 ===========  ==========================================  ========================  ========================
 Row          Aspect added                                One lane (dB)             Four lanes (dB)
 ===========  ==========================================  ========================  ========================
-lms_ideal    ideal LMS in place of the fitted taps       -0.010 (-0.025, +0.004)   +0.002 (-0.013, +0.017)
-lms_start    loaded taps, updates from ACQ_LMS           +0.029 (+0.013, +0.046)   +0.031 (+0.015, +0.049)
-lms_held     held taps at their loaded values            +0.045 (+0.024, +0.066)   +0.062 (+0.037, +0.081)
-lms_lane     lanes adapted per word                      +0.079 (+0.056, +0.098)   -0.001 (-0.016, +0.013)
-lms_leak     leak of 2^-15                               +0.044 (+0.027, +0.062)   +0.048 (+0.031, +0.064)
-lms_acc      22-bit accumulators, taps floor(acc/4096)   +0.011 (-0.004, +0.027)   +0.003 (-0.010, +0.015)
-lms          e of the 8-bit y and the slicer             -0.027 (-0.044, -0.012)   -0.041 (-0.058, -0.024)
-sum                                                      +0.171                    +0.104
+lms_ideal    ideal LMS in place of the fitted taps       -0.000 (-0.014, +0.014)   +0.002 (-0.013, +0.017)
+lms_start    loaded taps, updates from ACQ_LMS           +0.043 (+0.027, +0.063)   +0.031 (+0.015, +0.049)
+lms_held     held taps at their loaded values            +0.036 (+0.016, +0.054)   +0.062 (+0.037, +0.081)
+lms_lane     lanes adapted per word                      +0.075 (+0.052, +0.094)   -0.001 (-0.016, +0.013)
+lms_leak     leak of 2^-15                               +0.054 (+0.038, +0.073)   +0.048 (+0.031, +0.064)
+lms_acc      22-bit accumulators, taps floor(acc/4096)   -0.000 (-0.013, +0.013)   +0.003 (-0.010, +0.015)
+lms          e of the 8-bit y and the slicer             -0.024 (-0.040, -0.009)   -0.041 (-0.058, -0.024)
+sum                                                      +0.184                    +0.104
 ===========  ==========================================  ========================  ========================
 
 One lane per word was the largest aspect. Its gradient comes from an eighth

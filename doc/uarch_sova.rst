@@ -308,16 +308,14 @@ and 9 carry 5 to 10 times the implied errors. The SOVA is overconfident
 there, because the update sees only competitors that merge within U bits,
 but these bins hold too few errors to count.
 
-On the RTL the scale is less accurate. In the ber-loss cases bl_240 and
-bl_240c at 24.0 dB (983,040 bits, the LLR report of ``make ber-loss`` on RTL
-before the 16-clock timing loop, the detector lane mask and the asperity
-fixes, not rerun since), 14.1 % of the LLRs sit at 31, but the magnitudes 3
-and 4 carry 1.7 and 3.1 times the implied errors (120 against 69, and 97
-against 32). The detector
-input of the RTL, behind the adaptive equalizer and the DC trim, is noisier
-than the record the tables were trained on, so its metric differences
-overstate the nats. A line through the origin over the magnitudes below 31
-gives 0.82 nats per LSB against the stated 1.28. The llr line of ``make
+On the RTL the scale is less accurate. In the ten ber-loss cases at 24.0 dB
+(4,915,200 bits, the LLR report of ``make ber-loss``), 14.4 % of the LLRs
+sit at 31, but the magnitudes 3 and 4 carry 2.0 and 2.6 times the implied
+errors (727 against 357, and 411 against 159). The detector input of the
+RTL, behind the adaptive equalizer and the DC trim, is noisier than the
+record the tables were trained on, so its metric differences overstate the
+nats. A line through the origin over the magnitudes below 31 gives 0.86
+nats per LSB against the stated 1.28. The llr line of ``make
 test-targets`` finds the same on the present RTL, on the 655,360 data bits
 of llr_236 at 23.6 dB. There 12.8 % of the LLRs sit at 31, but the magnitudes
 3 and 4 carry 2.3 and 2.7 times the implied errors, so the llr line is marked

@@ -181,7 +181,7 @@ reaches BER 1e-3 with ideal timing.
 | The same at P = 4 | 87 and 88 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0280 T, 0.0241 T and 0.0284 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
 | Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.222 dB in the RTL and 23.951 dB in the model, 0.270 dB apart, 90 % interval 0.219 to 0.317 dB over sectors | 0.25 dB | `make test-targets` (ber) |
-| The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors, RTL before the 16-clock loop, the lane mask and the asperity fixes | 0.346 dB, 0.314 to 0.379 dB | 0.25 dB | `make ber-loss` |
+| The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors | 0.339 dB, 0.302 to 0.373 dB | 0.25 dB | `make ber-loss` |
 | SOVA model against the RTL's LLRs on the recorded equalizer output of the same 36 reads | 0 of 18,022,400 LLRs differ | 0 | `make ber-loss` |
 | LLR magnitudes against the written bits, 655,360 data bits at 23.6 dB, 1.28 nats per LSB | 12.8 % at 31, but \|LLR\| 3 and 4 carry 2.3 and 2.7 times the errors their magnitude implies | at most 20 % at 31, bins of 20 expected errors within a factor of 2 | `make test-targets` (llr) |
 | The same on the SOVA model's own decisions, 1,999,360 bits at 23.6 dB | 11.0 % at 31, every checked bin within a factor of 1.55 | as above | `make unit-sova-llr` |
@@ -318,14 +318,14 @@ same reasons.
   taken out again, where no SNR of 24.5, 25 and 26 dB locked 99 of 100 reads
   at both offsets (at most 80).
 - The BER target is missed. Over the 36 reads of `make ber-loss` the RTL
-  reached BER 1e-3 0.346 dB after the floating-point chain replayed on the
-  same waveforms, 90 % interval 0.314 to 0.379 dB, against 0.25 dB, on the
-  RTL before the 16-clock loop, the lane mask and the asperity fixes (not
-  rerun since). The loss table put 0.174 dB on the LMS (one lane per word
-  0.080, leak 0.050, update start 0.037 and held taps 0.035 dB), 0.049 dB on
-  the FIR's tap and output rounding and 0.085 dB on the detector. A
-  four-lane LMS took the gap to 0.224 dB but gave 2 bit errors at P = 4 in
-  throughput_p4, so it was taken out again (equalizer note, section 2.9).
+  reaches BER 1e-3 0.339 dB after the floating-point chain replayed on the
+  same waveforms, 90 % interval 0.302 to 0.373 dB, against 0.25 dB. The
+  loss table puts 0.184 dB on the LMS (one lane per word 0.075, leak 0.054,
+  update start 0.043 and held taps 0.036 dB, less 0.024 dB for the error of
+  the 8-bit y), 0.041 dB on the FIR's tap and output rounding and 0.073 dB
+  on the detector. A four-lane LMS took the gap of an earlier design to
+  0.224 dB but gave 2 bit errors at P = 4 in throughput_p4, so it was taken
+  out again (equalizer note, section 2.9).
   The `ber` line of `make test-targets` is xfail for as long as `make
   ber-loss` misses the target. On its 13 reads it gives 0.270 dB, 90 %
   interval 0.219 to 0.317 dB.
