@@ -507,8 +507,8 @@ control outputs                             all 9 known from the first ``clk_i``
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             87 s, 6.5 GB
-run                                         120 s, 2.4 GB
+compile, Icarus                             81 s, 6.5 GB
+run                                         130 s, 2.4 GB
 result                                      passes
 ==========================================  ==================================================
 
@@ -588,11 +588,11 @@ cells simulated                             54,573 standard cells and 9 macros a
                                             (frontend, framer, output buffer, sequencer,
                                             register file, counters, snapshot), the rest as
                                             RTL
-simulated time                              10,470 ``clk_i`` cycles
-Verilator build                             413 s, 2.5 GB
-case, with planning and waveform            5.2 s, 0.2 GB
+simulated time                              10,494 ``clk_i`` cycles
+Verilator build                             397 s, 2.5 GB
+case, with planning and waveform            5.4 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
-FIR output check                            7,218 words checked, no lane differs
+FIR output check                            7,382 words checked, no lane differs
 result                                      passes
 ==========================================  ==================================================
 

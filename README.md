@@ -127,7 +127,7 @@ The following targets run outside `make ci`.
 | `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 51 minutes on two threads of a shared machine |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
-| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 413 s with seven units |
+| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 397 s with seven units |
 | `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 9 GB and about 20 minutes |
 
 ## Parameter builds
