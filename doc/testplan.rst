@@ -546,7 +546,8 @@ wander_b            the same drift in one sector on another seed
 wander_fast         one 32,768-bit sector with a drift of 3 LSB over 4,096 T
 wander_fast_neg     wander_fast with a DC offset of -3 LSB
 wander_3k           a drift of 3 LSB over 3,072 T
-wander_6lsb         a drift of 6 LSB over 4,096 T
+wander_6lsb         a drift of 6 LSB over 4,096 T, marked xfail with 5 bit
+                    errors
 wander_2k           a drift of 3 LSB over 2,048 T, marked xfail with 118 bit
                     errors
 events_no_desc,     no_desc, discard, sync_timeout, abort_push, ta, rate and

@@ -655,7 +655,10 @@ The following table gives the bit errors of single 32,768-bit sectors at
 from make test-top, next to the same cases on the RTL before the trim. The
 wander_2k count is that of the present design, with the zero-forcing gain,
 the tap leak and the gear counted at the phase detector. Before those it was
-435.
+435. The wander_6lsb count is that of the present testbench, which writes
+AGC_TARGET before the read, and the case is marked xfail. Its drift is twice
+the one for which the datasheet states no bit error, and at that drift some
+seeds pass and some fail.
 
 ================  =========  =========  ==========  ======================
 Case              Wander     Period     Bit errors  Bit errors without
@@ -665,7 +668,7 @@ wander_b          3          8,192      0           0
 wander_fast       3          4,096      0           213
 wander_fast_neg   3          4,096      0           9
 wander_3k         3          3,072      0           10,448
-wander_6lsb       6          4,096      0           15,323
+wander_6lsb       6          4,096      5           15,323
 wander_2k         3          2,048      118         15,260
 ================  =========  =========  ==========  ======================
 

@@ -367,6 +367,16 @@ same reasons.
   errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_2k). The
   equalizer's DC trim fixed the same drift over 4,096 T. The trim's gain,
   share, limit and rest after an asperity are fixed values with no register.
+- A drift of 6 LSB over 4,096 T, twice the drift for which the datasheet
+  states no bit error, gives 3 to 7 bit errors in some reads at 30 dB:
+  wander_6lsb (`make test-top`, xfail) has 5. Run once by hand on seeds
+  7008 to 7017 with the case's arguments, 4 of the 10 reads had bit errors,
+  and 3 of 10 on the RTL before the AGC_TARGET reset was mended. The case
+  passed until the testbench wrote AGC_TARGET with the trained registers.
+  That write holds the value that the case had before, but adds two APB
+  accesses, so the waveform starts later after reset, and the gain of the
+  read departs by 1 LSB at its word 117. What state carries the start time
+  into the read was not traced.
 - At P = 4 the reset TA_ASSERT of 4 words spans 16 bits, so runs in random
   data can raise `ta` on plain data. Firmware must program TA_ASSERT to 8 or
   more, or raise TA_THRESH, at P = 4. The 64-sector case at P = 4 runs with
