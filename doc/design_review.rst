@@ -173,9 +173,10 @@ CR-13  A read aborted while its first fragment was   hang         Case only, the
        as finished, or CFG_LOCKED stays set (mutant
        m22 passed lock_flush)
 CR-14  DC of 3 LSB plus a 3 LSB baseline drift over  missed       The DC trim of the equalizer, see CR-21       make test-top (wander_fast,
-       4,096 T gave bit errors in a 32,768-bit       target                                                     wander_fast_neg, wander_3k, wander_6lsb).
-       sector (wander_fast, see CR-21)                                                                          wander_2k, at a period of 2,048 T, still
-                                                                                                                fails (xfail)
+       4,096 T gave bit errors in a 32,768-bit       target                                                     wander_fast_neg, wander_3k).
+       sector (wander_fast, see CR-21)                                                                          wander_2k, at a period of 2,048 T, and
+                                                                                                                wander_6lsb, at twice the drift, fail
+                                                                                                                (xfail)
 CR-15  At P = 4 the reset TA_ASSERT of 4 words       lesser       None yet. Firmware must program TA_ASSERT to  make test-targets (throughput_p4 programs
        spans only 16 bits, so runs in random data                 8 or more at P = 4                            TA_THRESH 24)
        can raise ta on plain data
@@ -205,10 +206,10 @@ CR-20  The frontend's data-mode gain loop settles    lesser       Zero forcing o
        at 0.96 of the level scale at 23 dB and
        takes about 15 % more of the detector gain
 CR-21  wander_fast: a baseline drift of 3 LSB over   data         A DC trim of y in the equalizer with an       make test-top (wander_fast,
-       4,096 T gave 213 bit errors, because the      corruption   8-word loop, half of it added back to the     wander_fast_neg, wander_3k, wander_6lsb,
-       data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta, events_ta, ta_erase), make test-builds
-       of the zero-phase start's delay line                       preamble and for 255 words after an asperity  (ta and events_ta at P = 4); wander_2k
-                                                                                                                still fails (xfail)
+       4,096 T gave 213 bit errors, because the      corruption   8-word loop, half of it added back to the     wander_fast_neg, wander_3k, ta, events_ta,
+       data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta_erase), make test-builds (ta and
+       of the zero-phase start's delay line                       preamble and for 255 words after an asperity  events_ta at P = 4); wander_2k and
+                                                                                                                wander_6lsb still fail (xfail)
 CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL 2, see CR-25                   make test-targets (ber_240b, and ber,
        fell in the 16-bit mark, which the reset      target                                                     xfail)
        SYNC_TOL of 1 refuses, so the read was lost
