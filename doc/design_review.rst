@@ -254,8 +254,8 @@ CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model pie
        apart: the model ran in pieces that                        record, and any difference or missing model   (model run in pieces, fails with the
        restarted from zero samples, and the block                 LLR fails                                     former script)
        phase was guessed from the RTL
-CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, xfail, 0.270 dB,
-       0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors  interval up to 0.317 dB)
+CR-30  The ber line of make test-targets passed at   missed       The line passes only when the upper end of    make test-targets (ber, xfail, 0.282 dB,
+       0.248 dB over 13 reads while 36 reads gave    target       its own 90 % bootstrap interval over sectors  interval up to 0.330 dB)
        0.333 dB                                                   is within 0.25 dB. The known issues state
                                                                   the target from make ber-loss alone
 CR-31  An LLR of 0 on a data bit stopped the BER     test defect  An erased data bit counts as an error         make test-targets (ber and llr, both
@@ -441,7 +441,7 @@ DR-18  Reliability shifted by REL_SHIFT 5 at 23.6    missed       Output magnitu
        decision                                                   as an error
 DR-19  A normalization that reads 1.5 times high at  missed       The SNR factor is 0 at 23.6 dB on random      make test-targets (jitter_zero,
        the operating point adds about 0.0017 T of    target       data at every offset (thresholds from 56,     jitter_plus and jitter_minus, 0.0280,
-       jitter, past 0.03 T at 0 and -1,000 ppm                    highest measure 51) and only lowers the gain  0.0241 and 0.0284 T), CR-36
+       jitter, past 0.03 T at 0 and -1,000 ppm                    highest measure 51) and only lowers the gain  0.0244 and 0.0284 T), CR-36
                                                                   above it
 DR-20  Transition density taken as the slope: a      data         The slope that the decided levels predict,    make test-maxrun and make test-maxrun-300
        transition between long runs gives about 3.4  corruption   from a 64-entry table per lane, summed over   (0 of 400 each), make unit-timing (codes

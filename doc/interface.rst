@@ -1014,45 +1014,44 @@ LSB at the reset REL_SHIFT and LLR_SCALE (section 10.3).
 
 The check is made by ``make test-targets`` (cases llr_236 and llr) over one
 read of 16 sectors of 40,960 bits at ω = 1, which holds 655,360 data bits. On
-the present RTL 12.8 % of the LLRs sit at 31, which meets its limit, but
-bins 3 and 4 carry 2.3 and 2.7 times their expected errors and miss theirs.
-The tables below are of the same check on RTL before the 16-clock timing
-loop, the detector lane mask and the asperity fixes, where the read held
-1,148 errors (BER 1.75e-3) and no erased data bit. The histogram of the
-magnitudes is given in the following table. Magnitudes 2, 7, 12, 17, 22 and
-27 do not occur at LLR_SCALE 1.25.
+the present RTL the read holds 1,100 errors (BER 1.68e-3) and no erased data
+bit. The histogram of the magnitudes is given in the following table.
+Magnitudes 2, 7, 12, 17, 22 and 27 do not occur at LLR_SCALE 1.25.
 
 ==========  ==========  ========  ========
 \|LLR|      Bits        Share     Errors
                         (%)
 ==========  ==========  ========  ========
-1 to 4      10,483      1.600     1,078
-5 to 8      31,308      4.777     66
-9 to 12     77,927      11.891    4
-13 to 16    171,371     26.149    0
-17 to 20    119,461     18.228    0
-21 to 24    79,299      12.100    0
-25 to 28    50,811      7.753     0
-29 to 30    30,295      4.623     0
-31          84,405      12.879    0
+1 to 4      10,579      1.614     1,024
+5 to 8      31,605      4.823     76
+9 to 12     77,544      11.832    0
+13 to 16    171,608     26.185    0
+17 to 20    119,102     18.174    0
+21 to 24    79,523      12.134    0
+25 to 28    51,046      7.789     0
+29 to 30    30,306      4.624     0
+31          84,047      12.825    0
 ==========  ==========  ========  ========
 
-The bins with at least 20 expected errors are given in the following table.
+12.8 % of the LLRs sit at 31, which meets its limit. The bins with at least
+20 expected errors are given in the following table, and bins 3 and 4 miss
+their limit.
 
 ======  ==========  ========  ==========  =======
 \|LLR|  Bits        Errors    Expected    Ratio
 ======  ==========  ========  ==========  =======
-1       3,342       859       727.1       1.18
-3       2,724       143       57.3        2.50
-4       4,417       76        26.2        2.90
+1       3,428       824       745.8       1.10
+3       2,683       128       56.5        2.27
+4       4,468       72        26.5        2.71
 ======  ==========  ========  ==========  =======
 
-On that RTL the measured rate falls with the magnitude as about
-1 / (1 + exp(0.9 m)), so the RTL's LLRs overstate their confidence by about
-40 %. The PDNP tables are trained on a record with less noise than the RTL's
-equalizer output, so the metric differences overstate the nats. On the SOVA model's own
-decisions the calibration holds (``make unit-sova-llr``: 11.0 % at 31, every
-checked bin within a factor of 1.55).
+Over the 36 reads of ``make ber-loss`` a line through the origin over the
+magnitudes below 31 gives 0.83 nats per LSB against the stated 1.28, so the
+RTL's LLRs overstate their confidence. The PDNP tables are trained on a
+record with less noise than the RTL's equalizer output, so the metric
+differences overstate the nats. On the SOVA model's own decisions the
+calibration holds (``make unit-sova-llr``: 11.0 % at 31, every checked bin
+within a factor of 1.55).
 
 10.8 Timing loop normalization
 ------------------------------

@@ -1235,7 +1235,7 @@ Case                   Figure                                                 Ta
 lock_plus              73 of 100 locked, no read slipped                      missed
 lock_minus             66 of 100 locked, no read slipped                      missed
 jitter_zero            0.0280 T over 30 reads, none slipped                   met
-jitter_plus            0.0241 T over 30 reads, none slipped                   met
+jitter_plus            0.0244 T over 30 reads, none slipped                   met
 jitter_minus           0.0284 T over 30 reads, none slipped                   met
 slip_plus              no slip in 40 reads, no bit error                      met
 slip_minus             no slip in 40 reads, no bit error                      met
@@ -1245,10 +1245,10 @@ slip_minus_236_rand    no slip in 32 reads                                    me
 slip_plus_236_rand     no slip in 24 reads                                    met
 maxrun_plus            both reads locked, no slip, no bit error               met
 maxrun_minus           both reads locked, no slip, no bit error               met
-ta_preamble_236        no slip in 20 reads, preset error 276 ppm RMS          met
+ta_preamble_236        no slip in 20 reads, preset error 277 ppm RMS          met
 ta_preamble_300        no slip in 20 reads, preset error 235 ppm RMS          met
-ber                    BER 1e-3 at 24.222 dB (RTL) and 23.951 dB (model),     missed
-                       gap 0.270 dB with a 90 % interval of 0.219 to 0.317
+ber                    BER 1e-3 at 24.234 dB (RTL) and 23.951 dB (model),     missed
+                       gap 0.282 dB with a 90 % interval of 0.230 to 0.330
                        dB over sectors
 llr_236, llr           12.8 % of the LLRs at 31, \|LLR| 3 and 4 with 2.3 and  missed
                        2.7 times the errors that their magnitude implies

@@ -399,7 +399,7 @@ is 235 ppm RMS with the fit through every clean sub-window against 270 ppm
 with the longest run. Case ta_preamble_236 (the same at 23.6 dB) finds every
 mark. With PD_MASK clear it slipped in 1 of 20 reads (14 slips from bit
 1,309 of read 0, preset 626 ppm off), and with the mask of section 3.5 no
-read slips. Its preset error is 276 ppm RMS, where the longest run gave
+read slips. Its preset error is 277 ppm RMS, where the longest run gave
 577 ppm RMS and 4 slipped reads (``make test-targets``). The floating-point
 model, which carries no DC loop and passes the asperity to the DFT
 unchanged, gives the figures below over 200 reads (``acquisition.py

@@ -174,13 +174,13 @@ reaches BER 1e-3 with ideal timing.
 | Bit slips at ±1,000 ppm, 30 dB, 40 reads each with 18-bit runs mixed in, and two 40,960-bit reads of maximum runs | no slip, 0 bit errors | no slip | `make test-targets` (slip_plus, slip_minus, maxrun_plus, maxrun_minus) |
 | Bit slips at ±1,000 ppm, 23.6 dB, 40 reads each with 18-bit runs mixed in | no slip | no slip | `make test-targets` (slip_plus_236, slip_minus_236) |
 | Bit slips in random data at 23.6 dB, two seeds that slipped before the lane mask, 32 reads at -1,000 ppm and 24 at +1,000 ppm | no slip | no slip | `make test-targets` (slip_minus_236_rand, slip_plus_236_rand) |
-| Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 276 and 235 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
+| Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 277 and 235 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
 | Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads | no slip | `make test-maxrun` |
 | The same at 30 dB | no slip in 400 reads | no slip | `make test-maxrun-300` |
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 73 and 66 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
 | The same at P = 4 | 87 and 88 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
-| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0280 T, 0.0241 T and 0.0284 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
-| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.222 dB in the RTL and 23.951 dB in the model, 0.270 dB apart, 90 % interval 0.219 to 0.317 dB over sectors | 0.25 dB | `make test-targets` (ber) |
+| RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0280 T, 0.0244 T and 0.0284 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
+| Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.234 dB in the RTL and 23.951 dB in the model, 0.282 dB apart, 90 % interval 0.230 to 0.330 dB over sectors | 0.25 dB | `make test-targets` (ber) |
 | The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors | 0.339 dB, 0.302 to 0.373 dB | 0.25 dB | `make ber-loss` |
 | SOVA model against the RTL's LLRs on the recorded equalizer output of the same 36 reads | 0 of 18,022,400 LLRs differ | 0 | `make ber-loss` |
 | LLR magnitudes against the written bits, 655,360 data bits at 23.6 dB, 1.28 nats per LSB | 12.8 % at 31, but \|LLR\| 3 and 4 carry 2.3 and 2.7 times the errors their magnitude implies | at most 20 % at 31, bins of 20 expected errors within a factor of 2 | `make test-targets` (llr) |
@@ -327,8 +327,8 @@ same reasons.
   0.224 dB but gave 2 bit errors at P = 4 in throughput_p4, so it was taken
   out again (equalizer note, section 2.9).
   The `ber` line of `make test-targets` is xfail for as long as `make
-  ber-loss` misses the target. On its 13 reads it gives 0.270 dB, 90 %
-  interval 0.219 to 0.317 dB.
+  ber-loss` misses the target. On its 13 reads it gives 0.282 dB, 90 %
+  interval 0.230 to 0.330 dB.
 - The RTL's LLRs overstate their confidence at 23.6 dB. At most 20 % sit at
   31 (12.8 % measured), but the lowest magnitudes carry more errors than
   the datasheet's 1.28 nats per LSB implies (`make test-targets`, llr,
