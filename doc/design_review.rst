@@ -133,7 +133,7 @@ CR-3   At P = 4 the loop's proportional shift was    data         The proportion
 CR-4   The data-mode AGC was held once the LMS ran,  missed       The decision-directed AGC runs through the    make test-targets (agc_ramp_up,
        so an amplitude change in a long read was     target       data field, and the LMS holds C - 1 as well   agc_ramp_down, agc_step: 0 errors, tap
        never corrected. With the gain free, the                   as the cursor pair C and C + 1                drift at most 7 LSB, phase drift at most
-       free tap before the cursor let gain, taps                                                                0.0111 T), make test-top (main_4k_lms10,
+       free tap before the cursor let gain, taps                                                                0.0093 T), make test-top (main_4k_lms10,
        and phase drift together                                                                                 main_32k_lms10)
 CR-5   From a start 3 dB low the preamble AGC ended  missed       The preamble AGC step is scaled by the        make test-top (agc_low_0, agc_low_3,
        about 2 dB low, and the first data bits took  target       target's leading power of two, and the        agc_low_5, wander, wander_b)
@@ -215,7 +215,7 @@ CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL
        SYNC_TOL of 1 refuses, so the read was lost
        and the BER check formed no curve
 CR-23  The data-mode gain loop descended the         lesser       Zero forcing on the decisions (-Σ e·ŷ) holds  make test-targets (agc_level_236,
-       squared slicer error and left y at 0.946 of                y at 0.994 and 0.999 of the level scale. The  agc_level_300, agc_ramp_up, agc_ramp_down,
+       squared slicer error and left y at 0.946 of                y at 0.993 and 0.999 of the level scale. The  agc_level_300, agc_ramp_up, agc_ramp_down,
        the level scale at 23.6 dB and at 0.981 at                 adapted taps leak 2^-15 per update towards    agc_step, throughput_p4). The gain alone
        30 dB, read against the target levels of the               their loaded values, which bounds their       did not remove the slips of lock_plus read
        written bits                                               drift over a long read and costs no bit       19 and lock_minus read 68, CR-24 did

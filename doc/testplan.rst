@@ -1256,12 +1256,12 @@ llr_236, llr           12.8 % of the LLRs at 31, \|LLR| 3 and 4 with 2.3 and  mi
 throughput_p4          64 sectors, no idle clock inside a sector, at most 1   met
                        between sectors, no bit error
 agc_ramp_up,           no bit error, taps within 7 LSB, phase drift at most   met
-agc_ramp_down,         0.0111 T
+agc_ramp_down,         0.0093 T
 agc_step
-agc_step (gain)        0.63 of the step made up within 2,048 bits, then       met
-                       within 0.150 dB of the expected gain
+agc_step (gain)        0.690 of the step made up within 2,048 bits, then      met
+                       within 0.114 dB of the expected gain
 agc_phase              every phase within 1.02 % of the mean preamble gain    met
-agc_level_236,         level scale 0.9940 at 23.6 dB and 0.9985 at 30 dB      met
+agc_level_236,         level scale 0.9931 at 23.6 dB and 0.9987 at 30 dB      met
 agc_level_300
 lock_plus_p4           87 of 100 locked, no read slipped                      missed
 lock_minus_p4          88 of 100 locked, no read slipped                      missed

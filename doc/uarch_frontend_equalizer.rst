@@ -120,8 +120,8 @@ frontend). The present design also leaks the adapted taps (section 2.3).
 =======  ===============  ==============
 SNR      -Σ e·y           -Σ e·ŷ
 =======  ===============  ==============
-23.6 dB  0.9459           0.9940
-30 dB    0.9811           0.9985
+23.6 dB  0.9459           0.9931
+30 dB    0.9811           0.9987
 =======  ===============  ==============
 
 The LMS still descends the squared error, so at a fixed gain it shrinks the
@@ -245,8 +245,8 @@ gain and 0.19 T in phase, and tap C - 1 by 26 LSB.
 The runs above used the data error -Σ e·y. With the zero-forcing error of
 section 1.3 and the leak of section 2.3, cases agc_ramp_up, agc_ramp_down and
 agc_step of make test-targets move the adapted taps by at most 7 LSB and the
-mean phase by at most 0.0111 T, without a bit error. In agc_step the gain
-makes up 0.63 of the step within 2,048 bits and stays within 0.150 dB of the
+mean phase by at most 0.0093 T, without a bit error. In agc_step the gain
+makes up 0.690 of the step within 2,048 bits and stays within 0.114 dB of the
 compensating gain from 8,192 bits after the step on.
 On the RTL of the zero-forcing change, the twelve BER cases of make
 test-targets that found their sync mark (ber_225 to ber_255 without

@@ -186,11 +186,11 @@ reaches BER 1e-3 with ideal timing.
 | LLR magnitudes against the written bits, 655,360 data bits at 23.6 dB, 1.28 nats per LSB | 12.8 % at 31, but \|LLR\| 3 and 4 carry 2.3 and 2.7 times the errors their magnitude implies | at most 20 % at 31, bins of 20 expected errors within a factor of 2 | `make test-targets` (llr) |
 | The same on the SOVA model's own decisions, 1,999,360 bits at 23.6 dB | 11.0 % at 31, every checked bin within a factor of 1.55 | as above | `make unit-sova-llr` |
 | Timing lock at 24.5, 25 and 26 dB, 100 reads at each offset, on a build with a four-lane LMS that was taken out again | 64 and 59, 62 and 58, 63 and 80 of 100 reads locked | 99 of 100 at some SNR | `make test-lock-snr` |
-| Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.9940 at 23.6 dB, 0.9985 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
+| Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.9931 at 23.6 dB, 0.9987 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
 | Reads that lose their sync mark at SYNC_TOL 2 (1 at the former reset) | 1.8e-4 (7.1e-3) in the floating-point chain at 23.6 dB, 1.0e-3 (1.0e-2) from the RTL's errors at 24.0 dB | none stated | `make sync-mark` |
-| Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 7 LSB, phase drift at most 0.0111 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
+| Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 7 LSB, phase drift at most 0.0093 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
 | Preamble gain over the initial sampling phase, 8 phases 1/8 T apart, read by the gain probe | within 1.02 % of the mean | ±2 % | `make test-targets` (agc_phase) |
-| Gain after a 0.5 dB amplitude step | 0.63 of the step made up within 2,048 bits, then within 0.150 dB of the expected gain | at least half, 0.2 dB | `make test-targets` (agc_step) |
+| Gain after a 0.5 dB amplitude step | 0.690 of the step made up within 2,048 bits, then within 0.114 dB of the expected gain | at least half, 0.2 dB | `make test-targets` (agc_step) |
 | Main path on the builds P 4, taps 8 and 16, D 16 and 64 | 0 bit errors | 0 | `make test-builds` |
 | Farrow interpolator against an independent Lagrange model | bit-exact at ω 1, 1.0012, 1.37 | bit-exact | `make unit-timing` |
 | Timing loop latency, NCO decision to correction | 16 clocks with the loop normalization on or off | 18 | `make unit-timing` |
