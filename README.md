@@ -382,8 +382,9 @@ same reasons.
   more, or raise TA_THRESH, at P = 4. The 64-sector case at P = 4 runs with
   TA_THRESH 24.
 - The preamble gain loop does not finish in 256 bits from a GAIN_INIT 30 %
-  below the settled gain: it ends 8 to 9 % low (agc_low cases of
-  `make test-top`). The datasheet states no bound for that case.
+  below the trained gain: at bit 256 it is 10.8 to 11.2 % low, and at bit
+  448 still 7.5 to 8.0 % low (agc_low cases of `make test-top`, which print
+  both gains). The datasheet states no bound for that case.
 - LMS_MU must be 10 or more in closed loop. At 9 the main_32k scenario
   showed 2 bit errors in a run of `make test-top` with `+lms_mu=9` added,
   which no case row repeats.
