@@ -107,12 +107,10 @@ with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
 
 `.ci/run` on a clean clone of the present tree with an empty HOME, pinned
-to four cores (`taskset -c 0-3`) while two layouts, a synthesis timing run
-and the gate-level runs used the machine, took 47.8 minutes of wall-clock
-time (2,866 s), `make ci` passing with 12 expected failures. It was not
-timed on two cores. An earlier tree took 62.0 minutes on two cores with
-layouts on the other six. Later commits changed only documents and case
-reasons.
+to two cores (`taskset -c 0,1`) while test runs used other cores, took 67.0
+minutes of wall-clock time (4,017 s), `make ci` passing with 12 expected
+failures. Later commits changed only documents and the reason of one
+expected failure.
 
 The following targets run outside `make ci`.
 
