@@ -416,9 +416,9 @@ same reasons.
   three shared parts were laid out before their RAM wrapper took an
   assertion-only reset port, which synthesis drops, and the framer, the
   timing sub-filters, the Horner stages and the NCO in an earlier run, from
-  RTL that has not changed since. The whole block, the equalizer and timing shells, the
-  SOVA wrapper and the four-lane equalizer shell were not laid out, and the
-  whole block is beyond the build machine's memory. Only the framer and the
+  RTL that has not changed since. The whole block, the equalizer and timing
+  shells, the SOVA wrapper and the four-lane equalizer shell were not laid
+  out, and the whole block is beyond the build machine's memory. Only the framer and the
   sequencer have their clock-tree latency in the table of port clocks. Hold
   repair still adds 2,225 buffers at the SOVA engine's inputs and 1,877 at
   the output buffer's, whose runs with their latency were not made. In the
