@@ -46,6 +46,7 @@ Field                   Default   Range          Meaning
 ``desc_depth``          8         8              descriptor FIFO entries
 ``inflight_depth``      4         4              in-flight fragment queue entries
 ``sector_queue_depth``  8         8              output-buffer sector queue entries
+``reads_waiting``       16        16             reads that may wait at the output port
 ======================  ========  =============  ==========================================
 
 The SOVA update depth is U = D/2, the window is W = A + B + D + U bits and the

@@ -18,6 +18,7 @@ package rfl_pkg;
     int unsigned desc_depth;
     int unsigned inflight_depth;
     int unsigned sector_queue_depth;
+    int unsigned reads_waiting;
   } rfl_cfg_t;
 
   // verilog_format: off
@@ -30,7 +31,8 @@ package rfl_pkg;
     sector_bits_max:    40960,
     desc_depth:         8,
     inflight_depth:     4,
-    sector_queue_depth: 8
+    sector_queue_depth: 8,
+    reads_waiting:      16
   };
   // verilog_format: on
 

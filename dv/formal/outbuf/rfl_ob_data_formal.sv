@@ -26,7 +26,8 @@ module rfl_ob_data_formal
       sector_bits_max: SectorBits,
       desc_depth: RflCfgDefault.desc_depth,
       inflight_depth: RflCfgDefault.inflight_depth,
-      sector_queue_depth: RflCfgDefault.sector_queue_depth
+      sector_queue_depth: RflCfgDefault.sector_queue_depth,
+      reads_waiting: RflCfgDefault.reads_waiting
   };
 
   localparam int unsigned BeatWidth = Lanes * LlrWidth;

@@ -45,7 +45,8 @@ module rfl_ob_formal
       sector_bits_max: SectorBits,
       desc_depth: RflCfgDefault.desc_depth,
       inflight_depth: RflCfgDefault.inflight_depth,
-      sector_queue_depth: QueueDepth
+      sector_queue_depth: QueueDepth,
+      reads_waiting: RflCfgDefault.reads_waiting
   };
 
   localparam int unsigned SectorBeatsMax = SectorBits / Lanes;
