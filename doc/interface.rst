@@ -103,9 +103,10 @@ Signal         Meaning
 =============  ======================================================================
 
 Every sector that is opened leaves the port with exactly SECTOR_BITS/P beats,
-whatever happens to its data. Sectors leave in order. There is no ``tkeep``.
-The length holds while SECTOR_BITS changes at most twice by ``presetn_ni``
-alone before the port has sent the sectors of earlier reads.
+whatever happens to its data. SECTOR_BITS is the value captured for the
+sector's own read (section 6.5), also when ``presetn_ni`` alone lets later
+reads take other values while its sectors wait. Sectors leave in order. There
+is no ``tkeep``.
 
 3.2 APB4
 --------
@@ -297,9 +298,9 @@ CTRL.ABORT, or ``presetn_ni`` alone          read aborted                     TR
 ===========================================  ===============================  =========  ============
 
 The TRUNCATED flag is set only on a sector that was open when the read was
-aborted. An abort between sectors closes nothing. A sector refused from its
-first beat and closed by an abort keeps TRUNCATED while at most eight runs of
-such sectors wait at the port, consecutive sectors counting as one run.
+aborted. An abort between sectors closes nothing. A sector refused by the
+output buffer keeps its TRUNCATED flag beside OVERFLOW, however many refused
+sectors wait at the port.
 A restart read after a RATE_ERR abort starts with the repacker as after
 reset. The TA flag is set on every
 sector that holds at least one bit of a word whose sideband had ``ta`` set.
@@ -573,14 +574,12 @@ A CTRL.ABORT or ``presetn_ni`` abort taken while a read whose data all
 passed the framer still has sectors waiting at the port raises ABORT, and
 that read raises READ_DONE as well, because its sectors leave whole.
 
-READ_DONE follows the ``tlast`` handshake of the read's last sector while
-at most eight read ends wait at the port. The output
-buffer keeps eight read-end records. A read end that finds all eight in use,
-with none released in its clock, joins the newest record, and every end of
-that record is then reported when the newest one is due. The ends of one
-record are reported in consecutive clocks, those of reads that were not
-aborted first, and the next sector's ``tlast`` waits for them. No end is
-lost.
+READ_DONE follows the ``tlast`` handshake of the read's last sector by the
+timing of section 5.3. Read ends are reported in the order the reads ended,
+at most one per clock, and the next sector's ``tlast`` waits for every
+earlier end to be reported. No end is lost or held back by a later read,
+because the output buffer keeps a record for each of the ``reads_waiting``
+reads that may be open at once (section 2).
 
 6.5 Configuration lock and capture
 ----------------------------------
@@ -589,10 +588,8 @@ The pclk side counts reads pushed (each accepted DESC_PUSH with ``first``)
 and the channel counts reads finished. A read is finished when its end is
 reported, which is never before its last sector has left the port (or,
 when it was aborted, its open sector), and when its ``first`` descriptor was
-discarded or flushed. While more than eight read ends wait at a stalled
-port, an end can be reported later, together with the end of a later read
-(section 6.4). The lock therefore opens once the last sector of the last
-read has left. At most 255 reads may be pushed ahead of the finished count. The finished count
+discarded or flushed. The lock therefore opens once the last sector of the
+last read has left. At most 255 reads may be pushed ahead of the finished count. The finished count
 reaches the pclk side through the snapshot. CFG_LOCKED is set while the two
 counts differ. Both counts are cleared by the descriptor FIFO's combined
 reset, and a read that began before that reset is not counted when it

@@ -17,8 +17,8 @@ The unit has three parts:
 
 * a beat FIFO (``rfl_ob_data``) made of an input register, a hold register,
   the RAM and a six-beat prefetch FIFO,
-* the sector queue, the read-end records and the truncated-sector groups,
-  which describe what the port must send and when a read has ended,
+* the sector queue and the read-end records, which describe what the port
+  must send and when a read has ended,
 * the issue logic and the port register, which form the AXI4-Stream beats.
 
 Stored beats leave the beat FIFO in order. The issue logic decides for each
@@ -103,12 +103,13 @@ beat per clock.
 4.1 Entries
 -----------
 
-The queue has ``sector_queue_depth`` entries and two spill entries. An entry
-is made at the first beat of a sector and describes that sector (its own
-sector) and a run of zero sectors that follow it. A stored sector can only
-make an entry while fewer than ``sector_queue_depth`` entries are in use. The
-spill entries take only sectors refused from their first beat, and only at a
-length change (section 5.3). The fields are listed in the following table.
+The queue has ``sector_queue_depth`` entries and ``reads_waiting`` - 1 spill
+entries (8 and 15 at the default build). An entry is made at the first beat
+of a sector and describes that sector (its own sector) and a run of zero
+sectors that follow it. A stored sector can only make an entry while fewer
+than ``sector_queue_depth`` entries are in use. The spill entries take only
+sectors refused from their first beat, and only at a length change (section
+5.3). The fields are listed in the following table.
 
 ==============  ==========  ===================================================
 Field           Bits        Meaning
@@ -128,29 +129,30 @@ last sector's tlast beat is first presented on the port.
 4.2 Read-end records
 --------------------
 
-Read ends are kept apart from the entries, in a FIFO of
-``sector_queue_depth`` records. A read end is a closing operation with
-``read_end`` or an ``ObEnd``. A record holds a tag, which is the number of
-sectors opened before its ends (it wraps, 21 bits at the default queue depth
-of 8), and two 8-bit counts, one of ends that were not aborted and one of
-aborted ends. Because a record is tied to a sector count and not to an
-entry, a run of zero sectors can continue across a read end.
+Read ends are kept apart from the entries, in a FIFO of ``reads_waiting``
+records. A read end is a closing operation with ``read_end`` or an
+``ObEnd``. A record holds a tag, which is the number of sectors opened before
+the end (it wraps, 22 bits at the default build), the ``aborted`` flag and
+the TRUNCATED flag of a run sector (section 4.3). Because a record is tied to
+a sector count and not to an entry, a run of zero sectors can continue across
+a read end.
 
-A read end makes a new record while a record is free at the start of its
-clock or one is released in that clock. Otherwise it joins the newest
-record, which then takes the new end's tag. The ends already in that record
-are then reported after the later sectors, so they are late but never early,
-and no end is lost however many reads end while the port is stalled.
+Every read end takes a record of its own. A record belongs to a read that is
+still open, since it is released in the clock its end is reported, and a
+read has one end. The sequencer keeps at most ``reads_waiting`` reads open
+(interface datasheet, section 4.3), so a free record is always found.
 
 4.3 Truncated run sectors
 -------------------------
 
-A run sector has no entry to hold its TRUNCATED flag. Its tag is written
-instead to a FIFO of ``sector_queue_depth`` groups when it is closed with
-``trunc``. A group holds the first and the last tag of consecutive truncated
-run sectors, so a series of reads that are all aborted inside refused
-sectors takes one group. The head group gives up its first tag when the tlast
-beat of that sector is issued, and is released with its last tag.
+A run sector has no entry to hold its TRUNCATED flag. A sector is closed with
+``trunc`` only at the end of its read, either a normal end inside the sector
+or an abort, so the flag of a truncated run sector is written to the record
+of that read end. The record's tag is one more than the sector's own count.
+When the tlast beat of a run sector is issued, every earlier read end has
+been reported or is reported in that clock, so the record that the issue
+logic looks at for the next end (section 6) is the one to read the flag
+from.
 
 5. Admission
 ============
@@ -190,43 +192,47 @@ makes a new entry with no stored beat, in a spill entry if
 A sector that lost only its tail leaves with its stored beats, then zero
 beats, and is flagged OVERFLOW. A sector refused from its first beat leaves
 as ``len`` zero beats flagged OVERFLOW, and also TRUNCATED when it was closed
-by an abort. It never carries TA, because it holds no detected bit.
+with ``trunc``. It never carries TA, because it holds no detected bit.
 
 A run of refused sectors can cross a read end. The end is reported after the
 sector that closed the read, and the next read's refused sectors join the
 same run. A length change starts a new entry. Within the configuration lock
 of the interface datasheet, section 6.5, a length change finds the queue
 empty of the previous read. The lock counts are cleared by ``presetn_ni``
-alone, however, while sectors of the previous read may still fill the
-queue. A refused sector of the new length then takes a spill entry and
-leaves with its own length.
+alone, however, while sectors of earlier reads may still fill the queue. A
+refused sector of the new length then takes a spill entry and leaves with its
+own length, however often this is repeated.
 
-5.4 Limits
-----------
+5.4 Sizes
+---------
 
-The limits are given in the following table. Each is caught by an
-assertion in simulation. Beyond it the data of every sector is still sent
-with its count of beats, but the effect given in the table follows.
+The queue and the records are sized from the bound on open reads, so that no
+record is ever joined to another or dropped. A read is open from the
+acceptance of its first fragment until its end is reported, and the
+sequencer keeps at most ``reads_waiting`` (R) reads open. Every entry and
+record is held for an open read, because its sectors leave before its end is
+reported. The sizes are given in the following table, with Q for
+``sector_queue_depth``.
 
-=========================================  ==================================
-Limit                                      Beyond the limit
-=========================================  ==================================
-two length changes among the waiting       a refused sector joins the run
-sectors while ``sector_queue_depth``       of the newest entry and leaves
-entries are in use                         with its length
-65,535 run sectors behind one entry        the run count wraps
-255 read ends waiting to be reported       a record's count wraps
-``sector_queue_depth`` groups of           a truncated run sector loses
-truncated run sectors waiting              TRUNCATED
-=========================================  ==================================
+=========================  ===========  ===============================================
+Storage                    Size         Reason
+=========================  ===========  ===============================================
+read-end records           R            one end per read
+sector queue entries       Q + R - 1    at most R - 1 spill entries in use
+TRUNCATED of run sectors   in records   one truncated sector per read, at its end
+=========================  ===========  ===============================================
 
-In the terms of the interface datasheet, the first limit holds while
-SECTOR_BITS is changed at most twice under ``presetn_ni`` alone before the
-port has sent the sectors of the earlier reads. The third holds while at
-most 255 reads are pushed ahead of the finished count, which the 8-bit lock
-counts require in any case. The last holds while at most eight reads end
-inside a refused sector before the first of those sectors has left, unless
-they follow each other.
+A stored sector makes an entry only while fewer than Q entries are in use, so
+at most Q entries are in use up to the newest stored entry, and every entry
+after it is a spill entry. A spill entry is made only at the first sector of
+a read, because every later sector of a read has the length of the tail
+entry. The reads of these spill entries are therefore different reads, all
+begun after the last sector of the newest stored entry, whose read is open
+as well. This leaves at most R - 1 of them. With no stored entry in use, at
+most R entries are held, which is not more than Q + R - 1.
+
+The one limit that remains is the run count of an entry. More than 65,535
+sectors refused behind one entry wrap the count, which an assertion catches.
 
 6. Output
 =========
@@ -266,12 +272,6 @@ Read ends are reported in order, at most one per clock. An end that becomes
 due in the same clock as an earlier one is reported in the next clock.
 ``read_end_aborted_o`` is set with ``read_end_o`` when the read was aborted.
 
-An end that joined a record (section 4.2) is due with the newest end of that
-record, that is one clock after the tlast handshake of the last sector
-opened before the newest end, or for an ``ObEnd`` as newest end once that
-handshake lies a clock back. The ends of a record are reported in
-consecutive clocks, those that were not aborted first.
-
 8. Timing
 =========
 
@@ -288,78 +288,91 @@ RAM read to the beat in prefetch            1 clock
 ==========================================  ======================================
 
 The RAM enables and address depend on registers only. ``tready`` reaches the
-prefetch FIFO, the port register, the queue head and the head group of
-truncated run sectors within the clock, and no output.
+prefetch FIFO, the port register and the queue head within the clock, and no
+output. The TRUNCATED flag of a run sector passes two tag compares and the
+record multiplexer on its way to the port register, the same depth as the
+check for pending read ends.
 
-Before placement the unit has +958.2 ps of setup slack at the slow corner
+The slack figures below were measured on the previous RTL, which had eight
+read-end records, two spill entries and a separate FIFO of truncated-sector
+groups. The unit must be synthesized and laid out again for the present RTL.
+Before placement the unit had +958.2 ps of setup slack at the slow corner
 and +1,370.3 ps at the fast corner, both at ``sent_seq_q`` (``make synth``).
 In the layout (``make pnr UNIT=rfl_outbuf``) the worst setup path at the WC
-corner, +18.5 ps, runs from ``ob_ctl_i`` to ``trunc_last_q``, and most of its
-delay is hold buffers on the input path. The figures of the layout are given
-in section 4.3 of Riffle-RDC Synthesis and Layout.
+corner, +18.5 ps, ran from ``ob_ctl_i`` to the truncated-sector groups, and
+most of its delay was hold buffers on the input path. The figures of the
+layout are given in section 4.3 of Riffle-RDC Synthesis and Layout.
 
 9. Area
 =======
 
-``make synth`` counts 12,235 ASAP7 cells for the unit at the default build,
-plus the nine macros, 52.9 % over its budget of 8,000 cells. The growth
-comes from the parts that keep every read end and every TRUNCATED flag of a
-run sector through long stalls, and from the spill entries of the sector
-queue.
+``make synth`` counted 12,235 ASAP7 cells for the unit at the default build
+on the previous RTL, plus the nine macros, 52.9 % over its budget of 8,000
+cells. The present RTL has not been through ``make synth``. Its storage is
+sized from ``reads_waiting`` (section 5.4), and it differs from the previous
+RTL as follows.
 
-* The read-end records were a FIFO of eight tags, each with three flags.
-  They are now eight records of a tag and two 8-bit counts of ends.
-* The FIFO of eight groups of truncated run sectors is new. Each group holds
-  two tags.
-* The sector queue has two spill entries beside its eight entries.
-* The tag grew from 20 to 21 bits, because the queue index now takes
-  4 bits.
+* The read-end records are sixteen instead of eight. Each holds a tag and two
+  flags instead of a tag and two 8-bit counts of ends.
+* The separate FIFO of eight groups of truncated run sectors is gone, since
+  the records hold that flag.
+* The sector queue has fifteen spill entries instead of two.
+* The tag grew from 21 to 22 bits, because the queue index now takes
+  5 bits.
 
-The flops that hold these parts at the default build (P = 8, queue depth
-8), pointers and fill counts left out, are given in the following table,
-counted from the declarations of the RTL before and after these changes.
+The flops that hold these parts at the default build (P = 8, queue depth 8,
+16 reads waiting), pointers and fill counts left out, are given in the
+following table, counted from the declarations.
 
 =====================================  ========  ========
-Part                                   Before    Now
+Part                                   Previous  Present
 =====================================  ========  ========
-read-end records                       184       296
-groups of truncated run sectors        0         336
-sector queue entries, 45 bits each     360       450
-write, issue and sent tags             60        63
-total                                  604       1,145
+read-end records                       296       384
+groups of truncated run sectors        336       0
+sector queue entries, 45 bits each     450       1,035
+write, issue and sent tags             63        66
+total                                  1,145     1,485
 =====================================  ========  ========
 
-Each record also updates its two counts with an adder and a subtracter, and
-each group steps its first tag with an incrementer. The head and the tail
-group are read through multiplexers and compared with the tags of the issue
-and the write side.
+A Yosys mapping of the unit alone onto the ASAP7 cells (``synth`` and
+``abc``, without the flow's options) gives 10,483 cells and 1,623 flops with
+reset for the present RTL, against 9,652 cells and 1,287 flops for the
+previous one. Scaled by the same ratio, ``make synth`` would count about
+13,300 cells for the unit.
 
 10. Verification
 ================
 
 The unit testbench drives framer operations, checks every port beat against a
 reference model of the rules in sections 5 to 7, and applies random and long
-backpressure. Directed phases hold ``tready`` low while more reads end than
-there are records, while reads are aborted inside refused sectors, and while
-the sector length changes with the queue full. It runs for P = 8 and P = 4
-with ``make unit-outbuf``. The assertions of the unit cover the AXI4-Stream rules, the framer protocol, the
-beat accounting (occupancy equals the beats held in the beat FIFO) and the
-limits of section 5.4. Each assertion is one expression over registers, so
-that the same properties can be proved.
+backpressure. Like the sequencer, it holds back an operation that would open
+more than ``reads_waiting`` reads, and its model fails if one gets through.
+Directed phases hold ``tready`` low while ``reads_waiting`` reads wait, while
+ten reads end inside refused sectors that lie apart from one another, and
+while the sector length changes behind a full queue, first three times and
+then at each of ``reads_waiting`` - 1 later reads. It runs for P = 8 and
+P = 4 with ``make unit-outbuf``.
+
+The assertions of the unit cover the AXI4-Stream rules, the framer protocol,
+the beat accounting (occupancy equals the beats held in the beat FIFO), the
+queue and the records (no overrun, a run joins only its own length) and the
+run count. Each assertion is one expression within a clock, so that the same
+properties can be proved.
 
 ``make formal-outbuf`` proves them on a reduced build (P = 4, 16-bit
-sectors, two queue entries). The framer may change the length while sectors
-wait and may end up to five reads ahead of the port, inside the limits of
-section 5.4. The AXI4-Stream rules, the refusals, the overflow pulse, the
-sector statistics and the unit's own assertions are proved unbounded, as is
-the beat FIFO, which keeps every stored beat in order and with its data.
-Trackers of every beat, sector and read end are proved to a depth of 15
-clocks, in one task for beats and sectors and one for read ends. A beat or
-sector must leave once, in order and with its length and flags. A read end
-must never be reported before its sectors have left, and must be reported
-when due unless a later end joined its record. The ends held in the records
-must equal the ends not yet reported, aborted ones counted apart, and every
-end must be reported once the port has sent every sector. A clock that
-reports a read end does not count as an idle port clock, since the tlast
-beat waits for it. Every tracked case, a joined record, a spill entry and a
-group of truncated run sectors included, is covered within 14 clocks.
+sectors, two queue entries and at most four reads open, so five queue slots
+and four records). The framer may change the length at the first sector of
+any read and may end a read inside any sector. The AXI4-Stream rules, the
+refusals, the overflow pulse and the sector statistics are proved unbounded,
+as is the beat FIFO, which keeps every stored beat in order and with its
+data. Trackers of every beat, sector and read end are proved to a depth of
+15 clocks, in one task for beats and sectors and one for read ends, and the
+task for read ends proves the unit's own assertions to the same depth. A
+beat or sector must leave once, in order and with its length and flags. A
+read end must never be reported before its sectors have left, and must be
+reported when due. The ends held in the records must equal the ends not yet
+reported, aborted ones counted apart, and every end must be reported once
+the port has sent every sector. A clock that reports a read end does not
+count as an idle port clock, since the tlast beat waits for it. Every
+tracked case is covered within 14 clocks, the last spill entry, a full set
+of records and a truncated run sector included.

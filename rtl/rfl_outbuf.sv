@@ -36,31 +36,23 @@ module rfl_outbuf
   localparam int unsigned OccWidth = $clog2(Capacity + 1);
   localparam int unsigned LenWidth = $clog2(SectorBeatsMax + 1);
   localparam int unsigned QueueDepth = Cfg.sector_queue_depth;
-  // Entries that only a refused sector of a new length can take
-  localparam int unsigned SpillEntries = 2;
+  localparam int unsigned ReadsWaiting = Cfg.reads_waiting;
+  // A refused sector of a new length begins an open read, and the read of the
+  // newest stored entry is open too, so one spill entry per other open read
+  // is enough.
+  localparam int unsigned SpillEntries = ReadsWaiting - 1;
   localparam int unsigned QueueSlots = QueueDepth + SpillEntries;
   localparam int unsigned QueueIdxWidth = $clog2(QueueSlots);
   localparam int unsigned QueueCntWidth = $clog2(QueueSlots + 1);
   localparam int unsigned RunWidth = 16;
   localparam int unsigned TagWidth = RunWidth + QueueIdxWidth + 1;
-  localparam int unsigned EndDepth = QueueDepth;
+  localparam int unsigned EndDepth = ReadsWaiting;
   localparam int unsigned EndIdxWidth = $clog2(EndDepth);
   localparam int unsigned EndCntWidth = $clog2(EndDepth + 1);
-  localparam int unsigned EndsWidth = ReadCountWidth;
-  localparam int unsigned TruncDepth = QueueDepth;
-  localparam int unsigned TruncIdxWidth = $clog2(TruncDepth);
-  localparam int unsigned TruncCntWidth = $clog2(TruncDepth + 1);
 
-  function automatic logic [QueueIdxWidth-1:0] queue_next(logic [QueueIdxWidth-1:0] index);
-    return (index == QueueIdxWidth'(QueueSlots - 1)) ? '0 : index + 1'b1;
-  endfunction
-
-  function automatic logic [EndIdxWidth-1:0] end_next(logic [EndIdxWidth-1:0] index);
-    return (index == EndIdxWidth'(EndDepth - 1)) ? '0 : index + 1'b1;
-  endfunction
-
-  function automatic logic [TruncIdxWidth-1:0] trunc_next(logic [TruncIdxWidth-1:0] index);
-    return (index == TruncIdxWidth'(TruncDepth - 1)) ? '0 : index + 1'b1;
+  // Next index of a ring, shared by the queue and the records
+  function automatic int unsigned ring_next(int unsigned index, int unsigned depth);
+    return (index + 1 == depth) ? 0 : index + 1;
   endfunction
 
   // ===========================================================================
@@ -68,124 +60,105 @@ module rfl_outbuf
   // ===========================================================================
 
   // Framer operation
-  logic                                    op_beat;
-  logic                                    op_close;
-  logic                                    op_end;
-  logic                                    op_sos;
-  logic                                    op_more;
-  logic                                    op_eos;
-  logic [     LenWidth-1:0]                new_len;
+  logic                                   op_beat;
+  logic                                   op_close;
+  logic                                   op_end;
+  logic                                   op_sos;
+  logic                                   op_more;
+  logic                                   op_eos;
+  logic [     LenWidth-1:0]               new_len;
 
   // Write side
-  logic                                    wr_open_q;
-  logic                                    wr_in_run_q;
-  logic                                    wr_empty_q;
-  logic                                    wr_refusing_q;
-  logic [     TagWidth-1:0]                wr_seq_q;
-  logic [     OccWidth-1:0]                occupancy_q;
-  logic                                    buffer_full;
-  logic                                    queue_full;
-  logic                                    queue_room;
-  logic                                    queue_empty;
-  logic                                    first_accept;
-  logic                                    first_refuse;
-  logic                                    join_match;
-  logic                                    run_join;
-  logic                                    empty_alloc;
-  logic                                    alloc;
-  logic                                    more_accept;
-  logic                                    more_refuse;
-  logic                                    beat_accept;
-  logic                                    open_now;
-  logic                                    in_run_now;
-  logic                                    empty_now;
-  logic                                    close_own;
-  logic [QueueIdxWidth-1:0]                alloc_idx;
-  logic [     LenWidth-1:0]                tail_stored_inc;
-  logic [     RunWidth-1:0]                tail_run_inc;
+  logic                                   wr_open_q;
+  logic                                   wr_in_run_q;
+  logic                                   wr_empty_q;
+  logic                                   wr_refusing_q;
+  logic [     TagWidth-1:0]               wr_seq_q;
+  logic [     OccWidth-1:0]               occupancy_q;
+  logic                                   buffer_full;
+  logic                                   queue_full;
+  logic                                   queue_empty;
+  logic                                   first_accept;
+  logic                                   first_refuse;
+  logic                                   join_match;
+  logic                                   run_join;
+  logic                                   empty_alloc;
+  logic                                   alloc;
+  logic                                   more_accept;
+  logic                                   more_refuse;
+  logic                                   beat_accept;
+  logic                                   open_now;
+  logic                                   in_run_now;
+  logic                                   empty_now;
+  logic                                   close_own;
+  logic                                   close_trunc;
+  logic [QueueIdxWidth-1:0]               alloc_idx;
+  logic [     LenWidth-1:0]               tail_stored_inc;
+  logic [     RunWidth-1:0]               tail_run_inc;
 
   // Sector queue
-  logic [   QueueSlots-1:0][ LenWidth-1:0] queue_len_q;
-  logic [   QueueSlots-1:0][ LenWidth-1:0] queue_stored_q;
-  logic [   QueueSlots-1:0][ RunWidth-1:0] queue_run_q;
-  logic [   QueueSlots-1:0]                queue_overflow_q;
-  logic [   QueueSlots-1:0]                queue_ta_q;
-  logic [   QueueSlots-1:0]                queue_trunc_q;
-  logic [QueueIdxWidth-1:0]                queue_head_q;
-  logic [QueueIdxWidth-1:0]                queue_tail_q;
-  logic [QueueCntWidth-1:0]                queue_count_q;
+  logic [   QueueSlots-1:0][LenWidth-1:0] queue_len_q;
+  logic [   QueueSlots-1:0][LenWidth-1:0] queue_stored_q;
+  logic [   QueueSlots-1:0][RunWidth-1:0] queue_run_q;
+  logic [   QueueSlots-1:0]               queue_overflow_q;
+  logic [   QueueSlots-1:0]               queue_ta_q;
+  logic [   QueueSlots-1:0]               queue_trunc_q;
+  logic [QueueIdxWidth-1:0]               queue_head_q;
+  logic [QueueIdxWidth-1:0]               queue_tail_q;
+  logic [QueueCntWidth-1:0]               queue_count_q;
 
   // Read-end records
-  logic [     TagWidth-1:0]                record_tag;
-  logic                                    end_push;
-  logic [     EndDepth-1:0][ TagWidth-1:0] end_tag_q;
-  logic [     EndDepth-1:0][EndsWidth-1:0] end_done_q;
-  logic [     EndDepth-1:0][EndsWidth-1:0] end_aborted_q;
-  logic [  EndIdxWidth-1:0]                end_head_q;
-  logic [  EndIdxWidth-1:0]                end_last_q;
-  logic [  EndCntWidth-1:0]                end_count_q;
-  logic                                    end_valid;
-  logic                                    end_full;
-  logic                                    end_fire;
-  logic                                    end_head_done;
-  logic                                    end_head_single;
-  logic                                    end_pop;
-  logic                                    end_join;
-  logic                                    end_alloc;
-  logic [  EndIdxWidth-1:0]                end_alloc_idx;
-  logic [  EndIdxWidth-1:0]                end_look_idx;
-  logic                                    end_look_valid;
-
-  // Truncated run sectors, in groups of consecutive tags
-  logic                                    trunc_push;
-  logic [   TruncDepth-1:0][ TagWidth-1:0] trunc_first_q;
-  logic [   TruncDepth-1:0][ TagWidth-1:0] trunc_last_q;
-  logic [TruncIdxWidth-1:0]                trunc_head_q;
-  logic [TruncIdxWidth-1:0]                trunc_tail_q;
-  logic [TruncCntWidth-1:0]                trunc_count_q;
-  logic                                    trunc_valid;
-  logic                                    trunc_step;
-  logic                                    trunc_pop;
-  logic                                    trunc_extend;
-  logic                                    trunc_alloc;
-  logic [TruncIdxWidth-1:0]                trunc_alloc_idx;
+  logic [     TagWidth-1:0]               record_tag;
+  logic                                   end_push;
+  logic [     EndDepth-1:0][TagWidth-1:0] end_tag_q;
+  logic [     EndDepth-1:0]               end_aborted_q;
+  logic [     EndDepth-1:0]               end_trunc_q;
+  logic [  EndIdxWidth-1:0]               end_head_q;
+  logic [  EndIdxWidth-1:0]               end_tail_q;
+  logic [  EndCntWidth-1:0]               end_count_q;
+  logic                                   end_valid;
+  logic                                   end_full;
+  logic                                   end_fire;
+  logic [  EndIdxWidth-1:0]               end_alloc_idx;
+  logic [  EndIdxWidth-1:0]               end_look_idx;
+  logic                                   end_look_valid;
 
   // Read side
-  logic [     LenWidth-1:0]                rd_beat_q;
-  logic [     RunWidth-1:0]                rd_run_q;
-  logic [     TagWidth-1:0]                issue_seq_q;
-  logic [     TagWidth-1:0]                sent_seq_q;
-  logic [     LenWidth-1:0]                head_len;
-  logic [     LenWidth-1:0]                head_stored;
-  logic [     RunWidth-1:0]                head_run;
-  logic                                    head_is_tail;
-  logic                                    own;
-  logic                                    need_data;
-  logic                                    last_sector;
-  logic                                    cur_open;
-  logic                                    cur_final;
-  logic                                    is_tlast;
-  logic                                    end_pending;
-  logic                                    run_trunc;
-  logic                                    can_issue;
-  logic                                    out_free;
-  logic                                    issue;
-  logic                                    issue_data;
-  logic                                    issue_tlast;
-  logic                                    join_head;
-  logic                                    entry_done;
-  logic                                    data_avail;
-  logic [    BeatWidth-1:0]                data_beat;
-  logic [     OccWidth-1:0]                data_level;
+  logic [     LenWidth-1:0]               rd_beat_q;
+  logic [     RunWidth-1:0]               rd_run_q;
+  logic [     TagWidth-1:0]               issue_seq_q;
+  logic [     TagWidth-1:0]               sent_seq_q;
+  logic [     LenWidth-1:0]               head_len;
+  logic [     LenWidth-1:0]               head_stored;
+  logic [     RunWidth-1:0]               head_run;
+  logic                                   head_is_tail;
+  logic                                   own;
+  logic                                   need_data;
+  logic                                   last_sector;
+  logic                                   cur_open;
+  logic                                   cur_final;
+  logic                                   is_tlast;
+  logic                                   end_pending;
+  logic                                   run_trunc;
+  logic                                   can_issue;
+  logic                                   out_free;
+  logic                                   issue;
+  logic                                   issue_data;
+  logic                                   issue_tlast;
+  logic                                   join_head;
+  logic                                   entry_done;
+  logic                                   data_avail;
+  logic [    BeatWidth-1:0]               data_beat;
+  logic [     OccWidth-1:0]               data_level;
 
   // Port
-  logic                                    out_valid_q;
-  logic [    BeatWidth-1:0]                out_data_q;
-  logic                                    out_last_q;
-  logic [   TuserWidth-1:0]                out_user_q;
-  logic [   TuserWidth-1:0]                issue_user;
-  logic                                    tlast_handshake;
-  logic                                    overflow_q;
+  logic                                   out_valid_q;
+  logic [    BeatWidth-1:0]               out_data_q;
+  logic                                   out_last_q;
+  logic [   TuserWidth-1:0]               out_user_q;
+  logic [   TuserWidth-1:0]               issue_user;
+  logic                                   tlast_handshake;
+  logic                                   overflow_q;
 
   // ===========================================================================
   // Framer operation decode
@@ -205,19 +178,16 @@ module rfl_outbuf
 
   assign buffer_full     = occupancy_q == OccWidth'(Capacity);
   assign queue_full      = queue_count_q >= QueueCntWidth'(QueueDepth);
-  assign queue_room      = queue_count_q != QueueCntWidth'(QueueSlots);
   assign queue_empty     = queue_count_q == '0;
 
   // Sector start
   assign first_accept    = op_sos && !buffer_full && !queue_full;
   assign first_refuse    = op_sos && !first_accept;
   assign join_match      = !queue_empty && (queue_len_q[queue_tail_q] == new_len);
-  // A new length takes a spill entry when the queue is full. With no slot
-  // left the sector still joins the run, so that it is not dropped.
-  assign empty_alloc     = first_refuse && !join_match && queue_room;
-  assign run_join        = first_refuse && !empty_alloc;
+  assign run_join        = first_refuse && join_match;
+  assign empty_alloc     = first_refuse && !join_match;
   assign alloc           = first_accept || empty_alloc;
-  assign alloc_idx       = queue_next(queue_tail_q);
+  assign alloc_idx       = QueueIdxWidth'(ring_next(32'(queue_tail_q), QueueSlots));
   assign tail_stored_inc = queue_stored_q[queue_tail_q] + 1'b1;
   assign tail_run_inc    = queue_run_q[queue_tail_q] + 1'b1;
 
@@ -232,10 +202,13 @@ module rfl_outbuf
   assign empty_now       = op_sos ? first_refuse : wr_empty_q;
   assign close_own       = op_eos && open_now && !in_run_now;
 
-  // Read ends and truncated run sectors, tagged with the sectors opened so far
+  // A truncated run sector has no entry for its flag. It always ends its read,
+  // so the flag is kept in that read's end record instead.
+  assign close_trunc     = op_eos && open_now && in_run_now && ob_ctl_i.trunc;
+
+  // Read ends, tagged with the sectors opened so far
   assign record_tag      = wr_seq_q + TagWidth'(op_sos);
   assign end_push        = op_end || (op_eos && open_now && ob_ctl_i.read_end);
-  assign trunc_push      = op_eos && open_now && in_run_now && ob_ctl_i.trunc;
 
   // ===========================================================================
   // Write-side state
@@ -310,7 +283,7 @@ module rfl_outbuf
       end
 
       if (entry_done) begin
-        queue_head_q <= queue_next(queue_head_q);
+        queue_head_q <= QueueIdxWidth'(ring_next(32'(queue_head_q), QueueSlots));
       end
       if (alloc) begin
         queue_tail_q <= alloc_idx;
@@ -326,103 +299,35 @@ module rfl_outbuf
   // An end fires once sent_seq_q has counted its last sector, one clock after
   // that tlast handshake. Firing at the handshake itself would carry tready
   // on into the sequencer.
-  assign end_valid = end_count_q != '0;
-  assign end_full = end_count_q == EndCntWidth'(EndDepth);
-  assign end_fire = end_valid && (end_tag_q[end_head_q] == sent_seq_q);
-
-  // Ends that were not aborted are reported first
-  assign end_head_done = end_done_q[end_head_q] != '0;
-  assign end_head_single = end_head_done ?
-      ((end_done_q[end_head_q] == EndsWidth'(1)) && (end_aborted_q[end_head_q] == '0)) :
-      (end_aborted_q[end_head_q] == EndsWidth'(1));
-  assign end_pop = end_fire && end_head_single;
-
-  // With every record in use, an end joins the newest record, which takes
-  // the later tag. The earlier ends are then reported late, never early.
-  assign end_join = end_push && end_full && !end_pop;
-  assign end_alloc = end_push && !end_join;
-  assign end_alloc_idx = end_next(end_last_q);
+  assign end_valid     = end_count_q != '0;
+  assign end_full      = end_count_q == EndCntWidth'(EndDepth);
+  assign end_fire      = end_valid && (end_tag_q[end_head_q] == sent_seq_q);
+  assign end_alloc_idx = EndIdxWidth'(ring_next(32'(end_tail_q), EndDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_tag_q     <= '0;
-      end_done_q    <= '0;
       end_aborted_q <= '0;
+      end_trunc_q   <= '0;
       end_head_q    <= '0;
-      end_last_q    <= EndIdxWidth'(EndDepth - 1);
+      end_tail_q    <= EndIdxWidth'(EndDepth - 1);
       end_count_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < EndDepth; i++) begin
-        if (end_alloc && (EndIdxWidth'(i) == end_alloc_idx)) begin
+        if (end_push && (EndIdxWidth'(i) == end_alloc_idx)) begin
           end_tag_q[i]     <= record_tag;
-          end_done_q[i]    <= EndsWidth'(!ob_ctl_i.aborted);
-          end_aborted_q[i] <= EndsWidth'(ob_ctl_i.aborted);
-        end else begin
-          if (end_join && (EndIdxWidth'(i) == end_last_q)) begin
-            end_tag_q[i] <= record_tag;
-          end
-          end_done_q[i] <= end_done_q[i] +
-              EndsWidth'(end_join && (EndIdxWidth'(i) == end_last_q) && !ob_ctl_i.aborted) -
-              EndsWidth'(end_fire && (EndIdxWidth'(i) == end_head_q) && end_head_done);
-          end_aborted_q[i] <= end_aborted_q[i] +
-              EndsWidth'(end_join && (EndIdxWidth'(i) == end_last_q) && ob_ctl_i.aborted) -
-              EndsWidth'(end_fire && (EndIdxWidth'(i) == end_head_q) && !end_head_done);
+          end_aborted_q[i] <= ob_ctl_i.aborted;
+          end_trunc_q[i]   <= close_trunc;
         end
       end
-      if (end_pop) begin
-        end_head_q <= end_next(end_head_q);
-      end
-      if (end_alloc) begin
-        end_last_q <= end_alloc_idx;
-      end
-      end_count_q <= end_count_q + EndCntWidth'(end_alloc) - EndCntWidth'(end_pop);
-    end
-  end
 
-  // ===========================================================================
-  // Truncated run sectors
-  // ===========================================================================
-
-  // A group holds the tags of consecutive truncated run sectors. The head
-  // group gives up a tag when that sector's tlast is issued. A head group
-  // that grows in the same clock stays, so tready does not reach the write.
-  assign trunc_valid = trunc_count_q != '0;
-  assign trunc_extend = trunc_push && trunc_valid &&
-      ((trunc_last_q[trunc_tail_q] + 1'b1) == record_tag);
-  assign trunc_step = issue_tlast && !own && run_trunc;
-  assign trunc_pop = trunc_step && (trunc_first_q[trunc_head_q] == trunc_last_q[trunc_head_q]) &&
-      !(trunc_extend && (trunc_count_q == TruncCntWidth'(1)));
-  assign trunc_alloc = trunc_push && !trunc_extend;
-  assign trunc_alloc_idx = trunc_next(trunc_tail_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trunc_first_q <= '0;
-      trunc_last_q  <= '0;
-      trunc_head_q  <= '0;
-      trunc_tail_q  <= TruncIdxWidth'(TruncDepth - 1);
-      trunc_count_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < TruncDepth; i++) begin
-        if (trunc_alloc && (TruncIdxWidth'(i) == trunc_alloc_idx)) begin
-          trunc_first_q[i] <= record_tag;
-          trunc_last_q[i]  <= record_tag;
-        end else begin
-          if (trunc_step && (TruncIdxWidth'(i) == trunc_head_q)) begin
-            trunc_first_q[i] <= trunc_first_q[i] + 1'b1;
-          end
-          if (trunc_extend && (TruncIdxWidth'(i) == trunc_tail_q)) begin
-            trunc_last_q[i] <= record_tag;
-          end
-        end
+      if (end_fire) begin
+        end_head_q <= EndIdxWidth'(ring_next(32'(end_head_q), EndDepth));
       end
-      if (trunc_pop) begin
-        trunc_head_q <= trunc_next(trunc_head_q);
+      if (end_push) begin
+        end_tail_q <= end_alloc_idx;
       end
-      if (trunc_alloc) begin
-        trunc_tail_q <= trunc_alloc_idx;
-      end
-      trunc_count_q <= trunc_count_q + TruncCntWidth'(trunc_alloc) - TruncCntWidth'(trunc_pop);
+      end_count_q <= end_count_q + EndCntWidth'(end_push) - EndCntWidth'(end_fire);
     end
   end
 
@@ -447,11 +352,14 @@ module rfl_outbuf
   // A tlast waits for the sector's close and for older read ends to be
   // reported. The read side looks past a record reported in this clock, so a
   // tlast can load in the clock of that report, as early as with an end
-  // reported at the handshake itself.
-  assign end_look_idx = end_pop ? end_next(end_head_q) : end_head_q;
-  assign end_look_valid = end_pop ? (end_count_q > EndCntWidth'(1)) : end_valid;
+  // reported at the handshake itself. Every older end is then out of the
+  // way, so the record looked at is also the one that holds TRUNCATED for a
+  // run sector.
+  assign end_look_idx = end_fire ? EndIdxWidth'(ring_next(32'(end_head_q), EndDepth)) : end_head_q;
+  assign end_look_valid = end_fire ? (end_count_q > EndCntWidth'(1)) : end_valid;
   assign end_pending = end_look_valid && (end_tag_q[end_look_idx] == issue_seq_q);
-  assign run_trunc = trunc_valid && (trunc_first_q[trunc_head_q] == (issue_seq_q + 1'b1));
+  assign run_trunc = end_look_valid && end_trunc_q[end_look_idx] &&
+      (end_tag_q[end_look_idx] == (issue_seq_q + 1'b1));
 
   assign can_issue    = !queue_empty && (need_data ? data_avail : cur_final) &&
       !(is_tlast && (cur_open || end_pending));
@@ -559,7 +467,7 @@ module rfl_outbuf
   // ===========================================================================
 
   assign read_end_o         = end_fire;
-  assign read_end_aborted_o = end_fire && !end_head_done;
+  assign read_end_aborted_o = end_fire && end_aborted_q[end_head_q];
   assign overflow_o         = overflow_q;
   assign stat_o             = stat_q;
 
@@ -588,6 +496,7 @@ module rfl_outbuf
 
   initial begin
     tdata_matches_lanes : assert ($bits(axis_req_o.tdata) == BeatWidth);
+    reads_waiting_sized : assert (ReadsWaiting >= 2);
   end
 
   // AXI4-Stream
@@ -640,6 +549,10 @@ module rfl_outbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       queue_count_q <= QueueCntWidth'(QueueSlots));
 
+  queue_no_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !alloc || (queue_count_q != QueueCntWidth'(QueueSlots)));
+
   stored_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !first_accept || (queue_count_q < QueueCntWidth'(QueueDepth)));
@@ -648,37 +561,23 @@ module rfl_outbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) !first_refuse || !queue_empty);
 
   run_same_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run_join || join_match);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !run_join || (queue_len_q[queue_tail_q] == new_len));
 
   run_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !run_join || (queue_run_q[queue_tail_q] != '1));
 
+  // Read-end records
   end_records_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_count_q <= EndCntWidth'(EndDepth));
 
   end_records_no_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !end_alloc || !end_full || end_pop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !end_push || !end_full || end_fire);
 
-  end_record_not_empty :
+  trunc_ends_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !end_valid || (end_done_q[end_head_q] != '0) || (end_aborted_q[end_head_q] != '0));
-
-  end_count_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !end_join || ((ob_ctl_i.aborted ? end_aborted_q[end_last_q] : end_done_q[end_last_q]) != '1));
-
-  trunc_groups_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trunc_count_q <= TruncCntWidth'(TruncDepth));
-
-  trunc_groups_no_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !trunc_alloc || (trunc_count_q != TruncCntWidth'(TruncDepth)) || trunc_pop);
-
-  trunc_not_passed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !trunc_valid || (trunc_first_q[trunc_head_q] != issue_seq_q));
+      !(op_eos && open_now && ob_ctl_i.trunc) || ob_ctl_i.read_end);
 `endif
 
 endmodule

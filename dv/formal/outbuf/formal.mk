@@ -2,10 +2,11 @@
 # formal.mk : output-buffer proofs and their SVA run in Verilator
 # =============================================================================
 #
-# The proofs run on a reduced build (P = 4, 16-bit sectors, two queue entries).
-# The local and fifo tasks are unbounded, the sectors and ends tasks are
-# bounded proofs of depth 15, and the reach task requires every cover within
-# depth 14. A task that fails, times out or ends undecided fails the target.
+# The proofs run on a reduced build (P = 4, 16-bit sectors, two queue entries,
+# four reads open). The local and fifo tasks are unbounded, the sectors and
+# ends tasks are bounded proofs of depth 15, and the reach task requires every
+# cover within depth 14. A task that fails, times out or ends undecided fails
+# the target.
 
 FORMAL_OUTBUF_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_OUTBUF_ROOT  := $(abspath $(FORMAL_OUTBUF_DIR)/../../..)

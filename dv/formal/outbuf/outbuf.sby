@@ -2,14 +2,17 @@
 # outbuf.sby : output-buffer proofs at P = 4, 16-bit sectors, two entries
 # =============================================================================
 #
-# local     unbounded (abc pdr): AXI4-Stream rules, refusal and overflow pulse,
-#           sector statistics and the design's own assertions
+# local     unbounded (abc pdr): AXI4-Stream rules, refusal and overflow pulse
+#           and sector statistics
 # fifo      unbounded (k-induction, 6 steps): the beat FIFO keeps every
 #           stored beat, in order and with its data, and offers it in time
 # sectors   bounded, depth 15: every property with the beat and sector trackers
 # ends      bounded, depth 15: every property with the read-end tracker and
-#           the port progress
+#           the port progress, and the design's own assertions
 # reach     cover, depth 14: every tracked case is reachable
+#
+# read_slang defines SYNTHESIS unless told otherwise, which leaves out the
+# design's assertions. The ends task turns that off to prove them.
 
 [tasks]
 local
@@ -38,7 +41,7 @@ reach: smtbmc bitwuzla
 local: read_slang -D FORMAL -G Trackers=0 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
 fifo: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_ob_data_formal.sv --top rfl_ob_data_formal
 sectors: read_slang -D FORMAL -G Trackers=3 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
-ends: read_slang -D FORMAL -G Trackers=12 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
+ends: read_slang --no-synthesis-define -D FORMAL -G Trackers=12 rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
 reach: read_slang -D FORMAL rfl_pkg.sv rfl_sp_ram_formal.sv rfl_ob_data.sv rfl_outbuf.sv rfl_ob_formal.sv --top rfl_ob_formal
 fifo: prep -top rfl_ob_data_formal
 ~fifo: prep -top rfl_ob_formal

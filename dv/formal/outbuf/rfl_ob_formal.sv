@@ -5,15 +5,14 @@
 module rfl_ob_formal
   import rfl_pkg::*;
 #(
-    parameter int unsigned       Lanes      = 4,
-    parameter int unsigned       SectorBits = 16,
-    parameter int unsigned       LengthMin  = 2,
-    parameter int unsigned       QueueDepth = 2,
-    parameter int unsigned       SectorsMax = 6,
-    parameter int unsigned       EndsMax    = 5,
-    parameter int unsigned       ChangesMax = 2,
-    parameter int unsigned       IdleMax    = 2,
-    parameter logic        [3:0] Trackers   = 4'hf
+    parameter int unsigned       Lanes        = 4,
+    parameter int unsigned       SectorBits   = 16,
+    parameter int unsigned       LengthMin    = 2,
+    parameter int unsigned       QueueDepth   = 2,
+    parameter int unsigned       SectorsMax   = 6,
+    parameter int unsigned       ReadsWaiting = 4,
+    parameter int unsigned       IdleMax      = 2,
+    parameter logic        [3:0] Trackers     = 4'hf
 ) (
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,
@@ -29,7 +28,8 @@ module rfl_ob_formal
     output logic        [$clog2(SectorBits/Lanes+1)-1:0]               last_len_o,
     output logic                                                       have_len_o,
     output logic        [      $clog2(SectorsMax+1)-1:0]               outstanding_o,
-    output logic        [         $clog2(EndsMax+1)-1:0]               ends_o
+    output logic                                                       read_open_o,
+    output logic        [    $clog2(ReadsWaiting+1)-1:0]               ends_o
 );
 
   // ===========================================================================
@@ -46,17 +46,14 @@ module rfl_ob_formal
       desc_depth: RflCfgDefault.desc_depth,
       inflight_depth: RflCfgDefault.inflight_depth,
       sector_queue_depth: QueueDepth,
-      reads_waiting: RflCfgDefault.reads_waiting
+      reads_waiting: ReadsWaiting
   };
 
   localparam int unsigned SectorBeatsMax = SectorBits / Lanes;
   localparam int unsigned LenWidth = $clog2(SectorBeatsMax + 1);
   localparam int unsigned SectorCntWidth = $clog2(SectorsMax + 1);
-  localparam int unsigned EndDepth = QueueDepth;
-  localparam int unsigned EndCntWidth = $clog2(EndsMax + 1);
-  localparam int unsigned ChangeWidth = $clog2(ChangesMax + 1);
-  localparam int unsigned TruncDepth = QueueDepth;
-  localparam int unsigned TruncCntWidth = $clog2(TruncDepth + 1);
+  localparam int unsigned EndDepth = ReadsWaiting;
+  localparam int unsigned EndCntWidth = $clog2(ReadsWaiting + 1);
   localparam int unsigned IdleWidth = $clog2(IdleMax + 1);
 
   typedef logic [Lanes-1:0][LlrWidth-1:0] beat_t;
@@ -114,10 +111,8 @@ module rfl_ob_formal
   logic      [      LenWidth-1:0] port_beat_q;
   logic      [   EndCntWidth-1:0] ends_q;
   logic      [   EndCntWidth-1:0] aborted_q;
-  logic      [   ChangeWidth-1:0] changes_q;
+  logic                           read_open_q;
   logic                           first_refused_q;
-  logic      [    SectorsMax-1:0] refused_truncs_q;
-  logic      [ TruncCntWidth-1:0] truncs;
   logic                           overflow_due_q;
   logic                           stall_q;
   axis_req_t                      prev_req_q;
@@ -131,8 +126,7 @@ module rfl_ob_formal
   logic                           op_end;
   logic                           op_eos;
   logic                           end_write;
-  logic                           length_change;
-  logic                           refused_trunc;
+  logic                           read_start;
   logic      [      LenWidth-1:0] new_len;
   logic                           accept;
   logic                           refuse;
@@ -148,13 +142,12 @@ module rfl_ob_formal
   assign op_eos          = (op_beat && ob_ctl_i.eos) || op_close;
   assign end_write       = op_end || (op_eos && ob_ctl_i.read_end);
   assign new_len         = ob_ctl_i.len_beats[LenWidth-1:0];
-  assign length_change   = op_sos && have_len_q && (new_len != last_len_q) && (outstanding_q != '0);
+  assign read_start      = ob_valid_i && !read_open_q;
 
   // Admission is taken from the design. The trackers check what follows from it.
   assign accept          = u_outbuf.beat_accept;
   assign refuse          = op_beat && !accept;
   assign refuse_first    = refuse && (op_sos || !refusing_q);
-  assign refused_trunc   = op_close && ob_ctl_i.trunc && first_refused_q;
 
   assign handshake       = axis_req.tvalid && tready_i;
   assign tlast_handshake = handshake && axis_req.tlast;
@@ -163,34 +156,26 @@ module rfl_ob_formal
   // Framer and port state
   // ===========================================================================
 
-  always_comb begin
-    truncs = '0;
-    for (int unsigned i = 0; i < SectorsMax; i++) begin
-      truncs = truncs + TruncCntWidth'(refused_truncs_q[i]);
-    end
-  end
-
   // Sectors on the port that are closed and still to leave
-  assign closed_waiting = outstanding_q > SectorCntWidth'(open_q);
+  assign closed_waiting  = outstanding_q > SectorCntWidth'(open_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q           <= 1'b0;
-      written_q        <= '0;
-      last_len_q       <= '0;
-      have_len_q       <= 1'b0;
-      refusing_q       <= 1'b0;
-      outstanding_q    <= '0;
-      port_beat_q      <= '0;
-      ends_q           <= '0;
-      aborted_q        <= '0;
-      changes_q        <= '0;
-      first_refused_q  <= 1'b0;
-      refused_truncs_q <= '0;
-      overflow_due_q   <= 1'b0;
-      stall_q          <= 1'b0;
-      prev_req_q       <= '0;
-      idle_q           <= '0;
+      open_q          <= 1'b0;
+      written_q       <= '0;
+      last_len_q      <= '0;
+      have_len_q      <= 1'b0;
+      refusing_q      <= 1'b0;
+      outstanding_q   <= '0;
+      port_beat_q     <= '0;
+      ends_q          <= '0;
+      aborted_q       <= '0;
+      read_open_q     <= 1'b0;
+      first_refused_q <= 1'b0;
+      overflow_due_q  <= 1'b0;
+      stall_q         <= 1'b0;
+      prev_req_q      <= '0;
+      idle_q          <= '0;
     end else begin
       if (op_sos) begin
         open_q     <= !ob_ctl_i.eos;
@@ -215,16 +200,13 @@ module rfl_ob_formal
       aborted_q <= aborted_q + EndCntWidth'(end_write && ob_ctl_i.aborted) -
           EndCntWidth'(read_end_aborted);
 
-      // Length changes since the port was idle
-      changes_q <= (outstanding_q == '0) ? '0 : changes_q + ChangeWidth'(length_change);
-
-      // Waiting sectors, oldest in bit 0, that were refused from their first
-      // beat and truncated
+      // A read runs from its first operation to its end
+      if (ob_valid_i) begin
+        read_open_q <= !end_write;
+      end
       if (op_sos) begin
         first_refused_q <= !accept;
       end
-      refused_truncs_q <= (refused_truncs_q |
-          (SectorsMax'(refused_trunc) << (outstanding_q - 1'b1))) >> tlast_handshake;
       overflow_due_q <= refuse_first;
       stall_q <= axis_req.tvalid && !tready_i;
       prev_req_q <= axis_req;
@@ -264,6 +246,7 @@ module rfl_ob_formal
   assign last_len_o    = last_len_q;
   assign have_len_o    = have_len_q;
   assign outstanding_o = outstanding_q;
+  assign read_open_o   = read_open_q;
   assign ends_o        = ends_q;
 
   // ===========================================================================
@@ -401,21 +384,14 @@ module rfl_ob_formal
   logic                      end_aborted_q;
   logic [SectorCntWidth-1:0] end_sectors_q;
   logic [   EndCntWidth-1:0] end_ahead_q;
-  logic [   EndIdxWidth-1:0] end_slot_q;
-  logic                      end_joined_q;
-  logic                      end_moved_q;
   logic                      end_turn;
   logic                      end_due;
   logic                      end_report;
-  logic                      end_join_later;
 
   assign end_arm = end_write && pick_end_i && !end_armed_q;
   assign end_turn = end_armed_q && (end_ahead_q == '0);
-  assign end_due    = end_turn && (end_sectors_q == '0);
+  assign end_due = end_turn && (end_sectors_q == '0);
   assign end_report = end_turn && read_end;
-
-  // A later end joined to the tracked end's record delays it to a later tag
-  assign end_join_later = end_armed_q && u_outbuf.end_join && (u_outbuf.end_last_q == end_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,25 +400,15 @@ module rfl_ob_formal
       end_aborted_q <= 1'b0;
       end_sectors_q <= '0;
       end_ahead_q   <= '0;
-      end_slot_q    <= '0;
-      end_joined_q  <= 1'b0;
-      end_moved_q   <= 1'b0;
     end else if (end_arm) begin
       end_armed_q   <= 1'b1;
       end_closing_q <= !op_end;
       end_aborted_q <= ob_ctl_i.aborted;
       end_sectors_q <= outstanding_q + SectorCntWidth'(op_sos) - SectorCntWidth'(tlast_handshake);
       end_ahead_q   <= ends_q - EndCntWidth'(read_end);
-      end_slot_q    <= u_outbuf.end_join ? u_outbuf.end_last_q : u_outbuf.end_alloc_idx;
-      end_joined_q  <= u_outbuf.end_join;
-      end_moved_q   <= 1'b0;
     end else if (end_armed_q) begin
       if (end_report) begin
         end_armed_q <= 1'b0;
-      end
-      if (end_join_later) begin
-        end_joined_q <= 1'b1;
-        end_moved_q  <= 1'b1;
       end
       if (tlast_handshake && (end_sectors_q != '0)) begin
         end_sectors_q <= end_sectors_q - 1'b1;
@@ -457,16 +423,21 @@ module rfl_ob_formal
   // Read ends held by the design
   // ===========================================================================
 
-  logic [ReadCountWidth+1:0] ends_held;
-  logic [ReadCountWidth+1:0] aborted_held;
+  logic [EndCntWidth-1:0] ends_held;
+  logic [EndCntWidth-1:0] aborted_held;
+  logic [EndIdxWidth-1:0] held_offset;
 
   always_comb begin
-    ends_held    = '0;
+    ends_held    = EndCntWidth'(u_outbuf.end_count_q);
     aborted_held = '0;
     for (int unsigned i = 0; i < EndDepth; i++) begin
-      ends_held = ends_held + (ReadCountWidth + 2)'(u_outbuf.end_done_q[i]) +
-          (ReadCountWidth + 2)'(u_outbuf.end_aborted_q[i]);
-      aborted_held = aborted_held + (ReadCountWidth + 2)'(u_outbuf.end_aborted_q[i]);
+      held_offset = EndIdxWidth'(i) - u_outbuf.end_head_q;
+      if (i < u_outbuf.end_head_q) begin
+        held_offset = held_offset + EndIdxWidth'(EndDepth);
+      end
+      if ({1'b0, held_offset} < u_outbuf.end_count_q) begin
+        aborted_held = aborted_held + EndCntWidth'(u_outbuf.end_aborted_q[i]);
+      end
     end
   end
 
@@ -508,12 +479,14 @@ module rfl_ob_formal
       reach_ta_tlast : cover (sector_on_port && axis_req.tlast && sector_ta_q);
       reach_end_closing : cover (end_report && end_closing_q && read_end_aborted);
       reach_end_alone : cover (end_report && !end_closing_q && tlast_handshake_q);
-      reach_end_join :
-      cover (u_outbuf.end_join && (u_outbuf.end_tag_q[u_outbuf.end_last_q] != u_outbuf.record_tag));
-      reach_end_moved : cover (end_report && end_moved_q);
+      reach_end_records_full : cover (end_write && (ends_q == EndCntWidth'(ReadsWaiting - 1)));
       reach_spill : cover (u_outbuf.empty_alloc && u_outbuf.queue_full);
+      reach_spill_last :
+      cover (u_outbuf.empty_alloc &&
+          (int'(u_outbuf.queue_count_q) == QueueDepth + ReadsWaiting - 2));
       reach_spill_tlast : cover (sector_on_port && axis_req.tlast && sector_spill_q);
-      reach_trunc_group : cover (u_outbuf.trunc_extend);
+      reach_run_trunc_tlast : cover (u_outbuf.issue_tlast && !u_outbuf.own && u_outbuf.run_trunc);
+      reach_end_trunc : cover (op_close && ob_ctl_i.trunc && !ob_ctl_i.aborted);
     end
   end
 `endif
@@ -530,15 +503,13 @@ module rfl_ob_formal
       framer_eos_at_length :
       assume (!op_beat || (ob_ctl_i.eos == (op_sos ? (ob_ctl_i.len_beats == SectorBitsWidth'(1)) :
           ((written_q + 1'b1) == last_len_q))));
-      framer_trunc_on_abort :
-      assume (!(ob_valid_i && ob_ctl_i.trunc) ||
-          (op_close && ob_ctl_i.read_end && ob_ctl_i.aborted));
+      framer_trunc_ends_read :
+      assume (!(ob_valid_i && ob_ctl_i.trunc) || (op_close && ob_ctl_i.read_end));
       framer_flags_on_close :
       assume (!(ob_valid_i && (ob_ctl_i.ta || ob_ctl_i.read_end)) || op_eos);
       framer_aborted_on_end : assume (!(ob_valid_i && ob_ctl_i.aborted) || end_write);
-      framer_length_change : assume (!length_change || (changes_q != ChangeWidth'(ChangesMax)));
-      framer_trunc_room : assume (!refused_trunc || (truncs < TruncCntWidth'(TruncDepth)));
-      framer_end_room : assume (!end_write || (ends_q != EndCntWidth'(EndsMax)) || read_end);
+      framer_length_per_read : assume (!(op_sos && read_open_q) || (new_len == last_len_q));
+      framer_reads_waiting : assume (!read_start || (ends_q != EndCntWidth'(ReadsWaiting)));
       framer_sector_room : assume (!op_sos || (outstanding_q != SectorCntWidth'(SectorsMax)));
     end
   end
@@ -605,15 +576,13 @@ module rfl_ob_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && Trackers[2]) begin
-      end_none_lost : assert (ends_held == (ReadCountWidth + 2)'(ends_q));
-      end_aborted_none_lost : assert (aborted_held == (ReadCountWidth + 2)'(aborted_q));
+      end_none_lost : assert (ends_held == ends_q);
+      end_aborted_none_lost : assert (aborted_held == aborted_q);
       end_drained : assert (!((outstanding_q == '0) && (ends_q != '0)) || read_end);
       end_report_not_early : assert (!end_report || end_due);
-      end_report_when_due : assert (!(end_due && !end_moved_q) || end_report);
-      end_report_tlast :
-      assert (!(end_report && end_closing_q && !end_joined_q) || tlast_handshake_q);
-      end_report_aborted :
-      assert (!(end_report && !end_joined_q) || (read_end_aborted == end_aborted_q));
+      end_report_when_due : assert (!end_due || end_report);
+      end_report_tlast : assert (!(end_report && end_closing_q) || tlast_handshake_q);
+      end_report_aborted : assert (!end_report || (read_end_aborted == end_aborted_q));
       end_report_pending : assert (!read_end || (ends_q != '0));
     end
   end

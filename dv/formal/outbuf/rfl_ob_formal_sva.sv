@@ -51,11 +51,9 @@ module rfl_ob_formal_sva
     input logic                                  end_due,
     input logic                                  end_closing_q,
     input logic                                  end_aborted_q,
-    input logic                                  end_joined_q,
-    input logic                                  end_moved_q,
     input logic             [   EndCntWidth-1:0] aborted_q,
-    input logic             [ReadCountWidth+1:0] ends_held,
-    input logic             [ReadCountWidth+1:0] aborted_held
+    input logic             [   EndCntWidth-1:0] ends_held,
+    input logic             [   EndCntWidth-1:0] aborted_held
 );
 
   logic tlast_handshake;
@@ -160,24 +158,22 @@ module rfl_ob_formal_sva
   // ===========================================================================
 
   end_report_when_due :
-  assert property ((end_due && !end_moved_q) |-> read_end);
+  assert property (end_due |-> read_end);
 
   end_report_not_early :
   assert property ((end_turn && read_end) |-> end_due);
 
   end_report_tlast :
-  assert property ((end_turn && read_end && end_closing_q && !end_joined_q) |-> $past(
-      tlast_handshake
-  ));
+  assert property ((end_turn && read_end && end_closing_q) |-> $past(tlast_handshake));
 
   end_report_aborted :
-  assert property ((end_turn && read_end && !end_joined_q) |-> (read_end_aborted == end_aborted_q));
+  assert property ((end_turn && read_end) |-> (read_end_aborted == end_aborted_q));
 
   end_none_lost :
-  assert property (ends_held == (ReadCountWidth + 2)'(ends_q));
+  assert property (ends_held == ends_q);
 
   end_aborted_none_lost :
-  assert property (aborted_held == (ReadCountWidth + 2)'(aborted_q));
+  assert property (aborted_held == aborted_q);
 
   end_drained :
   assert property (((outstanding_q == '0) && (ends_q != '0)) |-> read_end);
@@ -237,8 +233,6 @@ bind rfl_ob_formal rfl_ob_formal_sva #(
     .end_due         (end_due),
     .end_closing_q   (end_closing_q),
     .end_aborted_q   (end_aborted_q),
-    .end_joined_q    (end_joined_q),
-    .end_moved_q     (end_moved_q),
     .aborted_q       (aborted_q),
     .ends_held       (ends_held),
     .aborted_held    (aborted_held)

@@ -9,8 +9,7 @@ module rfl_ob_formal_tb;
   parameter int unsigned SectorBits = 16;
   parameter int unsigned QueueDepth = 2;
   parameter int unsigned SectorsMax = 6;
-  parameter int unsigned EndsMax = 5;
-  parameter int unsigned ChangesMax = 2;
+  parameter int unsigned ReadsWaiting = 4;
   parameter int unsigned Cycles = 20000;
 
   localparam int unsigned SectorBeatsMax = SectorBits / Lanes;
@@ -18,7 +17,7 @@ module rfl_ob_formal_tb;
   localparam int unsigned LengthChoices = SectorBeatsMax - LengthMin + 1;
   localparam int unsigned LenWidth = $clog2(SectorBeatsMax + 1);
   localparam int unsigned SectorCntWidth = $clog2(SectorsMax + 1);
-  localparam int unsigned EndCntWidth = $clog2(EndsMax + 1);
+  localparam int unsigned EndCntWidth = $clog2(ReadsWaiting + 1);
   localparam int unsigned FifoCapacity = 2 * SectorBeatsMax;
 
   typedef logic [Lanes-1:0][LlrWidth-1:0] beat_t;
@@ -37,16 +36,16 @@ module rfl_ob_formal_tb;
   logic        [      LenWidth-1:0]               last_len;
   logic                                           have_len;
   logic        [SectorCntWidth-1:0]               outstanding;
+  logic                                           read_open;
   logic        [   EndCntWidth-1:0]               ends;
 
   rfl_ob_formal #(
-      .Lanes     (Lanes),
-      .SectorBits(SectorBits),
-      .LengthMin (LengthMin),
-      .QueueDepth(QueueDepth),
-      .SectorsMax(SectorsMax),
-      .EndsMax   (EndsMax),
-      .ChangesMax(ChangesMax)
+      .Lanes       (Lanes),
+      .SectorBits  (SectorBits),
+      .LengthMin   (LengthMin),
+      .QueueDepth  (QueueDepth),
+      .SectorsMax  (SectorsMax),
+      .ReadsWaiting(ReadsWaiting)
   ) u_formal (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -62,6 +61,7 @@ module rfl_ob_formal_tb;
       .last_len_o   (last_len),
       .have_len_o   (have_len),
       .outstanding_o(outstanding),
+      .read_open_o  (read_open),
       .ends_o       (ends)
   );
 
@@ -97,7 +97,7 @@ module rfl_ob_formal_tb;
 
   int unsigned write_rate;
   int unsigned ready_rate;
-  bit          end_room;
+  bit          read_room;
   bit          read_end;
   bit          abort;
 
@@ -109,23 +109,22 @@ module rfl_ob_formal_tb;
 
   task automatic drive_op();
     drive_idle();
-    ob_data  = beat_t'({$urandom(), $urandom()});
-    end_room = ends != EndCntWidth'(EndsMax);
-    if (($urandom() % 100) >= write_rate) begin
+    ob_data   = beat_t'({$urandom(), $urandom()});
+    read_room = read_open || (ends != EndCntWidth'(ReadsWaiting));
+    if ((($urandom() % 100) >= write_rate) || !read_room) begin
       return;
     end
 
     if (open) begin
-      read_end = end_room && (($urandom() % 3) == 0);
+      read_end = ($urandom() % 3) == 0;
       if (($urandom() % (u_formal.first_refused_q ? 3 : 12)) == 0) begin
-        abort           = read_end && (($urandom() % 2) == 0) &&
-            !(u_formal.first_refused_q && (u_formal.truncs >= QueueDepth));
-        ob_valid = 1'b1;
-        ob_ctl.kind = ObClose;
+        abort           = read_end && (($urandom() % 2) == 0);
+        ob_valid        = 1'b1;
+        ob_ctl.kind     = ObClose;
         ob_ctl.read_end = read_end;
-        ob_ctl.aborted = abort;
-        ob_ctl.trunc = abort;
-        ob_ctl.ta = ($urandom() % 4) == 0;
+        ob_ctl.aborted  = abort;
+        ob_ctl.trunc    = read_end && (abort || (($urandom() % 2) == 0));
+        ob_ctl.ta       = ($urandom() % 4) == 0;
       end else begin
         ob_valid = 1'b1;
         ob_ctl.kind = ObBeat;
@@ -135,7 +134,7 @@ module rfl_ob_formal_tb;
           ob_ctl.ta       = ($urandom() % 4) == 0;
         end
       end
-    end else if (end_room && (($urandom() % 10) == 0)) begin
+    end else if (($urandom() % 10) == 0) begin
       ob_valid       = 1'b1;
       ob_ctl.kind    = ObEnd;
       ob_ctl.aborted = ($urandom() % 2) == 0;
@@ -144,9 +143,7 @@ module rfl_ob_formal_tb;
       ob_ctl.kind      = ObBeat;
       ob_ctl.sos       = 1'b1;
       ob_ctl.len_beats = SectorBitsWidth'(last_len);
-      if (!have_len || ((outstanding == '0) && (($urandom() % 3) == 0)) ||
-          ((outstanding != '0) && (u_formal.changes_q != ChangesMax) &&
-           (($urandom() % 8) == 0))) begin
+      if (!have_len || (!read_open && (($urandom() % 3) == 0))) begin
         ob_ctl.len_beats = SectorBitsWidth'(LengthMin + $urandom() % LengthChoices);
       end
     end
@@ -165,9 +162,9 @@ module rfl_ob_formal_tb;
   int unsigned ends_checked;
   int unsigned aborted_ends;
   int unsigned fifo_checked;
-  int unsigned ends_joined;
+  int unsigned end_records_full;
   int unsigned spill_entries;
-  int unsigned trunc_groups;
+  int unsigned run_truncs;
 
   initial begin
     int unsigned seed;
@@ -210,12 +207,12 @@ module rfl_ob_formal_tb;
     $display("sectors %0d (overflow %0d, trunc %0d, ta %0d)", sectors_checked, overflow_sectors,
              trunc_sectors, ta_sectors);
     $display("ends %0d (aborted %0d), FIFO beats %0d", ends_checked, aborted_ends, fifo_checked);
-    $display("ends joined %0d, spill entries %0d, truncated groups grown %0d", ends_joined,
-             spill_entries, trunc_groups);
+    $display("end records full %0d, spill entries %0d, truncated run sectors %0d",
+             end_records_full, spill_entries, run_truncs);
     if ((beats_checked == 0) || (zero_checked == 0) || (overflow_sectors == 0) ||
         (trunc_sectors == 0) || (ta_sectors == 0) || (aborted_ends == 0) ||
-        (ends_checked == aborted_ends) || (fifo_checked == 0) || (ends_joined == 0) ||
-        (spill_entries == 0) || (trunc_groups == 0)) begin
+        (ends_checked == aborted_ends) || (fifo_checked == 0) || (end_records_full == 0) ||
+        (spill_entries == 0) || (run_truncs == 0)) begin
       $fatal(1, "a tracked case was never reached");
     end
     $display("PASS");
@@ -237,15 +234,16 @@ module rfl_ob_formal_tb;
       ends_checked     <= 0;
       aborted_ends     <= 0;
       fifo_checked     <= 0;
-      ends_joined      <= 0;
+      end_records_full <= 0;
       spill_entries    <= 0;
-      trunc_groups     <= 0;
+      run_truncs       <= 0;
     end else begin
       fifo_checked <= fifo_checked + int'(u_fifo.hit);
-      ends_joined <= ends_joined + int'(u_formal.u_outbuf.end_join);
+      end_records_full <= end_records_full + int'(u_formal.u_outbuf.end_full);
       spill_entries <= spill_entries +
           int'(u_formal.u_outbuf.empty_alloc && u_formal.u_outbuf.queue_full);
-      trunc_groups <= trunc_groups + int'(u_formal.u_outbuf.trunc_extend);
+      run_truncs <= run_truncs + int'(u_formal.u_outbuf.issue_tlast && !u_formal.u_outbuf.own &&
+          u_formal.u_outbuf.run_trunc);
       if (u_formal.beat_hit) begin
         beats_checked <= beats_checked + 1;
         zero_checked  <= zero_checked + int'(!u_formal.beat_accepted_q);

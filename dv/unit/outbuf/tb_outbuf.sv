@@ -18,8 +18,7 @@ module tb_outbuf;
   localparam int unsigned SectorBeatsMin = 4096 / Lanes;
   localparam int unsigned Capacity = 2 * SectorBeatsMax;
   localparam int unsigned QueueDepth = Cfg.sector_queue_depth;
-  localparam int unsigned SpillEntries = 2;
-  localparam int unsigned EndDepth = Cfg.sector_queue_depth;
+  localparam int unsigned ReadsWaiting = Cfg.reads_waiting;
   localparam int unsigned MaxErrors = 20;
 
   typedef logic [BeatWidth-1:0] beat_t;
@@ -43,11 +42,10 @@ module tb_outbuf;
     int len;
   } entry_t;
 
-  // Read ends that share a record, reported once position sectors have left
+  // A read end is reported once position sectors have left
   typedef struct {
     int     position;
-    int     done;
-    int     aborted;
+    bit     aborted;
     longint op_cycle;
   } end_t;
 
@@ -135,9 +133,11 @@ module tb_outbuf;
   longint stall_to;
   int     errors;
 
+  // An operation that would open one read more than Cfg.reads_waiting is held
+  // back, as the sequencer holds back the rise of such a read
   always @(negedge clk) begin
     op_t op;
-    if (rst_n && (ops.size() != 0)) begin
+    if (rst_n && (ops.size() != 0) && !(ops[0].valid && read_held())) begin
       op = ops.pop_front();
       ob_valid <= op.valid;
       ob_ctl   <= op.ctl;
@@ -252,7 +252,7 @@ module tb_outbuf;
   entry_t  entries                 [$];
   end_t    ends                    [$];
   int      ends_at_start;
-  bit      end_record_left;
+  bit      read_in_progress;
   int      occupancy;
   int      open_id;
   int      out_id;
@@ -286,28 +286,29 @@ module tb_outbuf;
   int      count_zero_before_close;
   int      count_queue_full;
   int      count_spill;
-  int      count_end_join;
-  int      count_end_merged;
-  int      count_trunc_group;
   int      count_burst_idle;
   int      count_sustained;
+  int      most_spill;
+  int      most_run_truncs;
+  int      most_reads_open;
   bit      sustain_check;
 
   function automatic void model_reset();
     sectors.delete();
     entries.delete();
     ends.delete();
-    occupancy       = 0;
-    open_id         = -1;
-    out_id          = 0;
-    out_beat        = 0;
-    sent            = 0;
-    last_end_cycle  = -1;
-    expect_overflow = 1'b0;
-    stat_expected   = '0;
-    stall_prev      = 1'b0;
-    last_was_tlast  = 1'b1;
-    idle_prev       = 1'b0;
+    read_in_progress = 1'b0;
+    occupancy        = 0;
+    open_id          = -1;
+    out_id           = 0;
+    out_beat         = 0;
+    sent             = 0;
+    last_end_cycle   = -1;
+    expect_overflow  = 1'b0;
+    stat_expected    = '0;
+    stall_prev       = 1'b0;
+    last_was_tlast   = 1'b1;
+    idle_prev        = 1'b0;
   endfunction
 
   function automatic bit model_idle();
@@ -315,37 +316,23 @@ module tb_outbuf;
         (ends.size() == 0) && !axis_req.tvalid;
   endfunction
 
-  function automatic int ends_waiting();
-    int count;
-    count = 0;
-    foreach (ends[i]) count += ends[i].done + ends[i].aborted;
-    return count;
+  // A read is open from its first operation until its end is reported
+  function automatic bit read_held();
+    return !read_in_progress && (ends.size() >= ReadsWaiting);
   endfunction
 
-  // A read end joins the newest record when every record was in use at the
-  // start of the clock and none was released in it. The record then takes
-  // the later position.
   function automatic void add_read_end(bit aborted);
-    int position;
-    bit joins;
-    position = int'(sectors.size());
-    joins = (ends_at_start == EndDepth) && !end_record_left;
-    if (joins) begin
-      if (ends[$].position != position) begin
-        count_end_merged++;
-      end
-      count_end_join++;
-      ends[$].position = position;
-      ends[$].op_cycle = cycle;
-      if (aborted) begin
-        ends[$].aborted++;
-      end else begin
-        ends[$].done++;
-      end
-    end else begin
-      ends.push_back('{position: position, done: int'(!aborted), aborted: int'(aborted),
-                     op_cycle: cycle});
+    ends.push_back('{position: int'(sectors.size()), aborted: aborted, op_cycle: cycle});
+  endfunction
+
+  // Refused sectors that are truncated and still to leave
+  function automatic int run_truncs_waiting();
+    int count;
+    count = 0;
+    for (int i = out_id; i < sectors.size(); i++) begin
+      count += int'(sectors[i].first_refused && sectors[i].trunc);
     end
+    return count;
   endfunction
 
   // Statistics and read ends follow a tlast handshake by one clock
@@ -482,29 +469,20 @@ module tb_outbuf;
     stat_expected.overflow = handshake && axis_req.tuser[TuserOverflow];
     stat_expected.trunc = handshake && axis_req.tuser[TuserTrunc];
 
-    // Read ends in order, one per clock, those not aborted first in a record
+    // Read ends in order, at most one per clock
     ends_at_start = ends.size();
-    end_record_left = 1'b0;
     due = (ends.size() != 0) && (sent_before >= ends[0].position) &&
         (cycle > ends[0].op_cycle) && (cycle > last_end_cycle);
     if (read_end != due) begin
       fail($sformatf("read_end_o %b, expected %b", read_end, due));
     end else if (due) begin
-      if (read_end_aborted != (ends[0].done == 0)) begin
+      if (read_end_aborted != ends[0].aborted) begin
         fail("read_end_aborted_o mismatch");
       end
       count_read_end++;
-      if (ends[0].done != 0) begin
-        ends[0].done--;
-      end else begin
-        ends[0].aborted--;
-        count_aborted++;
-      end
+      count_aborted += int'(ends[0].aborted);
       last_end_cycle = cycle;
-      if ((ends[0].done == 0) && (ends[0].aborted == 0)) begin
-        void'(ends.pop_front());
-        end_record_left = 1'b1;
-      end
+      void'(ends.pop_front());
     end
     if (!read_end && read_end_aborted) begin
       fail("read_end_aborted_o without read_end_o");
@@ -524,6 +502,18 @@ module tb_outbuf;
     if (!ob_valid) begin
       return;
     end
+
+    // The stimulus keeps to the bound on open reads, counting the read whose
+    // end is reported in this clock
+    if (!read_in_progress) begin
+      if (ends_at_start >= ReadsWaiting) begin
+        fail("stimulus: more than Cfg.reads_waiting reads open");
+      end
+      most_reads_open = (ends_at_start + 1 > most_reads_open) ? ends_at_start + 1 : most_reads_open;
+    end
+    read_in_progress = !((ob_ctl.kind == ObEnd) ||
+                         (((ob_ctl.kind == ObClose) || ob_ctl.eos) && ob_ctl.read_end));
+
     if (ob_ctl.kind == ObEnd) begin
       add_read_end(ob_ctl.aborted);
       count_obend++;
@@ -565,14 +555,15 @@ module tb_outbuf;
         count_first_refused++;
         if ((entries.size() != 0) && (entries[$].len == sector.len)) begin
           entries[$].last_id = int'(sectors.size());
-        end else if (entries.size() < QueueDepth + SpillEntries) begin
+        end else begin
           if (entries.size() >= QueueDepth) begin
             count_spill++;
           end
           entries.push_back('{first_id: int'(sectors.size()), last_id: int'(sectors.size()),
                             len: sector.len});
-        end else begin
-          fail("stimulus: more length changes than spill entries while the queue is full");
+          if (entries.size() > int'(QueueDepth) + most_spill) begin
+            most_spill = entries.size() - int'(QueueDepth);
+          end
         end
       end
       sectors.push_back(sector);
@@ -615,11 +606,11 @@ module tb_outbuf;
       if (dut.u_data.ram_words_q != '0) begin
         count_ram_used++;
       end
-      if (dut.trunc_extend) begin
-        count_trunc_group++;
-      end
       model_port();
       model_input();
+      if (run_truncs_waiting() > most_run_truncs) begin
+        most_run_truncs = run_truncs_waiting();
+      end
     end
   end
 
@@ -648,7 +639,7 @@ module tb_outbuf;
   endtask
 
   task automatic wait_ends_below(int limit);
-    while (ends_waiting() >= limit) begin
+    while (ends.size() >= limit) begin
       @(posedge clk);
     end
   endtask
@@ -795,7 +786,7 @@ module tb_outbuf;
     wait_drain(20 * SectorBeatsMax);
   endtask
 
-  // More read ends than records while tready is held low
+  // Read ends held back by a stalled port, up to Cfg.reads_waiting of them
   task automatic phase_stalled_ends();
     int len;
     len = SectorBeatsMin;
@@ -814,7 +805,7 @@ module tb_outbuf;
     // One stalled sector, then reads that end with no sector
     apply_reset();
     add_sector(len, len, 0, -1, 0, 1'b0, 1'b0, 1'b0);
-    for (int r = 0; r < 3 * EndDepth; r++) begin
+    for (int r = 0; r < ReadsWaiting; r++) begin
       add_idle($urandom_range(5, 60));
       add_end(r % 3 != 1);
     end
@@ -824,11 +815,11 @@ module tb_outbuf;
     // Reads aborted inside their only sector, later ones refused from the
     // start, then reads whose second sector is cut short
     apply_reset();
-    for (int r = 0; r < 14; r++) begin
+    for (int r = 0; r < ReadsWaiting / 2; r++) begin
       add_sector(len, len / 2, 0, -1, 0, r % 4 == 1, 1'b1, r % 5 != 2);
       add_idle($urandom_range(100, 300));
     end
-    for (int r = 0; r < 5; r++) begin
+    for (int r = 0; r < ReadsWaiting / 4; r++) begin
       add_sector(len, len, 0, -1, 0, 1'b0, 1'b0, 1'b0);
       add_sector(len, len - 3, 0, -1, 0, 1'b0, 1'b1, 1'b1);
       add_end(1'b0);
@@ -882,6 +873,64 @@ module tb_outbuf;
     wait_drain(80 * short_len);
   endtask
 
+  // Restart reads in a new length after each of three resets of the register
+  // side, all behind a full queue, then one new length for every other read
+  // that may be open
+  task automatic phase_length_changes();
+    int short_len;
+    short_len = SectorBeatsMin;
+    $display("phase length changes behind a full queue");
+    apply_reset();
+    ready_pct = 100;
+    for (int s = 0; s < 12; s++) begin
+      add_sector(short_len, short_len, 0, -1, 0, 1'b0, s == 11, 1'b0);
+    end
+    for (int change = 2; change <= 4; change++) begin
+      add_idle(300);
+      for (int s = 0; s < 2; s++) begin
+        add_sector(change * short_len, change * short_len, 0, -1, 0, 1'b0, s == 1, 1'b0);
+      end
+    end
+    stall_until_written(50);
+    wait_drain(200 * short_len);
+
+    apply_reset();
+    for (int s = 0; s < 12; s++) begin
+      add_sector(short_len, short_len, 0, -1, 0, 1'b0, s == 11, 1'b0);
+    end
+    for (int r = 1; r < ReadsWaiting; r++) begin
+      add_idle($urandom_range(20, 100));
+      if ((r % 3) == 0) begin
+        add_sector(((r % 2) + 1) * short_len, short_len / 2, 0, -1, 0, 1'b0, 1'b1, 1'b0);
+      end else begin
+        add_sector(((r % 2) + 1) * short_len, ((r % 2) + 1) * short_len, 0, -1, 0, 1'b0, 1'b1,
+                   1'b0);
+      end
+    end
+    stall_until_written(50);
+    wait_drain(200 * short_len);
+  endtask
+
+  // Reads that end inside their refused second sector, each truncated
+  // sector apart from the others
+  task automatic phase_trunc_runs();
+    int len;
+    len = SectorBeatsMin;
+    $display("phase truncated refused sectors apart");
+    apply_reset();
+    ready_pct = 100;
+    for (int s = 0; s < 10; s++) begin
+      add_sector(len, len, 0, -1, 0, 1'b0, s == 9, 1'b0);
+    end
+    for (int r = 1; r <= 10; r++) begin
+      add_idle($urandom_range(50, 200));
+      add_sector(len, len, 0, -1, 0, 1'b0, 1'b0, 1'b0);
+      add_sector(len, len / 2, 0, -1, 0, 1'b0, 1'b1, 1'b0);
+    end
+    stall_until_written(50);
+    wait_drain(80 * len);
+  endtask
+
   // Random reads under random backpressure
   task automatic phase_random(int reads);
     int len;
@@ -891,12 +940,15 @@ module tb_outbuf;
     len = SectorBeatsMin;
     for (int r = 0; r < reads; r++) begin
       if ((r % 10) == 0) begin
+        // Drain at a fixed rate, because a batch of long sectors behind a
+        // rate of a few percent takes millions of clocks
+        ready_pct = 80;
         wait_drain(100 * SectorBeatsMax);
         len = ($urandom_range(3) == 0) ? int'($urandom_range(SectorBeatsMin, SectorBeatsMax)) :
             int'($urandom_range(SectorBeatsMin, 2 * SectorBeatsMin));
       end
       // Few reads wait at once, as firmware waits for its read ends
-      wait_ends_below(EndDepth / 2);
+      wait_ends_below(ReadsWaiting / 4);
       while (ops.size() > 64) begin
         @(posedge clk);
       end
@@ -933,9 +985,13 @@ module tb_outbuf;
   endtask
 
   function automatic void require(string name, int count);
-    $display("  %-28s %0d", name, count);
-    if (count == 0) begin
-      fail($sformatf("scenario not reached: %s", name));
+    require_at_least(name, count, 1);
+  endfunction
+
+  function automatic void require_at_least(string name, int count, int least);
+    $display("  %-32s %0d", name, count);
+    if (count < least) begin
+      fail($sformatf("scenario not reached: %s, %0d of %0d", name, count, least));
     end
   endfunction
 
@@ -952,6 +1008,9 @@ module tb_outbuf;
     end
     errors          = 0;
     cycle           = 0;
+    most_spill      = 0;
+    most_run_truncs = 0;
+    most_reads_open = 0;
     rst_n           = 1'b0;
     ready_pct       = 100;
     stall_from      = -1;
@@ -978,6 +1037,8 @@ module tb_outbuf;
     phase_runs();
     phase_stalled_ends();
     phase_length_change();
+    phase_length_changes();
+    phase_trunc_runs();
     phase_random(RandomReads);
     phase_reset();
 
@@ -989,9 +1050,9 @@ module tb_outbuf;
     require("refused sectors truncated", count_run_trunc);
     require("queue full at sector start", count_queue_full);
     require("spill entries used", count_spill);
-    require("read ends joined to a record", count_end_join);
-    require("read ends reported late", count_end_merged);
-    require("grouped truncated sectors", count_trunc_group);
+    require_at_least("most spill entries in use", most_spill, ReadsWaiting - 1);
+    require_at_least("most truncated refused sectors", most_run_truncs, 10);
+    require_at_least("most reads open", most_reads_open, ReadsWaiting);
     require("truncated sectors", count_trunc);
     require("TA sectors", count_ta);
     require("read ends", count_read_end);
