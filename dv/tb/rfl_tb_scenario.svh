@@ -29,7 +29,7 @@ class rfl_tb_frag;
   bit                  bits          [];
   int unsigned         ta_start      [$ ];
   int unsigned         ta_len        [$ ];
-  int unsigned         ta_amp        [$ ];
+  int                  ta_amp        [$ ];
   bit                  ta_square     [$ ];
 
   // Samples per bit of the medium under this fragment
@@ -157,10 +157,14 @@ class rfl_tb_scenario;
   int unsigned      ta_preamble;
   int unsigned      ta_assert;
   bit               pr_channel;
-  int unsigned      ta_level;
+  int               ta_level;
   int unsigned      ta_data_bit       [$];
   int unsigned      ta_data_words     [$];
   bit               ta_split;
+  // Square asperities in the preamble, in bits from its first bit
+  int unsigned      ta_pre_bit        [$];
+  int unsigned      ta_pre_len        [$];
+  bit               ta_align;
   int unsigned      rounds;
   int unsigned      restart_bits;
   real              rate_omega;
@@ -332,6 +336,7 @@ class rfl_tb_scenario;
     stall_end_offset = 0;
     expect_sync_errs = 0;
     if (fix_sync_tol >= 0) sync_tol = fix_sync_tol;
+    case_knobs();
 
     case (kind)
       KindMain:        build_main();
@@ -428,6 +433,72 @@ class rfl_tb_scenario;
   endfunction
 
   // ===========================================================================
+  // Case knobs
+  // ===========================================================================
+
+  // +ta_pre_square=<bit>:<bits>,... places square asperities of ta_level in
+  // the preamble, +ta_align moves each data-field asperity to the next word
+  // boundary, +sync_window=<start>:<end> sets SYNC_WINDOW and +amp=<LSB>
+  // the largest signal level at the ADC
+  function void case_knobs();
+    string text;
+    int    first [$];
+    int    second[$];
+    void'($value$plusargs("amp=%f", amp));
+    ta_align = $test$plusargs("ta_align");
+    if ($value$plusargs("ta_pre_square=%s", text)) begin
+      number_pairs(text, first, second);
+      foreach (first[t]) begin
+        if (t > 0 && first[t] < first[t-1] + second[t-1])
+          $fatal(1, "scenario: preamble asperities out of order or overlapping");
+        ta_pre_bit.push_back(first[t]);
+        ta_pre_len.push_back(second[t]);
+      end
+    end
+    if ($value$plusargs("sync_window=%s", text)) begin
+      number_pairs(text, first, second);
+      if (first.size() != 1 || second[0] <= first[0])
+        $fatal(1, "scenario: +sync_window needs <start>:<end>");
+      win_start = first[0];
+      win_end   = second[0];
+    end
+    if (ta_align && omega != 1.0) $fatal(1, "scenario: +ta_align needs the medium at omega 1");
+    if ((ta_pre_bit.size() > 0 || ta_align) && kind != KindMain)
+      $fatal(1, "scenario: +ta_pre_square and +ta_align need +kind=main");
+  endfunction
+
+  // Decimal pairs a:b separated by commas, appended to first and second
+  static function void number_pairs(string text, ref int first[$], ref int second[$]);
+    int start;
+    int colon;
+    first.delete();
+    second.delete();
+    start = 0;
+    colon = -1;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] == ":") colon = i;
+      if (i == text.len() || text[i] == ",") begin
+        if (colon <= start || colon >= i - 1) $fatal(1, "scenario: bad list item in '%s'", text);
+        first.push_back(text.substr(start, colon - 1).atoi());
+        second.push_back(text.substr(colon + 1, i - 1).atoi());
+        start = i + 1;
+        colon = -1;
+      end
+    end
+  endfunction
+
+  // Bits from an asperity start to the next word boundary of the ADC stream.
+  // At omega 1 the layout of the waveform generator puts the first preamble
+  // bit on the rise word's first sample, or one sample later for a phase
+  // strictly between 0 and 1/2, and bit b of the fragment on the first sample
+  // at or after its cell start.
+  function int unsigned word_lag(int unsigned start);
+    int unsigned sample;
+    sample = start + ((phase_milli > 0 && phase_milli < 500) ? 1 : 0);
+    return (lanes - sample % lanes) % lanes;
+  endfunction
+
+  // ===========================================================================
   // Kinds
   // ===========================================================================
 
@@ -438,11 +509,24 @@ class rfl_tb_scenario;
     frag  = new_frag(total);
     push_at(new_desc(total, 1, 1, 0), AnchorStart, 0, 0);
 
+    // square asperities in the preamble
+    foreach (ta_pre_bit[t]) begin
+      if (ta_pre_bit[t] + ta_pre_len[t] > frag.preamble_bits)
+        $fatal(1, "scenario: asperity at preamble bit %0d runs past the preamble", ta_pre_bit[t]);
+      frag.ta_start.push_back(ta_pre_bit[t]);
+      frag.ta_len.push_back(ta_pre_len[t]);
+      frag.ta_amp.push_back(ta_level);
+      frag.ta_square.push_back(1);
+    end
+
     // square asperities in the data field
     foreach (ta_data_bit[t]) begin
-      if (ta_data_bit[t] + ta_data_words[t] * lanes > total)
+      int unsigned start;
+      start = frag.preamble_bits + frag.sync_len + ta_data_bit[t];
+      if (ta_align) start += word_lag(start);
+      if (start + ta_data_words[t] * lanes > frag.preamble_bits + frag.sync_len + total)
         $fatal(1, "scenario: asperity at data bit %0d runs past the data", ta_data_bit[t]);
-      frag.ta_start.push_back(frag.preamble_bits + frag.sync_len + ta_data_bit[t]);
+      frag.ta_start.push_back(start);
       frag.ta_len.push_back(ta_data_words[t] * lanes);
       frag.ta_amp.push_back(ta_level);
       frag.ta_square.push_back(1);

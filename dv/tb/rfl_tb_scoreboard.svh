@@ -2,7 +2,14 @@
 // rfl_tb_scoreboard.svh : checks observed sectors against the model
 // =============================================================================
 
+typedef class rfl_tb_timing_check;
+
 class rfl_tb_scoreboard;
+  // Shape of a pulse asperity in the waveform generator: rise in T, and the
+  // decay constants after which it is cut
+  localparam real TaRiseBits = 4.0;
+  localparam real TaTailLengths = 12.0;
+
   rfl_tb_model      model;
   rfl_tb_coverage   cov;
   int unsigned      lanes;
@@ -38,6 +45,14 @@ class rfl_tb_scoreboard;
   // Clock of every sector's tlast, for the configuration lock
   int               left_clock         [$];
 
+  // Every data bit from the mark on is checked, also the bits that the model
+  // leaves unchecked after an asperity in the preamble
+  bit               check_from_mark;
+
+  // Unchecked data bits of each fragment's data-field asperities
+  int               span_lo[int]           [$];
+  int               span_hi[int]           [$];
+
   function new(rfl_tb_model model, rfl_tb_coverage cov, int unsigned lanes);
     this.model            = model;
     this.cov              = cov;
@@ -56,6 +71,12 @@ class rfl_tb_scoreboard;
     this.previous         = null;
     this.held_sectors     = 0;
     this.expect_held      = $test$plusargs("expect_held");
+    this.check_from_mark  = $test$plusargs("check_from_mark");
+    // a short pad frees bits through the same span as an asperity
+    foreach (model.sc.frags[k]) begin
+      if (check_from_mark && model.sc.frags[k].free_tail > 0)
+        $fatal(1, "+check_from_mark with a short pad");
+    end
   endfunction
 
   // Observed and expected bits of every sector, for debug
@@ -290,10 +311,13 @@ class rfl_tb_scoreboard;
     int erasures;
     int missed;
     int first_error;
+    int free_lo     [$];
+    int free_hi     [$];
     errors      = 0;
     erasures    = 0;
     missed      = 0;
     first_error = -1;
+    sector_spans(exp, free_lo, free_hi);
     for (int i = 0; i < count && i < obs.llr.size(); i++) begin
       if (exp.must_erase(i)) begin
         if (obs.llr[i] != 0) begin
@@ -305,7 +329,7 @@ class rfl_tb_scoreboard;
           erasures++;
           if (first_error < 0) first_error = i;
         end
-      end else if (i >= exp.free_lo && i <= exp.free_hi) begin
+      end else if (inside_span(i, free_lo, free_hi)) begin
         continue;
       end else if (i < exp.data_known && i < exp.bits.size()) begin
         checked_bits++;
@@ -326,6 +350,153 @@ class rfl_tb_scoreboard;
                         count,
                         first_error
                         ));
+  endfunction
+
+  // ===========================================================================
+  // Unchecked spans
+  // ===========================================================================
+
+  function bit inside_span(int index, ref int lo[$], ref int hi[$]);
+    foreach (lo[r]) if (index >= lo[r] && index <= hi[r]) return 1;
+    return 0;
+  endfunction
+
+  // Sector bits left unchecked. The spans of data-field asperities replace
+  // the model's span where every asperity of the read lies in the data
+  // field. Otherwise the model's span holds, unless +check_from_mark.
+  function void sector_spans(rfl_tb_exp_sector exp, ref int lo[$], ref int hi[$]);
+    bit in_field;
+    bit in_front;
+    lo.delete();
+    hi.delete();
+    in_field = 0;
+    in_front = 0;
+    foreach (model.frag_read[k]) begin
+      rfl_tb_frag f;
+      int         shift;
+      if (model.frag_read[k] == null || model.frag_read[k].id != exp.read_id) continue;
+      f = model.sc.frags[k];
+      foreach (f.ta_start[t]) begin
+        if (f.ta_start[t] >= f.preamble_bits + f.sync_len) in_field = 1;
+        else in_front = 1;
+      end
+      if (!span_lo.exists(k)) asperity_spans(k);
+      shift = model.frag_read_offset[k] - exp.read_offset;
+      foreach (span_lo[k][t]) begin
+        int first;
+        int last;
+        first = span_lo[k][t] + shift;
+        last  = span_hi[k][t] + shift;
+        if (last < 0 || first >= exp.len_bits) continue;
+        lo.push_back(first < 0 ? 0 : first);
+        hi.push_back(last >= exp.len_bits ? exp.len_bits - 1 : last);
+      end
+    end
+    if (exp.free_lo >= 0 && !check_from_mark && !(in_field && !in_front)) begin
+      lo.push_back(exp.free_lo);
+      hi.push_back(exp.free_hi);
+    end
+  endfunction
+
+  // An asperity that starts in the data field may leave wrong bits from
+  // C + 3 bits before the word that holds its first sample to 256 words
+  // after its last word with ta, or after its own last word when it raised
+  // no ta. The ports do not show ta word by word, so its last word is taken
+  // from the detection rule on the waveform's word means, at every threshold
+  // of the model's margin: one word past the last flagged word, which for a
+  // square asperity is its last word over the threshold plus TA_RELEASE.
+  function void asperity_spans(int k);
+    rfl_tb_timing_check place;
+    rfl_tb_frag         f;
+    bit                 any    [];
+    longint             k0;
+    int                 field;
+    int                 cursor;
+    f          = model.sc.frags[k];
+    place      = new(model.sc);
+    k0         = place.first_bit(f.rise_clock);
+    field      = int'(f.preamble_bits + f.sync_len);
+    cursor     = int'(model.sc.taps) / 2 - 1;
+    span_lo[k] = {};
+    span_hi[k] = {};
+    ta_flags(k, any);
+
+    foreach (f.ta_start[t]) begin
+      real start;
+      real stop;
+      int  first_word;
+      int  last_word;
+      int  ta_last;
+      int  end_word;
+      if (f.ta_start[t] < field) continue;
+
+      // words of the pulse
+      start = real'(k0 + longint'(f.ta_start[t])) - 0.5;
+      stop  = start + real'(f.ta_len[t]);
+      if (!(t < f.ta_square.size() && f.ta_square[t]))
+        stop = start + TaRiseBits + TaTailLengths * tail_decay(f.ta_len[t]);
+      first_word = word_of(sample_at(place, start));
+      last_word  = word_of(sample_at(place, stop) - 1);
+
+      // last word with ta
+      ta_last    = -1;
+      for (int w = first_word; w <= last_word + int'(model.sc.ta_assert) && w < any.size(); w++)
+      if (any[w]) ta_last = w;
+      if (ta_last >= 0) while (ta_last + 1 < any.size() && any[ta_last+1]) ta_last++;
+      end_word = ta_last >= 0 ? ta_last + 1 : last_word;
+
+      span_lo[k].push_back(bit_after(place, first_word, k0) - field - (cursor + 3));
+      span_hi[k].push_back(bit_after(place, end_word + TaRecoveryWords + 1, k0) - 1 - field);
+      rfl_tb_log::info($sformatf(
+                       "fragment %0d asperity %0d: words %0d to %0d, last ta word %0d, data bits %0d to %0d unchecked",
+                       k,
+                       t,
+                       first_word,
+                       last_word,
+                       ta_last >= 0 ? ta_last + 1 : -1,
+                       span_lo[k][$],
+                       span_hi[k][$]
+                       ));
+    end
+  endfunction
+
+  // Words that may carry ta at some threshold of the model's margin
+  function void ta_flags(int k, ref bit any[]);
+    bit  flags [];
+    real means [];
+    int  steps;
+    any   = new[model.sc.word_mean.size()];
+    steps = int'(2.0 * TaMargin / TaStep);
+    for (int i = 0; i <= steps; i++) begin
+      real level;
+      level = real'(model.sc.ta_thresh) - TaMargin + real'(i) * TaStep;
+      void'(model.ta_detect(k, level, flags, means));
+      foreach (flags[w]) any[w] |= flags[w];
+    end
+  endfunction
+
+  // First sample at or after a time in T
+  static function longint sample_at(rfl_tb_timing_check place, real t);
+    return longint'($ceil((t - place.phase) * place.omega));
+  endfunction
+
+  function int word_of(longint sample);
+    return int'(sample / longint'(lanes));
+  endfunction
+
+  // First bit, counted from the first preamble bit, whose instant lies at or
+  // after the first sample of a word
+  function int bit_after(rfl_tb_timing_check place, int word, longint k0);
+    real t;
+    t = real'(longint'(word) * longint'(lanes)) / place.omega + place.phase;
+    return int'($ceil(t - real'(k0)));
+  endfunction
+
+  // Decay constant in T of a pulse asperity of a given length
+  static function real tail_decay(int unsigned length);
+    real rest;
+    rest = real'(length) - TaRiseBits;
+    return (rest > 1.0 ? rest : 1.0) / $ln(20.0);
   endfunction
 
   // With the LDPC always ready: no idle clock inside a sector of one fragment,
