@@ -47,6 +47,11 @@ class rfl_tb_env;
   bit                          cfg_poke;
   int                          cfg_refused;
 
+  // DESC_LEVEL read once after each gate rise, and the reads judged
+  bit                          level_poll;
+  int                          level_next;
+  int                          level_checks;
+
   function new(virtual rfl_tb_apb_if apb_vif, virtual rfl_tb_rst_if rst_vif,
                virtual rfl_tb_afe_if afe_vif, virtual rfl_tb_axis_if axis_vif, int unsigned lanes,
                int unsigned taps, int unsigned depth);
@@ -170,6 +175,15 @@ class rfl_tb_env;
     sc.timeout_reads = $test$plusargs("timeout_reads");
     sc.stall_reads   = $test$plusargs("stall_reads");
     lock_poll        = $test$plusargs("lock_poll");
+    level_poll       = $test$plusargs("level_poll");
+    if ($value$plusargs("waiting=%d", value)) sc.waiting = value;
+    if ($value$plusargs("push_lead_ps=%d", value)) sc.push_lead_ps = value;
+    if ($value$plusargs("push_lead_step_ps=%d", value)) sc.push_lead_step_ps = value;
+    if ($value$plusargs("short_bits=%d", value)) sc.short_bits = value;
+    if ($value$plusargs("formats=%d", value)) sc.format_changes = value;
+    if ($value$plusargs("lead_sectors=%d", value)) sc.lead_sectors = value;
+    if ($value$plusargs("read_bits=%d", value)) sc.read_bits = value;
+    if ($value$plusargs("spare_frags=%d", value)) sc.spare_frags = value;
     sc.srandom(seed);
     if (!sc.randomize()) $fatal(1, "scenario randomization failed");
     sc.build();
@@ -531,6 +545,7 @@ class rfl_tb_env;
 
   task wait_checking(int clock);
     while (afe.clock < clock) begin
+      if (level_poll && afe.started) poll_level();
       if (lock_kind() && afe.started) begin
         lock_check("polled");
         if (lock_poll && irq_poll) poll_irq();
@@ -539,6 +554,28 @@ class rfl_tb_env;
         if (cfg_poke) poke_cfg();
       end else @(posedge afe_vif.clk);
     end
+  endtask
+
+  // The read is judged only when it falls wholly inside the clocks over
+  // which the model holds the level, with slack for the pclk view
+  task poll_level();
+    bit [31:0] data;
+    int        k;
+    k = level_next;
+    if (k >= sc.frags.size() || afe.clock < sc.frags[k].rise_clock + rfl_tb_model::LevelClocks)
+      return;
+    level_next++;
+    apb.read(RegDescLevel, data);
+    if (afe.clock + SlackClocks > model.level_until[k]) return;
+    level_checks++;
+    rfl_tb_log::check(int'(data[3:0]) == model.rise_level[k], $sformatf(
+                      "DESC_LEVEL %0d at clock %0d after the gate rise of fragment %0d at %0d, expected %0d",
+                      data[3:0],
+                      afe.clock,
+                      k,
+                      sc.frags[k].rise_clock,
+                      model.rise_level[k]
+                      ));
   endtask
 
   // A CFG write while the lock is closed is refused and changes nothing. The
@@ -647,7 +684,6 @@ class rfl_tb_env;
         most  = sb.obs_overflow;
       end
       if (e == EvTa) least = most - (model.ta_count_max - model.ta_count_min);
-      if (e == EvReadDone) least = most - model.done_join;
       rfl_tb_log::check(
           seen >= least && seen <= most, $sformatf(
           "event %0d seen %0d times in IRQ_STATUS, expected %0d to %0d", e, seen, least, most));
@@ -859,19 +895,69 @@ class rfl_tb_env;
       end
 
       ActAbortPush: begin
-        rfl_tb_log::info($sformatf(
-                         "CTRL.ABORT at clock %0d, restart read pushed %0d pclk cycles after it",
-                         afe.clock,
-                         action.cycles
-                         ));
-        apb.write(RegCtrl, CtrlEnable | CtrlAbort);
-        repeat (action.cycles) @(posedge apb_vif.pclk);
-        push_now(action.after[0]);
-        apb.expect_read(RegCtrl, CtrlEnable, 32'hFFFFFFFF, "CTRL after ABORT");
+        if (action.lead_ps > 0) begin
+          abort_before_rise(action);
+        end else begin
+          rfl_tb_log::info($sformatf(
+                           "CTRL.ABORT at clock %0d, restart read pushed %0d pclk cycles after it",
+                           afe.clock,
+                           action.cycles
+                           ));
+          apb.write(RegCtrl, CtrlEnable | CtrlAbort);
+          repeat (action.cycles) @(posedge apb_vif.pclk);
+          push_now(action.after[0]);
+          apb.expect_read(RegCtrl, CtrlEnable, 32'hFFFFFFFF, "CTRL after ABORT");
+        end
       end
 
       default: ;
     endcase
+  endtask
+
+  // CTRL.ABORT and the restart push in the next access, which starts at the
+  // last pclk edge that still leaves lead_ps from the end of the push to the
+  // clk edge that first samples the gate of the action's fragment high.
+  // DESC_LEVEL is read a little after that rise.
+  task abort_before_rise(rfl_tb_action action);
+    realtime        rise_edge;
+    realtime        start;
+    realtime        pclk_period;
+    realtime        abort_end;
+    realtime        push_end;
+    bit      [31:0] rdata;
+    bit             err;
+    int             rise;
+    int             level;
+    rise      = sc.frags[action.frag].rise_clock;
+    rise_edge = afe.first_edge + real'(rise + 1) * afe.period;
+    @(posedge apb_vif.pclk);
+    start = $realtime;
+    @(posedge apb_vif.pclk);
+    pclk_period = $realtime - start;
+    while (rise_edge - ($realtime + 5 * pclk_period) >= real'(action.lead_ps))
+      @(posedge apb_vif.pclk);
+    rfl_tb_log::check(rise_edge - ($realtime + 4 * pclk_period) >= real'(action.lead_ps), $sformatf(
+                      "CTRL.ABORT for the rise at clock %0d started too late", rise));
+
+    apb.access(1, RegCtrl, CtrlEnable | CtrlAbort, 4'hF, rdata, err, 1);
+    abort_end = $realtime;
+    rfl_tb_log::check(!err, "CTRL.ABORT before a gate rise refused");
+    push_now(action.after[0]);
+    push_end = $realtime;
+    rfl_tb_log::info($sformatf(
+                     "rise at clock %0d: ABORT ended %0.2f and the push %0.2f clk cycles before it",
+                     rise,
+                     (rise_edge - abort_end) / afe.period,
+                     (rise_edge - push_end) / afe.period
+                     ));
+
+    level = model.rise_level[action.frag];
+    rfl_tb_log::check(
+        model.level_until[action.frag] >= rise + rfl_tb_model::LevelClocks + 2 * SlackClocks,
+        $sformatf("model: no certain DESC_LEVEL after the rise at clock %0d", rise));
+    afe.wait_clock(rise + rfl_tb_model::LevelClocks);
+    apb.expect_read(RegDescLevel, level, 32'hF, "DESC_LEVEL after the gate rise");
+    apb.expect_read(RegCtrl, CtrlEnable, 32'hFFFFFFFF, "CTRL after ABORT");
   endtask
 
   // presetn_ni alone for a number of pclk cycles, placed between two clk
@@ -985,6 +1071,10 @@ class rfl_tb_env;
           "CFG_LOCKED checked %0d times set, %0d times clear", lock_set_checks, lock_clear_checks));
       rfl_tb_log::check(lock_set_checks > 0 && lock_clear_checks > 0,
                         "CFG_LOCKED was not checked both set and clear");
+    end
+    if (level_poll) begin
+      rfl_tb_log::info($sformatf("DESC_LEVEL judged after %0d gate rises", level_checks));
+      rfl_tb_log::check(level_checks > 0, "DESC_LEVEL was not judged after any gate rise");
     end
     if (lock_poll) begin
       bit [31:0] kept;

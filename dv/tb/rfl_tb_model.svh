@@ -50,7 +50,10 @@ class rfl_tb_exp_read;
   rfl_tb_end_e      ending;
   int               count_min;
   int               sector_bits;
-  // Latest clock of the read's end at the framer
+  // Gate rise that started the read, and the earliest and latest clocks of
+  // its end at the framer
+  int               start_clock;
+  int               end_lo;
   int               end_clock;
 endclass
 
@@ -68,6 +71,11 @@ endclass
 // =============================================================================
 
 class rfl_tb_model;
+  // Reads that may be open at once at the default build
+  localparam int ReadsWaiting = 16;
+  // Clocks after a gate rise at which DESC_LEVEL is read
+  localparam int LevelClocks = 2 * SlackClocks;
+
   rfl_tb_scenario          sc;
   rfl_tb_exp_read          reads                 [        $];
 
@@ -80,8 +88,6 @@ class rfl_tb_model;
   int                      sync_errs;
   int                      desc_level;
   int                      ovf_must;
-  // READ_DONE events that may come in the clock after another one
-  int                      done_join;
   int                      ta_count_min;
   int                      ta_count_max;
 
@@ -114,6 +120,12 @@ class rfl_tb_model;
 
   // Clocks of the APB resets alone, which clear both lock counts
   int                      apb_resets            [        $];
+
+  // DESC_LEVEL a little after each gate rise, and the last clock to which
+  // it holds
+  int                      rise_level[int];
+  int                      level_until[int];
+  int                      chan_reset_clock;
 
   // Configuration lock
   rfl_tb_finish            finishes              [        $];
@@ -168,22 +180,22 @@ class rfl_tb_model;
     cnt_discard      = 0;
     sync_errs        = 0;
     ovf_must         = 0;
-    done_join        = 0;
     ta_count_min     = 0;
     ta_count_max     = 0;
     ta_frag.delete();
     ta_before.delete();
     ta_after.delete();
-    active          = 0;
-    enabled         = 1;
-    discard         = 0;
-    open            = null;
-    current         = null;
-    apb_reset_clock = -1;
-    events_may      = 32'h0;
-    abort_lo        = 0;
-    abort_hi        = 0;
-    stream_sectors  = 0;
+    active           = 0;
+    enabled          = 1;
+    discard          = 0;
+    open             = null;
+    current          = null;
+    apb_reset_clock  = -1;
+    events_may       = 32'h0;
+    abort_lo         = 0;
+    abort_hi         = 0;
+    stream_sectors   = 0;
+    chan_reset_clock = -1;
     foreach (ev_count[e]) ev_count[e] = 0;
     apb_resets.delete();
     finishes.delete();
@@ -192,6 +204,8 @@ class rfl_tb_model;
     frag_read.delete();
     frag_read_offset.delete();
     frag_accepted.delete();
+    rise_level.delete();
+    level_until.delete();
 
     foreach (sc.actions[i])
     sc.actions[i].clock = resolve(sc.actions[i].anchor, sc.actions[i].frag, sc.actions[i].offset);
@@ -206,13 +220,27 @@ class rfl_tb_model;
     foreach (sc.frags[k]) begin
       run_until(sc.frags[k].rise_clock);
       fragment(k);
+      rise_level[k]  = fifo.size();
+      level_until[k] = level_end(k);
     end
     run_until(32'h7FFFFFFF);
 
     desc_level = fifo.size();
     classify_overflow();
-    join_ends();
     foreach (sc.frags[k]) thermal_asperity(k);
+  endfunction
+
+  // DESC_LEVEL holds until the next action or the gate fall. A fragment
+  // that can abort inside its gate flushes the FIFO at a clock the model
+  // does not know, so its level holds only at the rise.
+  function int level_end(int k);
+    rfl_tb_frag f;
+    int         last;
+    f    = sc.frags[k];
+    last = f.fall_clock;
+    if (pending.size() > 0 && pending[0].clock < last) last = pending[0].clock;
+    if (f.sync_state != SyncFound || f.rate_err) last = f.rise_clock;
+    return last;
   endfunction
 
   // Pushes and out-of-fragment actions before a clock
@@ -319,6 +347,17 @@ class rfl_tb_model;
     // a rise with CTRL.ENABLE clear pops nothing and raises nothing
     if (!enabled) return;
 
+    // With every read slot open the rise is taken as one without a
+    // descriptor, and the descriptor that would start a read stays queued
+    if (fifo.size() > 0 && starts_read(fifo[0]) && reads_full(k)) begin
+      raise(EvNoDesc);
+      if (active) begin
+        set_abort(f.rise_clock, f.rise_clock + LatencyMax + SlackClocks);
+        abort_exact();
+      end
+      return;
+    end
+
     if (fifo.size() == 0) begin
       if (after_reset_rise(k)) events_may[EvNoDesc] = 1;
       else raise(EvNoDesc);
@@ -342,7 +381,7 @@ class rfl_tb_model;
       cnt_discard++;
       return;
     end
-    if (desc.first) start_read(desc);
+    if (desc.first) start_read(desc, f.rise_clock);
     frag_accepted[k] = 1;
 
     if (f.sync_state == SyncAbsent || (f.sync_state == SyncEither && !either_found.exists(k))) begin
@@ -394,6 +433,7 @@ class rfl_tb_model;
       end
       raise(EvReadDone);
       current.ending    = EndFull;
+      current.end_lo    = data_clock(k, frag_bits - 1);
       current.end_clock = data_clock(k, frag_bits - 1);
       active            = 0;
       add_finish(data_clock(k, frag_bits - 1), data_clock(k, frag_bits - 1), stream_sectors);
@@ -443,10 +483,17 @@ class rfl_tb_model;
     end
   endfunction
 
-  function void start_read(rfl_tb_desc desc);
+  // A read still active ends as aborted at the rise
+  function void start_read(rfl_tb_desc desc, int clock);
+    if (active && current != null) begin
+      current.end_lo    = clock;
+      current.end_clock = clock + LatencyMax + SlackClocks;
+    end
     current             = new();
     current.id          = reads.size();
     current.ending      = EndFull;
+    current.start_clock = clock;
+    current.end_lo      = 32'h3FFFFFFF;
     current.end_clock   = 32'h3FFFFFFF;
     current.count_min   = 0;
     current.sector_bits = desc.sector_bits != 0 ? desc.sector_bits : sc.sector_bits;
@@ -519,7 +566,10 @@ class rfl_tb_model;
       close_sector();
     end
     if (active) add_finish(abort_lo, abort_hi, stream_sectors);
-    if (active && current != null) current.end_clock = abort_hi;
+    if (active && current != null) begin
+      current.end_lo    = abort_lo;
+      current.end_clock = abort_hi;
+    end
     if (current != null) current.ending = EndCut;
     foreach (fifo[i]) if (fifo[i].first) add_finish(abort_lo, abort_hi, 0);
     fifo.delete();
@@ -539,9 +589,11 @@ class rfl_tb_model;
         raise(EvAbort);
         abort_exact();
       end else begin
-        // With no read in progress nothing is aborted. Whether the front
-        // half still enters the discard state is not stated.
-        events_may[EvAbort] = 1;
+        // With no read in progress CTRL.ABORT is taken for certain only
+        // when a descriptor waits, because the sectors of an ended read may
+        // or may not still be in the buffer
+        if (fifo.size() > 0 && action.kind != ActRstApb) raise(EvAbort);
+        else events_may[EvAbort] = 1;
         foreach (fifo[i]) if (fifo[i].first) add_finish(abort_lo, abort_hi, 0);
         fifo.delete();
         discard = 1;
@@ -628,6 +680,7 @@ class rfl_tb_model;
     open             = null;
     active           = 0;
     discard          = 0;
+    chan_reset_clock = action.clock;
     cnt_sectors      = 0;
     cnt_trunc        = 0;
     cnt_sync_timeout = 0;
@@ -960,23 +1013,59 @@ class rfl_tb_model;
   endfunction
 
   // ===========================================================================
-  // Read ends held by a stall
+  // Open reads
   // ===========================================================================
 
-  // The output buffer keeps SectorQueueSize read-end records. A read end
-  // that finds none free joins the newest record, whose ends are reported in
-  // consecutive clocks once the later sectors have left (Riffle-RDC Output
-  // Buffer Microarchitecture, section 4.2), so a poll can see those READ_DONE
-  // events as one. Every read whose end can wait for the port during the
-  // stall is counted.
-  function void join_ends();
-    int waiting;
-    done_join = 0;
-    if (sc.stall_clocks == 0) return;
-    waiting = 0;
-    foreach (reads[r])
-    if (reads[r].end_clock + LatencyMax + SlackClocks >= sc.stall_start) waiting++;
-    if (waiting > SectorQueueSize) done_join = waiting - SectorQueueSize;
+  function bit starts_read(rfl_tb_desc desc);
+    return discard ? desc.restart : desc.first;
+  endfunction
+
+  // Whether every read slot is open at the gate rise of fragment k. A read
+  // is open from its rise until its end is reported, one clock after the
+  // tlast of its last sector. A read whose last sector holds data from
+  // within the long stall stays open at least until the stall ends, and at
+  // most until every sector held by the stall up to its own has left. A
+  // count that may fall on either side of the limit stops the model.
+  function bit reads_full(int k);
+    int clock;
+    int least;
+    int most;
+    int stall_end;
+    int held;
+    int lo;
+    int hi;
+    clock     = sc.frags[k].rise_clock;
+    stall_end = sc.stall_start + sc.stall_clocks;
+    least     = 0;
+    most      = 0;
+    held      = 0;
+    foreach (reads[r]) begin
+      rfl_tb_exp_read read;
+      read = reads[r];
+      if (sc.stall_clocks > 0)
+        foreach (read.sectors[s])
+        if (read.sectors[s].last_clock + LatencyMax + SlackClocks >= sc.stall_start)
+          held += read.sectors[s].len_bits / int'(sc.lanes) + 1;
+      if (read.start_clock < chan_reset_clock) continue;
+      if (read == current && active) begin
+        least++;
+        most++;
+        continue;
+      end
+      lo = read.end_lo;
+      hi = read.end_clock + LatencyMax + SlackClocks + int'(sc.stall_budget);
+      if (sc.stall_clocks > 0 && read.sectors.size() > 0) begin
+        if (read.sectors[$].last_clock >= sc.stall_start && lo < stall_end) lo = stall_end;
+        if (hi >= sc.stall_start && hi < stall_end + held + LatencyMax + SlackClocks)
+          hi = stall_end + held + LatencyMax + SlackClocks + int'(sc.stall_budget);
+      end
+      if (lo > clock) least++;
+      if (hi + SlackClocks > clock) most++;
+    end
+    if (least >= ReadsWaiting) return 1;
+    if (most >= ReadsWaiting)
+      $fatal(1, "model: %0d to %0d reads open at the gate rise of fragment %0d", least, most, k);
+    return 0;
   endfunction
 
   // ===========================================================================

@@ -93,18 +93,22 @@ class rfl_tb_action;
   int             hold;
   // pclk cycles of a short reset pulse, or from an ABORT write to its push
   int             cycles;
+  // ps from the end of a push's access phase to the clk edge that first
+  // samples the gate high, zero for an action timed in clocks only
+  int             lead_ps;
   int             clock;
   rfl_tb_desc     desc;
-  rfl_tb_desc     after  [$];
+  rfl_tb_desc     after   [$];
 
   function new(rfl_tb_act_e kind, rfl_tb_anchor_e anchor, int frag, int offset);
-    this.kind   = kind;
-    this.anchor = anchor;
-    this.frag   = frag;
-    this.offset = offset;
-    this.hold   = 0;
-    this.cycles = 0;
-    this.clock  = -1;
+    this.kind    = kind;
+    this.anchor  = anchor;
+    this.frag    = frag;
+    this.offset  = offset;
+    this.hold    = 0;
+    this.cycles  = 0;
+    this.lead_ps = 0;
+    this.clock   = -1;
   endfunction
 endclass
 
@@ -166,6 +170,14 @@ class rfl_tb_scenario;
   real              rate_omega;
   bit               timeout_reads;
   bit               stall_reads;
+  int unsigned      waiting;
+  int unsigned      push_lead_ps;
+  int unsigned      push_lead_step_ps;
+  int unsigned      short_bits;
+  int unsigned      format_changes;
+  int unsigned      lead_sectors;
+  int unsigned      read_bits;
+  int unsigned      spare_frags;
 
   rand int unsigned sector_bits;
   rand int unsigned sectors;
@@ -296,6 +308,14 @@ class rfl_tb_scenario;
     this.rate_omega        = 0.995;
     this.timeout_reads     = 0;
     this.stall_reads       = 0;
+    this.waiting           = 1;
+    this.push_lead_ps      = 0;
+    this.push_lead_step_ps = 0;
+    this.short_bits        = 0;
+    this.format_changes    = 1;
+    this.lead_sectors      = 1;
+    this.read_bits         = 0;
+    this.spare_frags       = 0;
     this.rng               = new(64'(seed) * 64'd1000003 + 64'd17);
   endfunction
 
@@ -802,18 +822,31 @@ class rfl_tb_scenario;
     push_at(new_desc(sectors * sector_bits, 1, 1, 1), AnchorFall, 2, LatencyMax + 200);
   endfunction
 
+  // Gate fall to the rise of a spare fragment of reads, long enough for the
+  // first read's sector to leave once a stall that ends 600 clocks after
+  // the fall is over
+  localparam int SpareGapClocks = 3000;
+
   // Back-to-back one-sector reads, each with its own acquisition. Every
   // descriptor is pushed in the gap before its read and carries restart
   // unless restart_read is clear, so a read that loses its mark at low SNR
   // aborts only itself. With timeout_reads every read after the first has
   // its mark spoiled and ends with SYNC_TIMEOUT.
+  //
+  // Read 0 holds lead_sectors sectors and every later read read_bits data
+  // bits, a whole sector unless set. Spare fragments at the end have no
+  // descriptor of their own and rise SpareGapClocks after the gate before.
   function void build_reads();
     int unsigned longest;
+    int unsigned bits;
     longest = 0;
     for (int r = 0; r < int'(read_count); r++) begin
       rfl_tb_frag frag;
       rfl_tb_desc desc;
-      frag = new_frag(sector_bits);
+      bits = sector_bits;
+      if (r == 0) bits = lead_sectors * sector_bits;
+      else if (read_bits != 0) bits = round_lanes(read_bits);
+      frag = new_frag(bits);
       // past the latency, so that without backpressure a sector leaves before the next rise
       frag.gap_clocks = sync_either ? rng.range(LatencyMax + 32, LatencyMax + 192) :
           rng.range(96, 256);
@@ -831,9 +864,13 @@ class rfl_tb_scenario;
       end
       if (timeout_reads && r > 0) spoil_mark(frag);
       if (max_run == 0 && longest_run(frag) > longest) longest = longest_run(frag);
-      desc = new_desc(sector_bits, 1, 1, restart_read);
+      desc = new_desc(bits, 1, 1, restart_read);
       if (r == 0) push_at(desc, AnchorStart, 0, 0);
       else push_at(desc, AnchorFall, r - 1, 8);
+    end
+    for (int s = 0; s < int'(spare_frags); s++) begin
+      frags[$].gap_clocks = SpareGapClocks;
+      void'(new_frag(bits));
     end
     if (max_run == 0)
       rfl_tb_log::info($sformatf("longest run in the random data fields: %0d bits", longest));
@@ -988,27 +1025,33 @@ class rfl_tb_scenario;
 
   // Read A overflows the sector queue in a stall and ends before presetn_ni
   // alone is pulsed. SECTOR_BITS is then changed for read B, whose sectors
-  // reach the buffer while A's still fill the queue.
+  // reach the buffer while A's still fill the queue. With more than one
+  // format change every read after A gets its own pulse and a SECTOR_BITS
+  // of 2, 3, 4 and more times A's, all under the same stall.
   function void build_rst_format();
     rfl_tb_action action;
     rfl_tb_desc   desc;
     int unsigned  other_bits;
-    other_bits = sector_bits == 4096 ? 8192 : 4096;
     gap_clocks = 9000;
     void'(new_frag(sectors * sector_bits));
-    void'(new_frag(2 * other_bits));
     push_at(new_desc(sectors * sector_bits, 1, 1, 0), AnchorStart, 0, 0);
+    for (int c = 1; c <= int'(format_changes); c++) begin
+      other_bits = sector_bits == 4096 ? 8192 : 4096;
+      if (format_changes > 1) other_bits = (c + 1) * sector_bits;
+      if (other_bits > 40960) $fatal(1, "scenario: format change %0d beyond 40,960 bits", c);
+      void'(new_frag(2 * other_bits));
+      action           = new(ActRstApb, AnchorFall, c - 1, LatencyMax);
+      action.hold      = 20;
+      desc             = new_desc(2 * other_bits, 1, 1, 1);
+      desc.sector_bits = other_bits;
+      action.after.push_back(desc);
+      actions.push_back(action);
+    end
     stall_budget     = 0;
     stall_frag       = 0;
     stall_offset     = 0;
-    stall_end_frag   = 1;
+    stall_end_frag   = format_changes;
     stall_end_offset = LatencyMax + 200;
-    action           = new(ActRstApb, AnchorFall, 0, LatencyMax);
-    action.hold      = 20;
-    desc             = new_desc(2 * other_bits, 1, 1, 1);
-    desc.sector_bits = other_bits;
-    action.after.push_back(desc);
-    actions.push_back(action);
   endfunction
 
   // A first descriptor waits with no read active while CTRL.ABORT is
@@ -1017,6 +1060,10 @@ class rfl_tb_scenario;
   // rises 300 clocks after the abort.
   function void build_abort_retry();
     rfl_tb_action action;
+    if (push_lead_ps > 0) begin
+      build_abort_rise();
+      return;
+    end
     if (edge_first < 0 || edge_first + edge_step * (int'(edge_rounds) - 1) < 0)
       $fatal(1, "scenario: negative delay from the ABORT write to the push");
     gap_clocks = 1000;
@@ -1028,6 +1075,34 @@ class rfl_tb_scenario;
       action        = new(ActAbortPush, AnchorRise, r + 1, -300);
       action.cycles = edge_first + r * edge_step;
       action.after.push_back(new_desc(sectors * sector_bits, 1, 1, 1));
+      actions.push_back(action);
+    end
+  endfunction
+
+  // Rounds in which a number of first descriptors (waiting) sit in the FIFO
+  // with no read active while CTRL.ABORT is written, and a restart read is pushed in the next
+  // access. The push ends push_lead_ps before the clk edge that first
+  // samples fragment A's gate high, push_lead_step_ps more in every round,
+  // so the rise meets the abort or its flush. Fragment B rises 300 clocks
+  // after A's gate falls and has no descriptor. With short_bits, A's gate
+  // falls that many data bits after its mark.
+  function void build_abort_rise();
+    rfl_tb_action action;
+    rfl_tb_frag   frag;
+    int unsigned  bits;
+    bits = sectors * sector_bits;
+    if (short_bits >= bits)
+      $fatal(1, "scenario: short fragment of %0d bits is not short", short_bits);
+    for (int r = 0; r < int'(rounds); r++) begin
+      frag            = new_frag(short_bits > 0 ? round_lanes(short_bits) : bits);
+      frag.gap_clocks = 300;
+      frag            = new_frag(bits);
+      frag.gap_clocks = 1000;
+      for (int i = 0; i < int'(waiting); i++)
+      push_at(new_desc(bits, 1, 1, 0), r == 0 ? AnchorStart : AnchorRise, 2 * r, -400);
+      action         = new(ActAbortPush, AnchorRise, 2 * r, -64);
+      action.lead_ps = push_lead_ps + r * push_lead_step_ps;
+      action.after.push_back(new_desc(bits, 1, 1, 1));
       actions.push_back(action);
     end
   endfunction
