@@ -25,6 +25,7 @@ if {[llength [get_ports -quiet pclk_i]] > 0} {
 # their port delays on the clock edge at the port.
 set tree_latency {
   rfl_framer    {clk {65 160}}
+  rfl_outbuf    {clk {164 408}}
   rfl_sequencer {clk {83 202}}
 }
 
