@@ -739,7 +739,8 @@ eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
 The DC estimate of the frontend starts each read at 0. Over the first
 ACQ_TRACK bits it follows the word mean of the frontend input with
 DC_CTRL.MU_PRE. For the rest of the fragment it follows the word mean of
-e + c/2 with DC_CTRL.MU_DD. The trim c starts each read at 0 and, outside the
+e + c/2 with DC_CTRL.MU_DD, where the word mean of e is limited to ±8 Y LSB
+before c/2 is added. The trim c starts each read at 0 and, outside the
 preamble, adds the word mean of e, limited to ±4, times 2^-4 per word, a
 fixed gain. Both hold while ``ta`` is set, and the trim holds for 255 more
 words after the last word with ``ta``. With 3 LSB of DC and a
@@ -752,8 +753,13 @@ AGC_CTRL.MU_PRE. The power is taken per word with the square of the word's
 mean removed, so a DC error does not count as signal. For the rest of the
 fragment it drives the correlation of the slicer error e with the decision ŷ
 to zero with AGC_CTRL.MU_DD, while the LMS adapts, which holds y at the level
-scale of the target. Both loops hold while ``ta`` is set, and later fragments
-of a read keep the gain.
+scale of the target. The word sum of e·ŷ is limited to ±8P(\|G0\| + \|G1\| +
+\|G2\|), a word mean of e of 8 Y LSB at the outer level. Both loops hold while
+``ta`` is set, and later fragments of a read keep the gain.
+
+The two data-field limits keep words that clip at the ADC without raising
+``ta``, which drive y to its rails, from moving the DC estimate and the gain
+so far that the decisions go wrong and hold them there.
 
 The reset AGC_TARGET of 256 is the preamble power that the reset target
 gives with the reset FIR taps (a 2T preamble gives y = ±16). Firmware that

@@ -47,9 +47,10 @@ in eighths of an ADC LSB:
 * Preamble (``rg`` and ``pre`` of the word in stage 1): S = Σ d over the lanes.
   P samples are whole 2T periods, so the preamble tone cancels.
 * Data (``rg`` and not ``pre`` of the word in stage 1, and a usable feedback
-  word as defined in section 1.7): S = Σ 8(e + c/2) over the lanes of the
-  feedback word, with c the equalizer's DC trim of that word (section 2.6) and
-  c/2 rounded down to eighths of a Y LSB.
+  word as defined in section 1.7): S = 8·clamp(Σ e, ±8P) + Σ 8(c/2) over the
+  lanes of the feedback word, with c the equalizer's DC trim of that word
+  (section 2.6) and c/2 rounded down to eighths of a Y LSB. The clamp limits
+  the word mean of e to ±8 Y LSB, and the trim's share is added after it.
 
 The step is ``(S << (13 - log2 P)) >>> MU`` in units of 2^-16 ADC LSB, with MU
 from DC_CTRL.MU_PRE or DC_CTRL.MU_DD, which is the word mean times 2^-MU. On
@@ -82,6 +83,17 @@ the trim back to e, so it takes over the DC that the trim holds and still
 sets the DC estimate in front of the gain, while the trim follows the fast
 part of the drift (section 2.7).
 
+The limit on e is there for words that clip at the ADC without raising
+``ta`` (section 1.8). On such a word y sits far beyond the outer level, e is
+tens of Y LSB on every lane, and one word can move the estimate by more than
+half an ADC LSB. With the limit a data word moves it by at most 8·2^-MU_DD
+ADC LSB plus the trim's share. The limit is twice that of the trim because
+the trim's limit cut into the drift of case wander_2k when it was tried here
+(158 bit errors against 118). At 8 Y LSB it acted on no word of wander_2k or
+of a 40,960-bit read at 23.6 dB (the scenario of case agc_level_236), and on
+1 of 10,256 data words of the same read at P = 4. Those reads gave the same
+bit errors as without the limit.
+
 1.3 AGC loop
 ------------
 
@@ -95,7 +107,10 @@ a shared 8 x 8 multiplier per lane:
   limited to ±P·T, so the power error of one word counts at most one target
   either way.
 * Data (``rg`` and not ``pre`` of the output word, and a usable feedback
-  word): E = -Σ e·ŷ over the lanes of the feedback word.
+  word): E = -Σ e·ŷ over the lanes of the feedback word, limited to
+  ±8P·L with L = \|G0\| + \|G1\| + \|G2\| the outer target level. L is
+  registered from the target, and the limit is a word mean of e of 8 Y LSB
+  at the outer level.
 
 A preamble word spans whole 2T periods, so (Σ y)² / P (truncated) is exactly
 the power of the DC left in the word, and E measures the tone alone. The word
@@ -199,6 +214,16 @@ On data the loop gain per word is about (E[ŷ²] / G)·2^(k - MU - 11), with G
 in gain LSBs. At the testbench's operating point (AGC_TARGET of 512, E[ŷ²] of
 384 for the target (8, 16, 8), G of about 1,900 and MU_DD = 4) this is 1/160,
 so the gain settles with a time constant of about 160 words (1,300 bits).
+
+The limit on the data error has the same purpose as the one on the DC loop's
+e (section 1.2). A word clipped at the ADC gives e·ŷ of more than a thousand
+on every lane, and a few such words lowered the gain by 22 % in the reads of
+section 1.8. With the limit a data word moves the gain by at most
+8·L·2^(k - MU_DD - 11) gain LSBs, which is 4 LSB at the reset target and a
+gain of 600. The limit is set at the outer level rather than at the word's
+own decisions, so a word with correct decisions reaches it only in the far
+tail of the noise. It acted on no data word of the 23.6 dB reads of section
+1.2.
 
 1.4 Amplitude tracking
 ----------------------
@@ -416,6 +441,36 @@ restore had moved the DC estimate by at most 0.04 LSB at the first rise and
 played no part. Both runs follow the detector's rule, and the testbench
 model predicts them by running the rule at every 1/16 LSB within 2 LSB of
 TA_THRESH.
+
+An asperity shorter than TA_ASSERT words raises no ``ta``, so both data loops
+take its words. When it clips at the ADC, the limits of sections 1.2 and 1.3
+bound what each of those words can move. Without them a few such words moved
+the DC estimate from 0 to about 4 ADC LSB and the gain from 604 to 470, the
+decisions then held both, and about one data bit in four was wrong to the end
+of the read. The following table gives the reads with a wrong data bit more
+than 256 words after the asperity, out of 12 per row. Each read had one
+16,384-bit sector with a square asperity of ±34 LSB from a data bit between
+600 and 2,000, TA_THRESH 16, TA_ASSERT 8 and the other registers at reset, on
+the PR channel at 30 dB with an amplitude of 14 ADC LSB. The reads were run
+by hand on the testbench with ``+ta_data`` and ``+ta_level``, with the
+amplitude and the sign changed in the planned scenario file.
+
+=====  =====  ===========  ==============  ===========
+P      Words  Level (LSB)  Without limits  With limits
+=====  =====  ===========  ==============  ===========
+4      7      +34          5               0
+4      7      -34          7               0
+4      6      +34          1               0
+4      6      -34          3               0
+8      7      +34          7               0
+8      7      -34          8               0
+8      6      +34          0               0
+8      6      -34          1               0
+=====  =====  ===========  ==============  ===========
+
+With the limits no wrong bit lay more than one word past the asperity's own
+bits, and the gain fell by at most 6.0 % over the 64 words after it, against
+24.5 % without them.
 
 1.9 Latency
 -----------

@@ -66,6 +66,7 @@ module rfl_frontend
   localparam int unsigned TrimShift    = TrimFracWidth - DiffFracWidth + 1;
   localparam int unsigned DcStepShift  = DcFracWidth - DiffFracWidth - LanesLog2;
   localparam int unsigned TaLimitWidth = DcErrorWidth + 1;
+  localparam int unsigned DcErrMean    = 8;
 
   // AGC word sums
   localparam int unsigned AgcProdWidth      = 2 * YWidth;
@@ -85,6 +86,7 @@ module rfl_frontend
   localparam int unsigned AgcTargetExp      = 10;
   localparam int unsigned AgcStepWidth      = AgcErrWidth + AgcShift + NormLeft + AgcTargetExp;
   localparam int unsigned GainSumWidth      = AgcStepWidth + 1;
+  localparam int unsigned AgcErrMeanLog2    = 3;
 
   // update blanking after a reload, in clocks
   localparam int unsigned          HoldWidth      = 3;
@@ -116,6 +118,8 @@ module rfl_frontend
   localparam logic signed [RoundedWidth-1:0] SampleMax  = RoundedWidth'(127);
   localparam logic signed [RoundedWidth-1:0] SampleMin  = -RoundedWidth'(128);
   localparam logic signed [ScaledWidth-1:0]  RoundConst = ScaledWidth'(1) <<< (ProductShift - 1);
+  localparam logic signed [DcErrorWidth-1:0] DcErrMax   = DcErrorWidth'(DcErrMean * Lanes)
+                                                        <<< DiffFracWidth;
   // verilog_format: on
 
   typedef logic signed [DiffWidth-1:0] diff_t;
@@ -155,6 +159,12 @@ module rfl_frontend
   // bits only, which is exact because their sums fit.
   function automatic tree_t half_sum(tree_t [TreeLanes-1:0] lane, int unsigned half);
     return (lane[4*half] + lane[4*half+1]) + (lane[4*half+2] + lane[4*half+3]);
+  endfunction
+
+  function automatic logic [TargetLevelWidth-1:0] target_mag(logic signed [TargetWidth-1:0] tap);
+    logic signed [TargetLevelWidth-1:0] wide;
+    wide = TargetLevelWidth'(tap);
+    return $unsigned((wide < 0) ? -wide : wide);
   endfunction
 
   function automatic logic signed [DcWidth-1:0] sat_dc(logic signed [DcSumWidth-1:0] value);
@@ -368,6 +378,8 @@ module rfl_frontend
   // ===========================================================================
 
   logic signed [DcErrorWidth-1:0] diff_sum;
+  logic signed [DcErrorWidth-1:0] err_word;
+  logic signed [DcErrorWidth-1:0] err_clamped;
   logic signed [DcErrorWidth-1:0] err_sum;
   logic signed [TaLimitWidth-1:0] ta_limit;
   logic signed [DcErrorWidth-1:0] diff_sum_q;
@@ -378,11 +390,24 @@ module rfl_frontend
   logic dc_pre_s3_q;
 
   assign diff_sum = DcErrorWidth'(diff_half_q[0]) + DcErrorWidth'(diff_half_q[1]);
+  assign err_word = DcErrorWidth'(err_half_q[0]) + DcErrorWidth'(err_half_q[1]);
+
+  // The word mean of e is limited to 8 Y LSB. Clipped ADC words that raise no ta drive y to
+  // its rails, and without the limit a few of them move the estimate by several ADC LSB,
+  // which the decision-directed error then holds.
+  always_comb begin
+    err_clamped = err_word;
+    if (err_word > DcErrMax) begin
+      err_clamped = DcErrMax;
+    end else if (err_word < -DcErrMax) begin
+      err_clamped = -DcErrMax;
+    end
+  end
+
   // Half of the equalizer's DC trim is added back to its error. The frontend then takes over
   // whatever DC the trim holds, while after an asperity, when the slicer errs and e is
   // compressed, the trim can only add half of its value to the error seen here.
-  assign err_sum  = DcErrorWidth'(err_half_q[0]) + DcErrorWidth'(err_half_q[1])
-                  + (DcErrorWidth'(eq_trim_s2_q >>> TrimShift) <<< LanesLog2);
+  assign err_sum  = err_clamped + (DcErrorWidth'(eq_trim_s2_q >>> TrimShift) <<< LanesLog2);
   assign ta_limit = $signed(TaLimitWidth'({cfg_i.ta_thresh, DiffFracWidth'(0)}) << LanesLog2);
 
   always_ff @(posedge clk_i) begin
@@ -754,6 +779,9 @@ module rfl_frontend
   // AGC loop: step and accumulator
   // ===========================================================================
 
+  logic [TargetLevelWidth-1:0] level_top;
+  logic signed [AgcErrWidth-1:0] agc_data_limit_q;
+  logic signed [AgcErrWidth-1:0] agc_limit;
   logic signed [AgcErrWidth-1:0] agc_error_clamped;
   logic signed [AgcStepWidth-1:0] agc_step_q;
   logic signed [GainSumWidth-1:0] gain_sum;
@@ -761,16 +789,25 @@ module rfl_frontend
   logic agc_pre_s4_q;
   logic gain_update;
 
+  // outer target level
+  assign level_top = target_mag(cfg_i.g0) + target_mag(cfg_i.g1) + target_mag(cfg_i.g2);
+
+  always_ff @(posedge clk_i) begin
+    agc_data_limit_q <= $signed(AgcErrWidth'(level_top) << (AgcErrMeanLog2 + LanesLog2));
+  end
+
   // Preamble power error limited to one target either way, to avoid a deep undershoot when the
   // input arrives far above the target and the loop delay lets several large steps through.
+  // The data error is limited to 8P times the outer level, a word mean of e of 8 Y LSB at
+  // that level, so that clipped words with y at its rails cannot pull the gain far.
+  assign agc_limit = agc_pre_s3_q ? agc_target_sum : agc_data_limit_q;
+
   always_comb begin
     agc_error_clamped = agc_error_q;
-    if (agc_pre_s3_q) begin
-      if (agc_error_q > agc_target_sum) begin
-        agc_error_clamped = agc_target_sum;
-      end else if (agc_error_q < -agc_target_sum) begin
-        agc_error_clamped = -agc_target_sum;
-      end
+    if (agc_error_q > agc_limit) begin
+      agc_error_clamped = agc_limit;
+    end else if (agc_error_q < -agc_limit) begin
+      agc_error_clamped = -agc_limit;
     end
   end
 
@@ -896,6 +933,15 @@ module rfl_frontend
   a_dc_kept_at_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dc_kept_previous_q |-> dc_acc_q == dc_previous_q);
+
+  a_dc_error_limited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_clamped <= DcErrMax && err_clamped >= -DcErrMax);
+
+  a_agc_data_error_limited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      agc_valid_s3_q && !agc_pre_s3_q
+      |-> agc_error_clamped <= agc_data_limit_q && agc_error_clamped >= -agc_data_limit_q);
 
   a_lead_feedback_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
