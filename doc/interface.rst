@@ -166,28 +166,35 @@ follows, in this order.
   leaves the discard state and is handled as a ``first``.
 * A descriptor without ``first`` while no read is active is discarded
   (DISCARD) and the fragment is ignored.
-* Four accepted fragments in flight: the rise is handled as one without a
-  descriptor, and the descriptor stays in the FIFO.
+* Four accepted fragments in flight, or a descriptor that would start a read
+  (``first``, or ``restart`` in the discard state) while ``reads_waiting``
+  reads are open: the rise is handled as one without a descriptor, and the
+  descriptor stays in the FIFO.
 * A ``first`` descriptor captures the whole configuration and starts a read.
   A read that is still active ends as aborted, with its open sector closed
   as TRUNCATED, no event and no discard state.
 * Otherwise the descriptor continues the active read.
 
 A read is active from the acceptance of its ``first`` descriptor until a
-descriptor with ``last`` is accepted or the read is aborted. The discard
-state is entered by every abort and left only by a ``restart`` descriptor. A
-discarded or flushed ``first`` descriptor counts as a finished read for the
-configuration lock. An accepted fragment's descriptor is pushed into the
-in-flight queue toward the framer, and the fragment's words carry ``rg`` high
-in their sideband. An ignored fragment's words carry ``rg`` low, so every
-later unit sees it as a gap. An accepted fragment is in flight from its rise
-until its first word reaches the framer, also when an abort has dropped it,
-so at most four lie between the frontend and the framer.
+descriptor with ``last`` is accepted or the read is aborted. The discard state
+is entered by every abort and left only by a ``restart`` descriptor. A read is
+open from the acceptance of its ``first`` descriptor until the output buffer
+reports its end, or until an abort drops it before its first fragment has
+reached the framer. A discarded or flushed ``first`` descriptor counts as a
+finished read for the configuration lock. An accepted fragment's descriptor is
+pushed into the in-flight queue toward the framer, and the fragment's words
+carry ``rg`` high in their sideband. An ignored fragment's words carry ``rg``
+low, so every later unit sees it as a gap. An accepted fragment is in flight
+from its rise until its first word reaches the framer, also when an abort has
+dropped it, so at most four lie between the frontend and the framer.
 
 A descriptor serves a rise when its DESC_PUSH access phase ended at least
 four clk cycles before the clk edge that first samples the gate high. One
 whose access phase ended less than three cycles before that edge is left for
-the next rise.
+the next rise. This holds for every rise, also one in the clock in which an
+abort is taken, which is judged in the state that the abort leaves (no read
+active, discard state). The only exception is the flush of an abort that the
+channel raises (section 4.5).
 
 CTRL.ENABLE must stay set while a read is active. CTRL.ABORT stops a read. A
 rise while CTRL.ENABLE is clear pops nothing, so a fragment skipped that way
@@ -260,18 +267,20 @@ An abort acts at the framer in the clock in which it is taken. The open
 sector keeps the data that has reached the framer and is closed as TRUNCATED
 (the output buffer pads it to its length). Accepted fragments still in the
 pipeline are dropped, and sectors already in the buffer still drain. The
-abort enters the discard state and flushes, one every second clock, the
-descriptors that the FIFO holds at the abort. For CTRL.ABORT these are the
-descriptors whose DESC_PUSH completed before the ABORT write, and for an
-abort that the channel raises, those that the channel sees in the clock of
-the abort. Descriptors pushed later are kept and handled by the discard
-state. A rise during the flush that finds
-a descriptor of the flush pops it and is ignored without an event, and a rise
-that finds none raises NO_DESC. A rise in the clock after a flush pop is
-judged one clock later, and if the flush has ended by then, a descriptor that
-it finds was pushed after the abort. That rise is ignored without an event
-and the descriptor stays for the next rise. Descriptors removed by the flush raise no DISCARD and
-are not counted in CNT_DISCARD.
+abort enters the discard state and flushes the descriptors that the FIFO
+holds at the abort. Descriptors pushed later are kept and handled by the
+discard state. Descriptors removed by the flush raise no DISCARD and are not
+counted in CNT_DISCARD.
+
+For CTRL.ABORT the flush removes the descriptors whose DESC_PUSH completed
+before the ABORT write, all of them in the clock in which the abort is
+taken, so the rule of section 4.3 also holds for a descriptor pushed after
+the ABORT write. DESC_LEVEL then falls by one per clk cycle. For an abort
+that the channel raises (NO_DESC in a read, SYNC_TIMEOUT, RG_DROP and
+RATE_ERR) the flush removes the descriptors that the channel sees in the
+clock of the abort, one every second clk cycle from that clock, so n
+descriptors take 2n clocks. A rise while this flush runs raises NO_DESC and
+pops nothing.
 
 CTRL.ABORT is taken while the channel is busy (STATUS.BUSY, section 6.2) or
 a descriptor waits in the FIFO, and otherwise has no effect. ``presetn_ni``
@@ -558,8 +567,10 @@ Bit    Event           Raised when
 =====  ==============  =============================================================
 0      READ_DONE       a read whose data all passed the framer before any abort
                        has its last sector sent
-1      NO_DESC         the read gate rose with no descriptor or with four
-                       fragments in flight
+1      NO_DESC         the read gate rose with no descriptor, with four
+                       fragments in flight, with a descriptor that would start
+                       a read while ``reads_waiting`` reads are open, or during
+                       the flush of an abort that the channel raised
 2      DISCARD         a descriptor was discarded
 3      SYNC_TIMEOUT    no sync mark in the window
 4      RG_DROP         the read gate fell before FRAG_BITS

@@ -19,33 +19,33 @@ At a rise while ``enable_i`` is set, the front half takes one of the actions
 in the following table, in priority order. The decision is taken in cycle
 *t*, and ``desc_pop_o`` is asserted from a register in cycle *t* + 1 for
 every action that pops, so ``rd_gate_i`` reaches no other unit within the
-clock. In cycle *t* + 1 the FIFO still shows the popped descriptor, and the
-front half takes that cycle as one without a descriptor. A descriptor FIFO
-reset in cycle *t* + 1 drops the pop.
+clock. In cycle *t* + 1 the FIFO still shows the popped descriptor. A
+descriptor FIFO reset in cycle *t* + 1 drops the pop.
 
 =====================================================  =====  ========  =========================
 Condition at the rise                                  Pop    Fragment  Event
 =====================================================  =====  ========  =========================
-an abort is taken in the same cycle                    no     ignored
-flush in progress, descriptor present                  yes    ignored
-flush in progress, no descriptor                       no     ignored   NO_DESC
+a flush pop leaves, or the flush count is not zero     no     ignored   NO_DESC
 no descriptor, no read active                          no     ignored   NO_DESC
 no descriptor, read active                             no     ignored   NO_DESC, read aborted
 discard state, descriptor without ``restart``          yes    ignored   DISCARD
 no read active, descriptor without ``first``           yes    ignored   DISCARD
-in-flight queue full, no read active                   no     ignored   NO_DESC
-in-flight queue full, read active                      no     ignored   NO_DESC, read aborted
+queue full or reads limit, no read active              no     ignored   NO_DESC
+queue full or reads limit, read active                 no     ignored   NO_DESC, read aborted
 otherwise                                              yes    accepted
 =====================================================  =====  ========  =========================
 
-With a full queue the descriptor stays in the FIFO. A descriptor popped by a
-flush raises no DISCARD and is not counted in CNT_DISCARD (interface
-datasheet, section 4.5). An accepted descriptor with ``first`` or
-``restart`` starts a read and leaves the discard state. A read stays active
-at the front half until a descriptor with ``last`` is accepted. A ``first``
-descriptor accepted while a read is active starts the new read, and the
-framer then ends the old one as aborted (section 2.5). No event is raised
-for this case.
+The reads limit applies to a descriptor that would start a read (section
+1.8). With a full queue or at the limit the descriptor stays in the FIFO. A
+rise in the cycle of an abort is judged in the state that the abort leaves,
+that is with no read active and in the discard state, so a ``restart``
+descriptor can be accepted in that cycle. For ``abort_cmd_i`` the FIFO
+already shows the first descriptor after the flushed ones then (section
+1.5). An accepted descriptor with ``first`` or ``restart`` starts a read and
+leaves the discard state. A read stays active at the front half until a
+descriptor with ``last`` is accepted. A ``first`` descriptor accepted while
+a read is active starts the new read, and the framer then ends the old one
+as aborted (section 2.5). No event is raised for this case.
 
 With ``enable_i`` low a rise does nothing.
 
@@ -96,7 +96,8 @@ identifies it. The framer still pops it at the matching rise and ignores the
 fragment. Keeping the entries is what keeps each pop aligned with its rise,
 because the rise words of flushed fragments are still in the datapath. The
 mark also applies combinationally in the cycle of the abort, so the framer
-cannot start a flushed fragment in that cycle.
+cannot start a flushed fragment in that cycle. An entry pushed in the cycle
+of an abort is not marked.
 
 The queue limits how many accepted rises can be between the frontend and
 the framer at once. A read format whose fragments are shorter than a quarter
@@ -125,35 +126,25 @@ the unflushed ``first`` entries are counted as finished reads. From *c* + 1
 the front half is in the discard state with no read active.
 
 The abort also flushes the descriptors that the FIFO holds at the abort,
-and no others. A flush count gives the number of FIFO entries, from the
-head on, that are still to be removed. It is loaded in cycle *c* from one
-of the following inputs, and it keeps its value if that is larger.
+and no others. For ``abort_cmd_i`` the FIFO removes them itself in cycle *c*
+and already shows the descriptor after them (Riffle-RDC Register Block and
+Clock Crossings, section 7). ``abort_count_i`` gives their number, counting
+a head whose pop leaves in cycle *c*. When that number is not zero, the FIFO
+takes such a pop as one of the removed descriptors.
 
-==================  ==============================================================
-Input               Value
-==================  ==============================================================
-``abort_count_i``   descriptors pushed before the ABORT write of ``abort_cmd_i``
-                    that are still in the FIFO (Riffle-RDC Register Block and
-                    Clock Crossings, section 7)
-``desc_count_i``    descriptors the read side sees in cycle *c*, taken by every
-                    other abort
-==================  ==============================================================
-
-Both inputs count a head whose pop leaves in cycle *c*. A descriptor pushed
-before the ABORT write but not yet visible at the read side is counted and
-is popped when it arrives. While the count is not zero, the front half pops
-the head whenever one is visible, one pop every second clock because each
-pop leaves a clock later, and each pop lowers the count by one. A FIFO reset
-clears the count. The presetn abort therefore flushes nothing itself, as the
-FIFO reset that comes with it has emptied the FIFO. Descriptors pushed after
-the abort stay in the FIFO and are handled by the discard state.
-
-A rise in the clock after a pop of the flush is judged one clock later,
-when the FIFO head is known. It raises NO_DESC then if no descriptor is
-visible. A visible descriptor is popped if the flush still counts it, and
-otherwise it stays for the next rise and the rise is ignored without an
-event. A rise outside a flush cannot fall in the clock after a pop, because
-the gate must fall first.
+The aborts raised here flush through a count of the FIFO entries, from the
+head on, that are still to be popped. The count includes a head whose pop
+leaves in the same cycle. In cycle *c* it is loaded with ``desc_count_i``,
+the entries that the read side sees then, if that is larger. In a cycle of
+``abort_cmd_i`` it is lowered by ``abort_count_i``, each flush pop lowers it
+by one, and a FIFO reset clears it. The presetn abort therefore flushes
+nothing itself, as the FIFO reset that comes with it has emptied the FIFO.
+A flush pop is decided only in a cycle in which no pop leaves, so that the
+head it removes is the one shown and its ``first`` flag can be counted. The
+flush therefore pops one descriptor every second clock. While the count is
+not zero or a flush pop leaves, a rise finds no usable descriptor and raises
+NO_DESC (section 1.1). Descriptors pushed after the abort stay in the FIFO
+and are handled by the discard state.
 
 Several sources in one cycle make a single abort. Sources in consecutive
 cycles repeat the actions harmlessly, and the flush count then covers the
@@ -172,6 +163,10 @@ a popped ``first`` descriptor is discarded or flushed        1
 an abort marks in-flight entries                             number of ``first`` entries marked
 ``read_end_i`` of a read popped since the last FIFO reset    1
 ===========================================================  ==================================
+
+A ``first`` descriptor removed by the FIFO for ``abort_cmd_i`` never reaches
+the sequencer. The register block adds it to this count (Riffle-RDC
+Register Block and Clock Crossings, section 6).
 
 The framer pops a read's ``first`` fragment before that read can end, and
 reads end at ``read_end_i`` in the order they were popped. The sequencer
@@ -201,7 +196,7 @@ always 0 here.
 Bit               Cause
 ================  ================================================================
 ``read_done``     ``read_end_i`` without ``read_end_aborted_i``
-``no_desc``       a rise found no descriptor or a full queue
+``no_desc``       no usable descriptor, a full queue or the reads limit
 ``discard``       a descriptor was popped and discarded at a rise
 ``sync_timeout``  ``frag_done_i`` with SYNC_TIMEOUT
 ``rg_drop``       ``frag_done_i`` with RG_DROP
@@ -214,6 +209,20 @@ rise, one descriptor pop, one framer report and one ``read_end_i`` per clock
 at most. The same bit can pulse in consecutive clocks (READ_DONE of two
 reads whose ends fall in consecutive clocks, for example), so the event
 logic downstream must register every pulse.
+
+1.8 Open reads
+--------------
+
+A read is open from the acceptance of its ``first`` descriptor until
+``read_end_i`` reports its end, or until an abort marks its entry in the
+queue. The open count is the popped reads that have not ended plus the
+unflushed ``first`` entries of the queue (``live_firsts_o``). In the cycle
+of an abort the queue entries are left out, because the abort finishes
+them. A rise whose descriptor would start a read (``first``, or ``restart``
+in the discard state) while ``Cfg.reads_waiting`` reads are open is handled
+as one with a full queue. The count of popped reads is not cleared by a FIFO
+reset, so reads that began before the reset still count until they end. An
+assertion checks that the open count never exceeds ``Cfg.reads_waiting``.
 
 2. Framer
 =========

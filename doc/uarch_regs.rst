@@ -164,7 +164,10 @@ other register.
 
 The ``pclk`` side counts each accepted DESC_PUSH with ``first``. The channel
 provides its count of finished reads on ``reads_finished_i``, and the
-snapshot brings it to ``pclk``. STATUS.CFG_LOCKED is the inequality of the
+snapshot brings it to ``pclk``. The block adds the ``first`` descriptors
+that the FIFO dropped for an abort (section 7), which the channel never
+sees. It counts them in ``clk`` as they leave the FIFO and clears that
+count with the combined reset. STATUS.CFG_LOCKED is the inequality of the
 two 8-bit counts, taken combinationally, so a CFG write in the access phase
 that follows a push already sees the lock. Snapshot latency can only keep
 the lock closed longer, never open it early.
@@ -203,15 +206,31 @@ combined reset is dropped, and a waiting request is cleared by that reset,
 because the reset has emptied the FIFO and either reset the channel or
 raised the presetn abort.
 
-With ``abort_cmd_o`` the block drives ``abort_count_o``, the distance from
-the read position to the mark. A distance above the FIFO depth means that
-the read side has already popped past the mark, and it gives a count of 0.
-The read side cannot pop a full FIFO depth of descriptors pushed after the
-write before the command arrives, because those pushes and pops take longer
-than the crossing. ``desc_count_o`` gives the number of entries the read
-side sees, 0 during its combined reset, for the aborts that the channel
-raises itself. The sequencer turns both into its flush (Riffle-RDC Framer
-and Sequencer Datasheet, section 1.5).
+In the cycle of ``abort_cmd_o`` the FIFO skips to the mark. Its read side
+drops every descriptor before the mark and already shows the one at the
+mark, so the channel judges a gate rise in that cycle against it.
+``abort_count_o`` gives the distance from the read position to the mark,
+which is the number of descriptors dropped. A distance above the FIFO depth
+means that the read side has already popped past the mark, and it drops
+nothing and gives a count of 0. The read side cannot pop a full FIFO depth
+of descriptors pushed after the write before the command arrives, because
+those pushes and pops take longer than the crossing. A descriptor pushed
+before the write whose pointer has not reached the read side yet, because
+its synchronizer resolved a clock later than that of the toggle, is dropped
+when it arrives. A pop in the cycle of the skip removes the head of the
+cycle before, so when the skip moves the head the FIFO takes that pop as
+one of the dropped descriptors.
+
+The head jumps, but the pointer that crosses to ``pclk`` must change one
+Gray bit at a time. The read side therefore keeps a release pointer, which
+follows the head one entry per ``clk`` cycle and alone crosses to the write
+side. The dropped entries stay in memory until it has passed them, and the
+write side sees them free up to eight ``clk`` cycles later. Each dropped
+entry leaves through the FIFO's drop port as the release pointer passes it,
+and the block counts the ``first`` ones (section 6). ``desc_count_o`` gives
+the number of entries that the read side sees after the skip, 0 during its
+combined reset, for the aborts that the channel raises itself (Riffle-RDC
+Framer and Sequencer Datasheet, section 1.5).
 
 ``preset_abort_o`` is a one-cycle pulse in ``clk`` at the rise of the FIFO's
 view of the ``pclk`` reset request while ``rst_ni`` is released. It is raised

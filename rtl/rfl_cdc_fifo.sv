@@ -1,5 +1,5 @@
 // =============================================================================
-// rfl_cdc_fifo.sv : Gray-pointer asynchronous FIFO with combined reset
+// rfl_cdc_fifo.sv : Gray-pointer asynchronous FIFO with combined reset and skip
 // =============================================================================
 
 module rfl_cdc_fifo #(
@@ -22,6 +22,10 @@ module rfl_cdc_fifo #(
     output logic                     r_valid_o,
     output entry_t                   r_data_o,
     input  logic                     r_pop_i,
+    input  logic                     r_skip_i,
+    input  logic   [$clog2(Depth):0] r_skip_ptr_i,
+    output logic                     r_drop_o,
+    output entry_t                   r_drop_data_o,
     output logic   [$clog2(Depth):0] r_level_o,
     output logic   [$clog2(Depth):0] r_ptr_o,
     output logic                     r_rst_o,
@@ -55,11 +59,17 @@ module rfl_cdc_fifo #(
   logic                   w_push;
   logic   [AddrWidth-1:0] w_addr;
   ptr_t                   r_bin_q;
+  ptr_t                   r_free_q;
   ptr_t                   r_gray_q;
   ptr_t                   r_wgray_sync;
+  ptr_t                   r_wbin;
+  ptr_t                   r_arrived;
+  ptr_t                   r_head;
   ptr_t                   r_level;
+  logic                   r_moved;
   logic                   r_pop;
-  logic   [AddrWidth-1:0] r_addr;
+  logic                   r_release;
+  logic   [AddrWidth-1:0] r_free_addr;
 
   // ===========================================================================
   // Combined reset
@@ -203,26 +213,111 @@ module rfl_cdc_fifo #(
       .q_o   (r_wgray_sync)
   );
 
-  assign r_valid_o = (r_gray_q != r_wgray_sync) & ~r_crst;
-  assign r_pop     = r_pop_i & r_valid_o;
-  assign r_addr    = r_bin_q[AddrWidth-1:0];
-  assign r_data_o  = mem_q[r_addr];
+  assign r_wbin    = gray_to_bin(r_wgray_sync);
+  assign r_arrived = r_wbin - r_bin_q;
+
+  // ===========================================================================
+  // Skip
+  // ===========================================================================
+
+  // A skip removes every entry before r_skip_ptr_i at once. Entries that have
+  // not arrived yet are removed as they arrive, and a pointer the head has
+  // already passed removes nothing. The outputs show the FIFO after the skip.
+
+  logic r_skip_wait_q;
+  ptr_t r_skip_ptr_q;
+  logic r_skip_on;
+  ptr_t r_skip_to;
+  ptr_t r_skip_dist;
+  logic r_skip_behind;
+  logic r_skip_reach;
+
+  assign r_skip_on     = r_skip_i | r_skip_wait_q;
+  assign r_skip_to     = r_skip_i ? r_skip_ptr_i : r_skip_ptr_q;
+  assign r_skip_dist   = r_skip_to - r_bin_q;
+  assign r_skip_behind = 32'(r_skip_dist) > Depth;
+  assign r_skip_reach  = r_skip_dist <= r_arrived;
+
+  always_comb begin
+    r_head = r_bin_q;
+    if (r_skip_on && !r_skip_behind) begin
+      r_head = r_skip_reach ? r_skip_to : r_wbin;
+    end
+  end
+
+  assign r_moved   = r_head != r_bin_q;
+
+  assign r_level   = r_wbin - r_head;
+  assign r_level_o = r_crst ? '0 : r_level;
+  assign r_valid_o = (r_level != '0) & ~r_crst;
+  assign r_data_o  = mem_q[r_head[AddrWidth-1:0]];
   assign r_ptr_o   = r_bin_q;
 
-  // Entries the read side sees, popped head included
-  assign r_level   = gray_to_bin(r_wgray_sync) - r_bin_q;
-  assign r_level_o = r_crst ? '0 : r_level;
+  // The consumer pops the head it saw in the previous clock. When a skip
+  // moves the head in the same clock, that pop removes the old head, which
+  // is then left out of the skipped entries.
+  assign r_pop     = r_pop_i & r_valid_o & ~r_moved;
+
+  logic [Depth-1:0] r_skip_mask;
+
+  always_comb begin
+    logic [AddrWidth-1:0] offset;
+    ptr_t                 span;
+    span = r_head - r_bin_q;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      offset = AddrWidth'(slot) - r_bin_q[AddrWidth-1:0];
+      r_skip_mask[slot] = r_moved && (ptr_t'(offset) >= ptr_t'(r_pop_i)) && (ptr_t'(offset) < span);
+    end
+  end
 
   always_ff @(posedge r_clk_i or negedge r_rst_ni) begin
     if (!r_rst_ni) begin
-      r_bin_q  <= '0;
-      r_gray_q <= '0;
+      r_bin_q       <= '0;
+      r_skip_wait_q <= 1'b0;
+      r_skip_ptr_q  <= '0;
     end else if (r_crst) begin
-      r_bin_q  <= '0;
-      r_gray_q <= '0;
-    end else if (r_pop) begin
-      r_bin_q  <= r_bin_q + ptr_t'(1);
-      r_gray_q <= bin_to_gray(r_bin_q + ptr_t'(1));
+      r_bin_q       <= '0;
+      r_skip_wait_q <= 1'b0;
+      r_skip_ptr_q  <= '0;
+    end else begin
+      r_bin_q       <= r_head + ptr_t'(r_pop);
+      r_skip_wait_q <= r_skip_on && !r_skip_behind && !r_skip_reach;
+      if (r_skip_i) begin
+        r_skip_ptr_q <= r_skip_ptr_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Release toward the write side
+  // ===========================================================================
+
+  // The crossing pointer follows the head one entry per clock, so it changes
+  // one Gray bit at a time after a skip. Skipped entries stay untouched until
+  // it passes them and leave through the drop port as it does.
+
+  logic [Depth-1:0] r_skipped_q;
+
+  assign r_release     = (r_free_q != r_bin_q) | r_pop;
+  assign r_free_addr   = r_free_q[AddrWidth-1:0];
+  assign r_drop_o      = r_release & r_skipped_q[r_free_addr] & ~r_crst;
+  assign r_drop_data_o = mem_q[r_free_addr];
+
+  always_ff @(posedge r_clk_i or negedge r_rst_ni) begin
+    if (!r_rst_ni) begin
+      r_free_q    <= '0;
+      r_gray_q    <= '0;
+      r_skipped_q <= '0;
+    end else if (r_crst) begin
+      r_free_q    <= '0;
+      r_gray_q    <= '0;
+      r_skipped_q <= '0;
+    end else begin
+      if (r_release) begin
+        r_free_q <= r_free_q + ptr_t'(1);
+        r_gray_q <= bin_to_gray(r_free_q + ptr_t'(1));
+      end
+      r_skipped_q <= (r_skipped_q & ~(Depth'(r_release) << r_free_addr)) | r_skip_mask;
     end
   end
 
@@ -240,7 +335,8 @@ module rfl_cdc_fifo #(
   assert property (@(posedge w_clk_i) disable iff (!w_rst_ni) w_push_i |-> !w_full_o && !w_crst)
   else $error("push while full or in combined reset");
 
-  assert property (@(posedge r_clk_i) disable iff (!r_rst_ni) r_pop_i |-> r_valid_o)
+  assert property (@(posedge r_clk_i) disable iff (!r_rst_ni)
+                   r_pop_i |-> r_arrived != '0 && 32'(r_arrived) <= Depth && !r_crst)
   else $error("pop while empty or in combined reset");
 
   // A side in its combined reset may still see the other side's old pointer
@@ -258,8 +354,17 @@ module rfl_cdc_fifo #(
   else $error("read Gray pointer moved by more than one bit");
 
   // A peer pointer seen stepping back would show as a level above the depth
-  assert property (@(posedge r_clk_i) disable iff (!r_rst_ni) !r_crst |-> 32'(r_level) <= Depth)
+  assert property (@(posedge r_clk_i) disable iff (!r_rst_ni)
+                   !r_crst |-> 32'(ptr_t'(r_wbin - r_free_q)) <= Depth)
   else $error("write pointer seen out of range on the read side");
+
+  assert property (@(posedge r_clk_i) disable iff (!r_rst_ni)
+                   !r_crst |-> 32'(ptr_t'(r_bin_q - r_free_q)) <= 32'(ptr_t'(r_wbin - r_free_q)))
+  else $error("head outside the entries released and arrived");
+
+  assert property (@(posedge r_clk_i) disable iff (!r_rst_ni)
+                   !r_crst |-> (r_skipped_q & r_skip_mask) == '0)
+  else $error("entry skipped twice");
 
   // verilator lint_on SYNCASYNCNET
 `endif

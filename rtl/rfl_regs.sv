@@ -61,29 +61,40 @@ module rfl_regs
   logic                            desc_rrst;
   logic                            desc_wpeer_rst;
   logic                            desc_rpeer_rst;
+  logic                            desc_skip;
+  logic                            desc_drop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the first flag of a dropped descriptor is counted
+  rfl_desc_t                       desc_drop_data;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [ DescLevelWidth-1:0] abort_mark_seen_q;
 
   rfl_cdc_fifo #(
       .entry_t(rfl_desc_t),
       .Depth  (DescDepth)
   ) u_desc_fifo (
-      .w_clk_i     (pclk_i),
-      .w_rst_ni    (prst_ni),
-      .w_push_i    (desc_push),
-      .w_data_i    (desc_push_data),
-      .w_full_o    (desc_full),
-      .w_level_o   (desc_level_raw),
-      .w_ptr_o     (desc_wptr),
-      .w_rst_o     (desc_wrst),
-      .w_peer_rst_o(desc_wpeer_rst),
-      .r_clk_i     (clk_i),
-      .r_rst_ni    (rst_ni),
-      .r_valid_o   (desc_valid_o),
-      .r_data_o    (desc_o),
-      .r_pop_i     (desc_pop_i),
-      .r_level_o   (desc_count_o),
-      .r_ptr_o     (desc_rptr),
-      .r_rst_o     (desc_rrst),
-      .r_peer_rst_o(desc_rpeer_rst)
+      .w_clk_i      (pclk_i),
+      .w_rst_ni     (prst_ni),
+      .w_push_i     (desc_push),
+      .w_data_i     (desc_push_data),
+      .w_full_o     (desc_full),
+      .w_level_o    (desc_level_raw),
+      .w_ptr_o      (desc_wptr),
+      .w_rst_o      (desc_wrst),
+      .w_peer_rst_o (desc_wpeer_rst),
+      .r_clk_i      (clk_i),
+      .r_rst_ni     (rst_ni),
+      .r_valid_o    (desc_valid_o),
+      .r_data_o     (desc_o),
+      .r_pop_i      (desc_pop_i),
+      .r_skip_i     (desc_skip),
+      .r_skip_ptr_i (abort_mark_seen_q),
+      .r_drop_o     (desc_drop),
+      .r_drop_data_o(desc_drop_data),
+      .r_level_o    (desc_count_o),
+      .r_ptr_o      (desc_rptr),
+      .r_rst_o      (desc_rrst),
+      .r_peer_rst_o (desc_rpeer_rst)
   );
 
   assign desc_level = desc_wrst ? '0 : desc_level_raw;
@@ -208,7 +219,6 @@ module rfl_regs
   logic [   CommandBits-1:0] cmd_prev_q;
   logic [   CommandBits-1:0] cmd_edge_q;
   logic [   CommandBits-1:0] cmd_pulse;
-  logic [DescLevelWidth-1:0] abort_mark_seen_q;
   logic [DescLevelWidth-1:0] abort_ahead;
 
   always_comb begin
@@ -260,6 +270,29 @@ module rfl_regs
   assign abort_cmd_o   = cmd_pulse[CmdAbort];
   assign fir_reload_o  = cmd_pulse[CmdReload];
 
+  // The FIFO drops the descriptors before the mark in the clock of the
+  // command, so the channel already sees the first one after them
+  assign desc_skip     = abort_cmd_o;
+
+  // ===========================================================================
+  // Reads flushed by an abort
+  // ===========================================================================
+
+  // A skipped first descriptor is a finished read for the configuration lock.
+  // The channel never sees it, so it is counted here as it leaves the FIFO.
+
+  logic [ReadCountWidth-1:0] flushed_reads_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_reads_q <= '0;
+    end else if (desc_rrst) begin
+      flushed_reads_q <= '0;
+    end else if (desc_drop && desc_drop_data.first) begin
+      flushed_reads_q <= flushed_reads_q + ReadCountWidth'(1);
+    end
+  end
+
   // ===========================================================================
   // presetn_ni alone while the channel runs
   // ===========================================================================
@@ -302,7 +335,7 @@ module rfl_regs
     live.busy           = busy_i;
     live.lock           = lock_i;
     live.sync_errs      = sync_errs_i;
-    live.reads_finished = reads_finished_i;
+    live.reads_finished = reads_finished_i + flushed_reads_q;
     live.counters       = counters;
     for (int unsigned tap = 0; tap < Taps; tap++) begin
       live.taps[tap] = taps_i[tap];

@@ -72,7 +72,8 @@ module rfl_seq_inflight
     end
   end
 
-  // Kill and stale marks apply to the entries held before this cycle's push.
+  // Kill and stale marks apply to the entries held before this cycle's push,
+  // so a fragment accepted in the clock of an abort stays live.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
@@ -144,10 +145,10 @@ module rfl_seq_inflight
   endproperty
   assert property (p_no_pop_empty);
 
-  property p_no_push_kill;
-    @(posedge clk_i) disable iff (!rst_ni) push_i |-> !kill_i;
+  property p_push_survives_kill;
+    @(posedge clk_i) disable iff (!rst_ni) push_i && kill_i |=> live_o;
   endproperty
-  assert property (p_no_push_kill);
+  assert property (p_push_survives_kill);
 
   property p_level_matches_used;
     @(posedge clk_i) disable iff (!rst_ni) $countones(

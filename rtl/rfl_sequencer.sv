@@ -53,17 +53,20 @@ module rfl_sequencer
 
   logic                            gate_q;
   logic                            rise;
-  logic                            have_desc;
+  logic                            usable;
   logic                            pop_q;
-  logic                            rise_late_q;
+  logic                            popping;
+  logic                            skipped_pop;
 
   logic                            active_q;
   logic                            discard_q;
+  logic                            active_now;
+  logic                            discard_now;
   logic      [ DescLevelWidth-1:0] flush_left_q;
-  logic      [ DescLevelWidth-1:0] flush_start;
+  logic      [ DescLevelWidth-1:0] flush_kept;
   logic      [ DescLevelWidth-1:0] flush_now;
-  logic      [ DescLevelWidth-1:0] flush_left_d;
-  logic                            flush_head;
+  logic      [ DescLevelWidth-1:0] flush_rest;
+  logic                            flush_pop;
   logic                            nodesc_abort_q;
   logic                            fragment_on_q;
   logic                            first_q;
@@ -79,6 +82,8 @@ module rfl_sequencer
   logic                            accept;
   logic                            pop_discard;
   logic                            no_desc;
+  logic                            read_start;
+  logic                            reads_full;
   logic                            starts_read;
   rfl_desc_t                       push_desc;
 
@@ -89,6 +94,7 @@ module rfl_sequencer
 
   logic      [ ReadCountWidth-1:0] open_reads_q;
   logic      [ ReadCountWidth-1:0] open_reads_d;
+  logic      [ ReadCountWidth-1:0] reads_open;
   logic      [ ReadCountWidth-1:0] stale_reads_q;
   logic      [ ReadCountWidth-1:0] stale_reads_d;
   logic      [ ReadCountWidth-1:0] finished_q;
@@ -115,35 +121,33 @@ module rfl_sequencer
   assign abort_o      = abort_go && !framer_fail;
 
   // ===========================================================================
-  // Flush count
+  // Flush of the aborts raised here
   // ===========================================================================
 
-  // The count holds the FIFO entries from the head that an abort removes.
-  // A command flushes up to the mark of its ABORT write, any other abort
-  // what the read side sees in its cycle. Both counts include a head popped
-  // in the same cycle. Later descriptors are left to the discard state.
+  // The FIFO drops the descriptors of a command itself in the clock of
+  // abort_cmd_i and shows the first one after them. A pop leaving in that
+  // clock is one of them when the count is not zero.
+  assign skipped_pop  = abort_cmd_i && (abort_count_i != '0);
+  assign popping      = desc_pop_o && !skipped_pop;
+
+  // The count holds the FIFO entries from the head that are still to be
+  // popped, a head popped in this clock included. An abort raised here takes
+  // every entry that the read side sees in its clock.
   always_comb begin
-    flush_start = '0;
-    if (local_abort) begin
-      flush_start = desc_count_i;
+    flush_kept = flush_left_q;
+    if (abort_cmd_i) begin
+      flush_kept = (flush_left_q > abort_count_i) ? flush_left_q - abort_count_i : '0;
     end
-    if (abort_cmd_i && (abort_count_i > flush_start)) begin
-      flush_start = abort_count_i;
+    flush_now = flush_kept;
+    if (local_abort && (desc_count_i > flush_kept)) begin
+      flush_now = desc_count_i;
     end
+    flush_rest = (flush_now != '0) ? flush_now - DescLevelWidth'(popping) : '0;
   end
 
-  assign flush_now  = (flush_start > flush_left_q) ? flush_start : flush_left_q;
-  assign flush_head = flush_left_q != '0;
-
-  always_comb begin
-    if (desc_rst_i) begin
-      flush_left_d = '0;
-    end else if (desc_pop_o && (flush_now != '0)) begin
-      flush_left_d = flush_now - DescLevelWidth'(1);
-    end else begin
-      flush_left_d = flush_now;
-    end
-  end
+  // A flush pop is taken only while no pop leaves, so the head it removes is
+  // the one shown, and its first flag can be counted.
+  assign flush_pop = (flush_rest != '0) && !popping && !desc_rst_i;
 
   // ===========================================================================
   // Front half decision
@@ -151,29 +155,32 @@ module rfl_sequencer
 
   // The pop leaves registered, so that rd_gate_i stops at the flops of this
   // unit. The FIFO still shows the popped head in the next clock, which is
-  // therefore taken as one without a descriptor.
-  assign rise      = rd_gate_i && !gate_q;
-  assign have_desc = desc_valid_i && !desc_rst_i && !pop_q;
+  // therefore taken as one without a descriptor, and so is a head that the
+  // flush still counts.
+  assign rise = rd_gate_i && !gate_q;
+  assign usable = desc_valid_i && !desc_rst_i && !popping && (flush_rest == '0);
 
-  // A rise in the cycle of an abort is ignored without an event. A rise
-  // during a flush in the clock after a pop is judged one clock later, when
-  // the FIFO head is known. If the flush has ended by then, a descriptor
-  // found belongs to a later push and stays for the next rise.
+  // A rise in the clock of an abort is judged in the state the abort leaves
+  assign discard_now = discard_q || abort_go;
+  assign active_now = active_q && !abort_go;
+  assign read_start = discard_now ? desc_i.restart : desc_i.first;
+
+  // Reads open now. Those that an abort drops before the framer are finished
+  // in its clock.
+  assign reads_open = open_reads_q + ReadCountWidth'(killed_firsts);
+  assign reads_full  = abort_go ? (32'(open_reads_q) >= Cfg.reads_waiting) :
+      (32'(reads_open) >= Cfg.reads_waiting);
+
   always_comb begin
     accept      = 1'b0;
     pop_discard = 1'b0;
     no_desc     = 1'b0;
-    if (flush_head) begin
-      pop_discard = have_desc;
-      no_desc     = (rise || rise_late_q) && enable_i && !have_desc && !pop_q && !abort_go;
-    end else if (rise_late_q) begin
-      no_desc = enable_i && !have_desc && !abort_go;
-    end else if (rise && enable_i && !abort_go) begin
-      if (!have_desc) begin
+    if (rise && enable_i) begin
+      if (!usable) begin
         no_desc = 1'b1;
-      end else if (discard_q ? !desc_i.restart : (!active_q && !desc_i.first)) begin
+      end else if (discard_now ? !desc_i.restart : (!active_now && !desc_i.first)) begin
         pop_discard = 1'b1;
-      end else if (queue_full) begin
+      end else if (queue_full || (read_start && reads_full)) begin
         no_desc = 1'b1;
       end else begin
         accept = 1'b1;
@@ -181,7 +188,7 @@ module rfl_sequencer
     end
   end
 
-  assign starts_read = accept && (desc_i.first || desc_i.restart);
+  assign starts_read = accept && read_start;
 
   // A FIFO reset in the clock of the pop has emptied the FIFO already
   assign desc_pop_o  = pop_q && !desc_rst_i;
@@ -204,19 +211,17 @@ module rfl_sequencer
       flush_left_q   <= '0;
       nodesc_abort_q <= 1'b0;
       pop_q          <= 1'b0;
-      rise_late_q    <= 1'b0;
     end else begin
       gate_q         <= rd_gate_i;
       nodesc_abort_q <= no_desc && active_q && !abort_go;
-      flush_left_q   <= flush_left_d;
-      pop_q          <= accept || pop_discard;
-      rise_late_q    <= rise && enable_i && flush_head && pop_q && !abort_go;
-      if (abort_go) begin
-        active_q  <= 1'b0;
-        discard_q <= 1'b1;
-      end else if (accept) begin
+      flush_left_q   <= desc_rst_i ? '0 : flush_rest;
+      pop_q          <= accept || pop_discard || flush_pop;
+      if (accept) begin
         active_q  <= !desc_i.last;
         discard_q <= 1'b0;
+      end else if (abort_go) begin
+        active_q  <= 1'b0;
+        discard_q <= 1'b1;
       end
     end
   end
@@ -333,7 +338,7 @@ module rfl_sequencer
     end
   end
 
-  assign finished_step = ReadCountWidth'(pop_discard && desc_i.first) +
+  assign finished_step = ReadCountWidth'((pop_discard || flush_pop) && desc_i.first) +
       ReadCountWidth'(end_counted) + (abort_go ? ReadCountWidth'(killed_firsts) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,7 +367,7 @@ module rfl_sequencer
     event_d              = '0;
     event_d.read_done    = read_end_i && !read_end_aborted_i;
     event_d.no_desc      = no_desc;
-    event_d.discard      = pop_discard && !flush_head;
+    event_d.discard      = pop_discard;
     event_d.sync_timeout = frag_done_i && (frag_status_i == FragSyncTimeout);
     event_d.rg_drop      = frag_done_i && (frag_status_i == FragRgDrop);
     event_d.rate_err     = rate_err_i;
@@ -386,7 +391,7 @@ module rfl_sequencer
   // The reset is sampled by the disable clauses below only, never by logic.
 
   property p_pop_needs_desc;
-    @(posedge clk_i) disable iff (!rst_ni) desc_pop_o |-> desc_valid_i && !desc_rst_i;
+    @(posedge clk_i) disable iff (!rst_ni) popping |-> desc_valid_i && !desc_rst_i;
   endproperty
   assert property (p_pop_needs_desc);
 
@@ -412,6 +417,12 @@ module rfl_sequencer
   endproperty
   assert property (p_open_reads_no_wrap);
 
+  property p_reads_within_limit;
+    @(posedge clk_i) disable iff (!rst_ni)
+        32'(open_reads_q) + 32'(killed_firsts) <= Cfg.reads_waiting;
+  endproperty
+  assert property (p_reads_within_limit);
+
   property p_stale_within_open;
     @(posedge clk_i) disable iff (!rst_ni) stale_reads_q <= open_reads_q;
   endproperty
@@ -428,32 +439,32 @@ module rfl_sequencer
   assert property (p_side_quiet_outside_rg);
 
   property p_no_pop_behind_pop;
-    @(posedge clk_i) disable iff (!rst_ni) pop_q |-> !(accept || pop_discard);
+    @(posedge clk_i) disable iff (!rst_ni) popping |-> !(accept || pop_discard || flush_pop);
   endproperty
   assert property (p_no_pop_behind_pop);
 
   property p_no_rise_behind_pop;
-    @(posedge clk_i) disable iff (!rst_ni) pop_q && !flush_head |-> !rise;
+    @(posedge clk_i) disable iff (!rst_ni) accept || pop_discard |=> !rise;
   endproperty
   assert property (p_no_rise_behind_pop);
-
-  property p_late_rise_after_pop;
-    @(posedge clk_i) disable iff (!rst_ni) rise_late_q |-> !pop_q && !rise;
-  endproperty
-  assert property (p_late_rise_after_pop);
 
   property p_flush_within_depth;
     @(posedge clk_i) disable iff (!rst_ni) 32'(flush_left_q) <= Cfg.desc_depth;
   endproperty
   assert property (p_flush_within_depth);
 
+  property p_flush_within_fifo;
+    @(posedge clk_i) disable iff (!rst_ni) !desc_rst_i |-> flush_rest <= desc_count_i;
+  endproperty
+  assert property (p_flush_within_fifo);
+
   property p_no_accept_in_flush;
-    @(posedge clk_i) disable iff (!rst_ni) flush_head |-> !accept;
+    @(posedge clk_i) disable iff (!rst_ni) flush_rest != '0 |-> !accept && !pop_discard;
   endproperty
   assert property (p_no_accept_in_flush);
 
   property p_no_accept_in_discard_without_restart;
-    @(posedge clk_i) disable iff (!rst_ni) accept && discard_q |-> desc_i.restart;
+    @(posedge clk_i) disable iff (!rst_ni) accept && discard_now |-> desc_i.restart;
   endproperty
   assert property (p_no_accept_in_discard_without_restart);
   // verilator lint_on SYNCASYNCNET

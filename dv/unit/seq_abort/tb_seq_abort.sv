@@ -15,6 +15,9 @@ module tb_seq_abort;
   localparam rfl_cfg_t Cfg = RflCfgDefault;
   localparam int unsigned ClkPs = 2500;
   localparam int unsigned FlushClocks = 300;
+  localparam int unsigned GapWords = 300;
+  localparam int unsigned PhaseSteps = 8;
+  localparam int unsigned WaitingCounts[2] = '{1, 4};
 
   // verilog_format: off
   localparam logic [FragBitsWidth-1:0] WaitBits    = 24'd800;
@@ -48,6 +51,7 @@ module tb_seq_abort;
   rfl_run_cfg_t                                    cfg;
   rfl_side_t                                       side;
   logic                                            rd_gate;
+  logic                                            read_end;
   logic                                            frag_valid;
   rfl_desc_t                                       frag;
   logic                                            seq_abort;
@@ -132,7 +136,7 @@ module tb_seq_abort;
       .frag_status_i     (FragOk),
       .abort_o           (seq_abort),
       .rate_err_i        (1'b0),
-      .read_end_i        (1'b0),
+      .read_end_i        (read_end),
       .read_end_aborted_i(1'b0),
       .event_o           (seq_events),
       .reads_finished_o  (reads_finished),
@@ -143,17 +147,22 @@ module tb_seq_abort;
   // Monitor
   // ===========================================================================
 
-  rfl_desc_t taken    [$];
+  rfl_desc_t taken             [$];
   int        no_descs;
+  int        accepted_rises;
   int        discards;
   int        errors;
+  int        report_hits;
+  int        abort_clock_rises;
 
   always @(posedge clk) begin
     if (rst_n && frag_valid && frag.frag_bits != '0) begin
       taken.push_back(frag);
     end
     if (rst_n && seq_events.no_desc) no_descs++;
+    if (rst_n && side.rise) accepted_rises++;
     if (rst_n && seq_events.discard) discards++;
+    if (rst_n && u_sequencer.rise && abort_cmd) abort_clock_rises++;
   end
 
   // ===========================================================================
@@ -189,6 +198,24 @@ module tb_seq_abort;
     apb_req.penable <= 1'b0;
   endtask
 
+  task automatic apb_read(logic [ApbAddrWidth-1:0] addr, output logic [ApbDataWidth-1:0] data);
+    apb_req.paddr   <= addr;
+    apb_req.pwrite  <= 1'b0;
+    apb_req.pstrb   <= '0;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge pclk);
+    apb_req.penable <= 1'b1;
+    @(posedge pclk);
+    data = apb_rsp.prdata;
+    if (apb_rsp.pslverr) begin
+      $error("read of 0x%03h refused", addr);
+      errors++;
+    end
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+  endtask
+
   task automatic push(logic [FragBitsWidth-1:0] bits, logic first, logic last, logic restart);
     apb_write(RegDescPush, desc_word(bits, first, last, restart));
   endtask
@@ -213,6 +240,55 @@ module tb_seq_abort;
     clk_wait(24);
   endtask
 
+  // Gate high from the clk edge after the current one, so that edge samples it
+  task automatic fragment_now();
+    rd_gate <= 1'b1;
+    clk_wait(24);
+    rd_gate <= 1'b0;
+    clk_wait(24);
+  endtask
+
+  task automatic end_read();
+    @(posedge clk);
+    read_end <= 1'b1;
+    @(posedge clk);
+    read_end <= 1'b0;
+  endtask
+
+  // Status and events once a snapshot has carried them to pclk
+  task automatic settle();
+    clk_wait(40);
+    pclk_wait(20);
+  endtask
+
+  task automatic expect_bit(string name, logic [ApbAddrWidth-1:0] addr, int unsigned bit_index,
+                            logic expected);
+    logic [ApbDataWidth-1:0] word;
+    apb_read(addr, word);
+    if (word[bit_index] !== expected) begin
+      $error("%s: bit %0d of 0x%03h is %b, %b expected", name, bit_index, addr, word[bit_index],
+             expected);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_level(string name, int unsigned expected);
+    logic [ApbDataWidth-1:0] word;
+    apb_read(RegDescLevel, word);
+    if (word != ApbDataWidth'(expected)) begin
+      $error("%s: DESC_LEVEL %0d, %0d expected", name, word, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_counts(string name, int unsigned fragments, int unsigned nodesc_events);
+    if (taken.size() != fragments || no_descs != nodesc_events || discards != 0) begin
+      $error("%s: %0d fragments accepted, %0d NO_DESC, %0d DISCARD, %0d, %0d and 0 expected", name,
+             taken.size(), no_descs, discards, fragments, nodesc_events);
+      errors++;
+    end
+  endtask
+
   // Both domains from reset, channel enabled, the descriptor FIFO idle
   task automatic restart_all();
     rst_n  = 1'b0;
@@ -228,6 +304,7 @@ module tb_seq_abort;
     clk_wait(8);
     taken.delete();
     no_descs = 0;
+    accepted_rises = 0;
     discards = 0;
   endtask
 
@@ -364,12 +441,148 @@ module tb_seq_abort;
     expect_taken("short presetn_ni", 0, expected, 0);
   endtask
 
+  // The rise of fragment A meets a CTRL.ABORT. The abort's access phase ends
+  // and then, in the next access, that of a restart descriptor, which ends
+  // 4 to 5 clk cycles before the edge that first samples the gate high, so
+  // the restart must serve A. The descriptors waiting before the abort are
+  // flushed, and fragment B, 300 words after A, finds no descriptor.
+  task automatic case_rise_meets_abort(int unsigned waiting, int unsigned phase);
+    string     name;
+    rfl_desc_t restart_desc;
+    time       abort_end;
+    time       push_end;
+    time       rise_edge;
+    name = $sformatf("rise meets abort, %0d waiting, phase %0d", waiting, phase);
+    restart_desc = make_desc(ReadBits, 1'b1, 1'b1, 1'b1);
+    restart_all();
+    repeat (waiting) push(WaitBits, 1'b1, 1'b1, 1'b0);
+    clk_wait(40);
+    pclk_wait(phase);
+
+    abort_write();
+    abort_end = $time;
+    push(ReadBits, 1'b1, 1'b1, 1'b1);
+    push_end = $time;
+
+    do @(posedge clk); while ($time + ClkPs < push_end + 4 * ClkPs);
+    rise_edge = $time + ClkPs;
+    if (rise_edge - abort_end >= 5 * ClkPs && rise_edge - abort_end < 6 * ClkPs) report_hits++;
+    fragment_now();
+    expect_counts({name, ", fragment A"}, 1, 0);
+    if (taken.size() == 1 && taken[0] != restart_desc) begin
+      $error("%s: fragment A took %0d bits, restart %b, %0d bits expected", name,
+             taken[0].frag_bits, taken[0].restart, ReadBits);
+      errors++;
+    end
+
+    settle();
+    expect_bit({name, ", ABORT"}, RegIrqStatus, IrqAbort, 1'b1);
+    expect_bit({name, ", NO_DESC"}, RegIrqStatus, IrqNoDesc, 1'b0);
+    expect_level(name, 0);
+
+    clk_wait(GapWords);
+    fragment();
+    expect_counts({name, ", fragment B"}, 1, 1);
+
+    // Every read pushed is finished once the restart read ends: the flushed
+    // ones at the flush and the restart read at its end
+    end_read();
+    settle();
+    expect_bit({name, ", READ_DONE"}, RegIrqStatus, IrqReadDone, 1'b1);
+    expect_bit({name, ", CFG_LOCKED"}, RegStatus, StatusCfgLockedLsb, 1'b0);
+  endtask
+
+  // The same with the rise moved from one clk edge after the restart push to
+  // eight. Whatever the abort's latency, every rise is accepted or raises
+  // NO_DESC, the restart read is taken exactly once, by A or B, and by A when
+  // its push ended at least four cycles before A's rise.
+  task automatic case_rise_near_abort(int unsigned waiting, int unsigned delay);
+    string     name;
+    rfl_desc_t restart_desc;
+    time       push_end;
+    time       rise_edge;
+    int        restart_count;
+    logic      restart_at_a;
+    name = $sformatf("rise near abort, %0d waiting, delay %0d", waiting, delay);
+    restart_desc = make_desc(ReadBits, 1'b1, 1'b1, 1'b1);
+    restart_all();
+    repeat (waiting) push(WaitBits, 1'b1, 1'b1, 1'b0);
+    clk_wait(40);
+
+    abort_write();
+    push(ReadBits, 1'b1, 1'b1, 1'b1);
+    push_end = $time;
+    clk_wait(delay);
+    rise_edge = $time + ClkPs;
+    fragment_now();
+    restart_at_a = taken.size() != 0 && taken[taken.size()-1] == restart_desc;
+    clk_wait(GapWords);
+    fragment();
+
+    restart_count = 0;
+    foreach (taken[i]) begin
+      if (taken[i] == restart_desc) restart_count++;
+    end
+    if (accepted_rises + no_descs + discards != 2 || restart_count != 1 || discards != 0) begin
+      $error("%s: %0d rises accepted, %0d NO_DESC, %0d DISCARD, restart read taken %0d times",
+             name, accepted_rises, no_descs, discards, restart_count);
+      errors++;
+    end
+    if (rise_edge - push_end >= 4 * ClkPs && !restart_at_a) begin
+      $error("%s: restart pushed %0d ps before the rise did not serve it", name,
+             rise_edge - push_end);
+      errors++;
+    end
+  endtask
+
+  // Reads fill the reads_waiting limit. A first descriptor, and a restart
+  // after CTRL.ABORT, then raise NO_DESC and stay in the FIFO until a read
+  // ends.
+  task automatic case_reads_waiting();
+    string     name;
+    rfl_desc_t restart_desc;
+    name = "reads waiting";
+    restart_desc = make_desc(RestartBits, 1'b1, 1'b1, 1'b1);
+    restart_all();
+    for (int unsigned read = 0; read < Cfg.reads_waiting; read++) begin
+      push(ReadBits, 1'b1, 1'b1, 1'b0);
+      clk_wait(12);
+      fragment();
+    end
+    expect_counts({name, ", at the limit"}, Cfg.reads_waiting, 0);
+
+    push(ReadBits, 1'b1, 1'b1, 1'b0);
+    clk_wait(12);
+    fragment();
+    expect_counts({name, ", first refused"}, Cfg.reads_waiting, 1);
+    settle();
+    expect_level({name, ", first refused"}, 1);
+
+    abort_write();
+    push(RestartBits, 1'b1, 1'b1, 1'b1);
+    clk_wait(40);
+    fragment();
+    expect_counts({name, ", restart refused"}, Cfg.reads_waiting, 2);
+    settle();
+    expect_level({name, ", restart refused"}, 1);
+
+    end_read();
+    fragment();
+    expect_counts({name, ", after a read end"}, Cfg.reads_waiting + 1, 2);
+    if (taken.size() == Cfg.reads_waiting + 1 && taken[Cfg.reads_waiting] != restart_desc) begin
+      $error("%s: the restart read took %0d bits, %0d expected", name,
+             taken[Cfg.reads_waiting].frag_bits, RestartBits);
+      errors++;
+    end
+  endtask
+
   initial begin
     apb_req = '0;
     rd_gate = 1'b0;
-    errors  = 0;
-    rst_n   = 1'b0;
-    prst_n  = 1'b0;
+    read_end = 1'b0;
+    errors = 0;
+    rst_n = 1'b0;
+    prst_n = 1'b0;
     for (int unsigned delay = 0; delay <= MaxDelay; delay++) begin
       case_abort_push(delay);
       case_abort_twice(delay);
@@ -377,6 +590,31 @@ module tb_seq_abort;
       case_abort_empty(delay);
     end
     case_short_preset();
+
+    // Two accesses fit between 6 and 4 clk cycles before the rise only while
+    // pclk is below half the clk period
+    foreach (WaitingCounts[index]) begin
+      report_hits = 0;
+      for (int unsigned phase = 0; phase < PhaseSteps; phase++) begin
+        case_rise_meets_abort(WaitingCounts[index], phase);
+      end
+      $display("rise meets abort, %0d waiting: %0d of %0d runs with the abort 5 to 6 cycles before",
+               WaitingCounts[index], report_hits, PhaseSteps);
+      if (2 * pclk_ps < ClkPs && report_hits == 0) begin
+        $error("rise meets abort, %0d waiting: no run with the abort 5 to 6 cycles before",
+               WaitingCounts[index]);
+        errors++;
+      end
+    end
+    abort_clock_rises = 0;
+    foreach (WaitingCounts[index]) begin
+      for (int unsigned delay = 1; delay <= 8; delay++) begin
+        case_rise_near_abort(WaitingCounts[index], delay);
+      end
+    end
+    $display("rise near abort: %0d rises in the clock of the abort", abort_clock_rises);
+    case_reads_waiting();
+
     if (errors != 0) $fatal(1, "TEST FAILED, pclk %0d ps, %0d errors", pclk_ps, errors);
     $display("TEST PASSED, pclk %0d ps", pclk_ps);
     $finish;
