@@ -191,10 +191,10 @@ dropped it, so at most four lie between the frontend and the framer.
 A descriptor serves a rise when its DESC_PUSH access phase ended at least
 four clk cycles before the clk edge that first samples the gate high. One
 whose access phase ended less than three cycles before that edge is left for
-the next rise. This holds for every rise, also one in the clock in which an
-abort is taken, which is judged in the state that the abort leaves (no read
-active, discard state). The only exception is the flush of an abort that the
-channel raises (section 4.5).
+the next rise. This holds for every rise and every descriptor that no abort
+has flushed (section 4.5). A rise in the clock in which an abort is taken is
+judged in the state that the abort leaves (no read active, discard state,
+flushed descriptors removed).
 
 CTRL.ENABLE must stay set while a read is active. CTRL.ABORT stops a read. A
 rise while CTRL.ENABLE is clear pops nothing, so a fragment skipped that way
@@ -273,14 +273,15 @@ discard state. Descriptors removed by the flush raise no DISCARD and are not
 counted in CNT_DISCARD.
 
 For CTRL.ABORT the flush removes the descriptors whose DESC_PUSH completed
-before the ABORT write, all of them in the clock in which the abort is
-taken, so the rule of section 4.3 also holds for a descriptor pushed after
-the ABORT write. DESC_LEVEL then falls by one per clk cycle. For an abort
-that the channel raises (NO_DESC in a read, SYNC_TIMEOUT, RG_DROP and
-RATE_ERR) the flush removes the descriptors that the channel sees in the
-clock of the abort, one every second clk cycle from that clock, so n
-descriptors take 2n clocks. A rise while this flush runs raises NO_DESC and
-pops nothing.
+before the ABORT write. For an abort that the channel raises (NO_DESC in a
+read, SYNC_TIMEOUT, RG_DROP and RATE_ERR) it removes the descriptors that the
+channel sees in the clock of the abort. These include every descriptor whose
+DESC_PUSH access phase ended at least four clk cycles before the clk edge
+that samples the abort, and none whose access phase ended less than three
+cycles before it. When both kinds meet in one clock, both sets are removed.
+Every flush takes effect in the clock in which the abort is taken, so the
+rule of section 4.3 holds for each descriptor that it keeps. DESC_LEVEL then
+falls by one per clk cycle.
 
 CTRL.ABORT is taken while the channel is busy (STATUS.BUSY, section 6.2) or
 a descriptor waits in the FIFO, and otherwise has no effect. ``presetn_ni``
@@ -568,9 +569,8 @@ Bit    Event           Raised when
 0      READ_DONE       a read whose data all passed the framer before any abort
                        has its last sector sent
 1      NO_DESC         the read gate rose with no descriptor, with four
-                       fragments in flight, with a descriptor that would start
-                       a read while ``reads_waiting`` reads are open, or during
-                       the flush of an abort that the channel raised
+                       fragments in flight, or with a descriptor that would
+                       start a read while ``reads_waiting`` reads are open
 2      DISCARD         a descriptor was discarded
 3      SYNC_TIMEOUT    no sync mark in the window
 4      RG_DROP         the read gate fell before FRAG_BITS

@@ -25,7 +25,6 @@ descriptor FIFO reset in cycle *t* + 1 drops the pop.
 =====================================================  =====  ========  =========================
 Condition at the rise                                  Pop    Fragment  Event
 =====================================================  =====  ========  =========================
-a flush pop leaves, or the flush count is not zero     no     ignored   NO_DESC
 no descriptor, no read active                          no     ignored   NO_DESC
 no descriptor, read active                             no     ignored   NO_DESC, read aborted
 discard state, descriptor without ``restart``          yes    ignored   DISCARD
@@ -39,13 +38,14 @@ The reads limit applies to a descriptor that would start a read (section
 1.8). With a full queue or at the limit the descriptor stays in the FIFO. A
 rise in the cycle of an abort is judged in the state that the abort leaves,
 that is with no read active and in the discard state, so a ``restart``
-descriptor can be accepted in that cycle. For ``abort_cmd_i`` the FIFO
-already shows the first descriptor after the flushed ones then (section
-1.5). An accepted descriptor with ``first`` or ``restart`` starts a read and
-leaves the discard state. A read stays active at the front half until a
-descriptor with ``last`` is accepted. A ``first`` descriptor accepted while
-a read is active starts the new read, and the framer then ends the old one
-as aborted (section 2.5). No event is raised for this case.
+descriptor can be accepted in that cycle. The FIFO already shows the first
+descriptor after the flushed ones then (section 1.5), which after an abort
+raised here is none. An accepted descriptor with ``first`` or ``restart``
+starts a read and leaves the discard state. A read stays active at the
+front half until a descriptor with ``last`` is accepted. A ``first``
+descriptor accepted while a read is active starts the new read, and the
+framer then ends the old one as aborted (section 2.5). No event is raised
+for this case.
 
 With ``enable_i`` low a rise does nothing.
 
@@ -126,29 +126,26 @@ the unflushed ``first`` entries are counted as finished reads. From *c* + 1
 the front half is in the discard state with no read active.
 
 The abort also flushes the descriptors that the FIFO holds at the abort,
-and no others. For ``abort_cmd_i`` the FIFO removes them itself in cycle *c*
-and already shows the descriptor after them (Riffle-RDC Register Block and
-Clock Crossings, section 7). ``abort_count_i`` gives their number, counting
-a head whose pop leaves in cycle *c*. When that number is not zero, the FIFO
-takes such a pop as one of the removed descriptors.
+and no others. The FIFO removes them itself in cycle *c* and already shows
+the descriptor after them (Riffle-RDC Register Block and Clock Crossings,
+section 7). For ``abort_cmd_i`` these are the descriptors before the mark of
+the ABORT write, and ``abort_count_i`` gives their number, counting a head
+whose pop leaves in cycle *c*. For the aborts raised here the sequencer
+asserts ``desc_flush_o`` in cycle *c*, and the FIFO removes every descriptor
+that its read side sees. When both meet in one cycle, the FIFO goes to the
+farther of the two points. The presetn abort flushes nothing itself,
+because the FIFO reset that comes with it has emptied the FIFO.
+Descriptors pushed after the abort stay in the FIFO and are handled by the
+discard state.
 
-The aborts raised here flush through a count of the FIFO entries, from the
-head on, that are still to be popped. The count includes a head whose pop
-leaves in the same cycle. In cycle *c* it is loaded with ``desc_count_i``,
-the entries that the read side sees then, if that is larger. In a cycle of
-``abort_cmd_i`` it is lowered by ``abort_count_i``, each flush pop lowers it
-by one, and a FIFO reset clears it. The presetn abort therefore flushes
-nothing itself, as the FIFO reset that comes with it has emptied the FIFO.
-A flush pop is decided only in a cycle in which no pop leaves, so that the
-head it removes is the one shown and its ``first`` flag can be counted. The
-flush therefore pops one descriptor every second clock. While the count is
-not zero or a flush pop leaves, a rise finds no usable descriptor and raises
-NO_DESC (section 1.1). Descriptors pushed after the abort stay in the FIFO
-and are handled by the discard state.
+A pop that leaves in cycle *c* removes the head shown in *c* - 1. When the
+flush moves the head, which it does for every abort raised here and for a
+command with a non-zero ``abort_count_i``, the FIFO takes that pop as one
+of the removed descriptors. The popped descriptor was already counted by
+the front half, so it does not leave through the drop port.
 
 Several sources in one cycle make a single abort. Sources in consecutive
-cycles repeat the actions harmlessly, and the flush count then covers the
-union of their flushes.
+cycles repeat the actions harmlessly.
 
 1.6 Finished-read count
 -----------------------
@@ -159,14 +156,14 @@ cases of the following table, several of which can add in the same clock.
 ===========================================================  ==================================
 Case                                                         Increment
 ===========================================================  ==================================
-a popped ``first`` descriptor is discarded or flushed        1
+a popped ``first`` descriptor is discarded                   1
 an abort marks in-flight entries                             number of ``first`` entries marked
 ``read_end_i`` of a read popped since the last FIFO reset    1
 ===========================================================  ==================================
 
-A ``first`` descriptor removed by the FIFO for ``abort_cmd_i`` never reaches
-the sequencer. The register block adds it to this count (Riffle-RDC
-Register Block and Clock Crossings, section 6).
+A ``first`` descriptor that the FIFO removes for an abort never reaches the
+sequencer. The register block adds it to this count (Riffle-RDC Register
+Block and Clock Crossings, section 6).
 
 The framer pops a read's ``first`` fragment before that read can end, and
 reads end at ``read_end_i`` in the order they were popped. The sequencer

@@ -89,8 +89,12 @@ reset caused.
 
 The read side steps its pointer on ``desc_pop_i``, which the sequencer
 drives from a register one clock after the gate rise (Riffle-RDC Framer and
-Sequencer Datasheet, section 1.1). No channel input therefore reaches the
-read pointer or its synchronizer within the clock.
+Sequencer Datasheet, section 1.1). ``desc_flush_i`` is not registered. The
+sequencer decodes it from ``frag_done_i``, ``rate_err_i`` and a register,
+and it moves the read head in the same clock, which the sequencer's front
+half then reads back, so the path passes both units twice within one
+clock. The Gray pointer and its synchronizer are still fed from registers
+only.
 
 4. Combined reset of the descriptor FIFO
 ========================================
@@ -217,9 +221,15 @@ of descriptors pushed after the write before the command arrives, because
 those pushes and pops take longer than the crossing. A descriptor pushed
 before the write whose pointer has not reached the read side yet, because
 its synchronizer resolved a clock later than that of the toggle, is dropped
-when it arrives. A pop in the cycle of the skip removes the head of the
-cycle before, so when the skip moves the head the FIFO takes that pop as
-one of the dropped descriptors.
+when it arrives.
+
+In a cycle of ``desc_flush_i``, which the sequencer asserts for the aborts
+that the channel raises, the read side drops every descriptor that it sees
+and shows none. With ``abort_cmd_o`` in the same cycle the head goes to the
+farther of the two points. A mark beyond the entries seen stays pending, and
+the entries up to it are dropped as they arrive. A pop in the cycle of a
+skip or flush removes the head of the cycle before, so when the head moves
+the FIFO takes that pop as one of the dropped descriptors.
 
 The head jumps, but the pointer that crosses to ``pclk`` must change one
 Gray bit at a time. The read side therefore keeps a release pointer, which
@@ -228,9 +238,8 @@ side. The dropped entries stay in memory until it has passed them, and the
 write side sees them free up to eight ``clk`` cycles later. Each dropped
 entry leaves through the FIFO's drop port as the release pointer passes it,
 and the block counts the ``first`` ones (section 6). ``desc_count_o`` gives
-the number of entries that the read side sees after the skip, 0 during its
-combined reset, for the aborts that the channel raises itself (Riffle-RDC
-Framer and Sequencer Datasheet, section 1.5).
+the number of entries that the read side sees after a skip or flush, and 0
+during its combined reset.
 
 ``preset_abort_o`` is a one-cycle pulse in ``clk`` at the rise of the FIFO's
 view of the ``pclk`` reset request while ``rst_ni`` is released. It is raised

@@ -24,6 +24,7 @@ module rfl_cdc_fifo #(
     input  logic                     r_pop_i,
     input  logic                     r_skip_i,
     input  logic   [$clog2(Depth):0] r_skip_ptr_i,
+    input  logic                     r_flush_i,
     output logic                     r_drop_o,
     output entry_t                   r_drop_data_o,
     output logic   [$clog2(Depth):0] r_level_o,
@@ -222,7 +223,10 @@ module rfl_cdc_fifo #(
 
   // A skip removes every entry before r_skip_ptr_i at once. Entries that have
   // not arrived yet are removed as they arrive, and a pointer the head has
-  // already passed removes nothing. The outputs show the FIFO after the skip.
+  // already passed removes nothing. A flush removes every entry that has
+  // arrived. It goes at least as far as a skip in the same clock, and a skip
+  // pointer beyond the arrived entries stays pending. The outputs show the
+  // FIFO after the skip or flush.
 
   logic r_skip_wait_q;
   ptr_t r_skip_ptr_q;
@@ -243,6 +247,9 @@ module rfl_cdc_fifo #(
     if (r_skip_on && !r_skip_behind) begin
       r_head = r_skip_reach ? r_skip_to : r_wbin;
     end
+    if (r_flush_i) begin
+      r_head = r_wbin;
+    end
   end
 
   assign r_moved   = r_head != r_bin_q;
@@ -253,9 +260,9 @@ module rfl_cdc_fifo #(
   assign r_data_o  = mem_q[r_head[AddrWidth-1:0]];
   assign r_ptr_o   = r_bin_q;
 
-  // The consumer pops the head it saw in the previous clock. When a skip
-  // moves the head in the same clock, that pop removes the old head, which
-  // is then left out of the skipped entries.
+  // The consumer pops the head it saw in the previous clock. When a skip or
+  // flush moves the head in the same clock, that pop removes the old head,
+  // which is then left out of the skipped entries.
   assign r_pop     = r_pop_i & r_valid_o & ~r_moved;
 
   logic [Depth-1:0] r_skip_mask;

@@ -53,6 +53,7 @@ module rfl_rdc
   logic                                                desc_valid;
   rfl_desc_t                                           desc;
   logic                                                desc_pop;
+  logic                                                desc_flush;
   logic                                                desc_rst;
   logic                                                enable;
   logic                                                abort_cmd;
@@ -86,6 +87,7 @@ module rfl_rdc
       .desc_valid_o    (desc_valid),
       .desc_o          (desc),
       .desc_pop_i      (desc_pop),
+      .desc_flush_i    (desc_flush),
       .desc_rst_o      (desc_rst),
       .desc_count_o    (desc_count),
       .enable_o        (enable),
@@ -133,6 +135,7 @@ module rfl_rdc
       .desc_count_i      (desc_count),
       .desc_i            (desc),
       .desc_pop_o        (desc_pop),
+      .desc_flush_o      (desc_flush),
       .cfg_regs_i        (cfg_regs),
       .cfg_o             (cfg),
       .side_o            (adc_side),

@@ -22,6 +22,7 @@ module rfl_regs
     output logic                                                desc_valid_o,
     output rfl_desc_t                                           desc_o,
     input  logic                                                desc_pop_i,
+    input  logic                                                desc_flush_i,
     output logic                                                desc_rst_o,
     output logic             [DescLevelWidth-1:0]               desc_count_o,
     output logic                                                enable_o,
@@ -89,6 +90,7 @@ module rfl_regs
       .r_pop_i      (desc_pop_i),
       .r_skip_i     (desc_skip),
       .r_skip_ptr_i (abort_mark_seen_q),
+      .r_flush_i    (desc_flush_i),
       .r_drop_o     (desc_drop),
       .r_drop_data_o(desc_drop_data),
       .r_level_o    (desc_count_o),
@@ -271,15 +273,16 @@ module rfl_regs
   assign fir_reload_o  = cmd_pulse[CmdReload];
 
   // The FIFO drops the descriptors before the mark in the clock of the
-  // command, so the channel already sees the first one after them
+  // command, and all it shows in the clock of desc_flush_i, so the channel
+  // already sees the first one after them
   assign desc_skip     = abort_cmd_o;
 
   // ===========================================================================
   // Reads flushed by an abort
   // ===========================================================================
 
-  // A skipped first descriptor is a finished read for the configuration lock.
-  // The channel never sees it, so it is counted here as it leaves the FIFO.
+  // A dropped first descriptor is a finished read for the configuration lock.
+  // The channel never pops it, so it is counted here as it leaves the FIFO.
 
   logic [ReadCountWidth-1:0] flushed_reads_q;
 

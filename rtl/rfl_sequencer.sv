@@ -20,6 +20,7 @@ module rfl_sequencer
     input  logic             [DescLevelWidth-1:0] desc_count_i,
     input  rfl_desc_t                             desc_i,
     output logic                                  desc_pop_o,
+    output logic                                  desc_flush_o,
     input  rfl_run_cfg_t                          cfg_regs_i,
     output rfl_run_cfg_t                          cfg_o,
     output rfl_side_t                             side_o,
@@ -62,11 +63,6 @@ module rfl_sequencer
   logic                            discard_q;
   logic                            active_now;
   logic                            discard_now;
-  logic      [ DescLevelWidth-1:0] flush_left_q;
-  logic      [ DescLevelWidth-1:0] flush_kept;
-  logic      [ DescLevelWidth-1:0] flush_now;
-  logic      [ DescLevelWidth-1:0] flush_rest;
-  logic                            flush_pop;
   logic                            nodesc_abort_q;
   logic                            fragment_on_q;
   logic                            first_q;
@@ -121,33 +117,18 @@ module rfl_sequencer
   assign abort_o      = abort_go && !framer_fail;
 
   // ===========================================================================
-  // Flush of the aborts raised here
+  // Descriptor flush
   // ===========================================================================
 
-  // The FIFO drops the descriptors of a command itself in the clock of
-  // abort_cmd_i and shows the first one after them. A pop leaving in that
-  // clock is one of them when the count is not zero.
-  assign skipped_pop  = abort_cmd_i && (abort_count_i != '0);
+  // The FIFO drops the descriptors of an abort in its own clock and already
+  // shows the first one after them. A command drops those before its mark,
+  // and an abort raised here every one that the read side sees. A pop
+  // leaving in that clock takes the old head, which is then not shown.
+  // verilog_format: off
+  assign desc_flush_o = local_abort;
+  assign skipped_pop  = (abort_cmd_i && (abort_count_i != '0)) || local_abort;
   assign popping      = desc_pop_o && !skipped_pop;
-
-  // The count holds the FIFO entries from the head that are still to be
-  // popped, a head popped in this clock included. An abort raised here takes
-  // every entry that the read side sees in its clock.
-  always_comb begin
-    flush_kept = flush_left_q;
-    if (abort_cmd_i) begin
-      flush_kept = (flush_left_q > abort_count_i) ? flush_left_q - abort_count_i : '0;
-    end
-    flush_now = flush_kept;
-    if (local_abort && (desc_count_i > flush_kept)) begin
-      flush_now = desc_count_i;
-    end
-    flush_rest = (flush_now != '0) ? flush_now - DescLevelWidth'(popping) : '0;
-  end
-
-  // A flush pop is taken only while no pop leaves, so the head it removes is
-  // the one shown, and its first flag can be counted.
-  assign flush_pop = (flush_rest != '0) && !popping && !desc_rst_i;
+  // verilog_format: on
 
   // ===========================================================================
   // Front half decision
@@ -155,10 +136,9 @@ module rfl_sequencer
 
   // The pop leaves registered, so that rd_gate_i stops at the flops of this
   // unit. The FIFO still shows the popped head in the next clock, which is
-  // therefore taken as one without a descriptor, and so is a head that the
-  // flush still counts.
+  // therefore taken as one without a descriptor.
   assign rise = rd_gate_i && !gate_q;
-  assign usable = desc_valid_i && !desc_rst_i && !popping && (flush_rest == '0);
+  assign usable = desc_valid_i && !desc_rst_i && !popping;
 
   // A rise in the clock of an abort is judged in the state the abort leaves
   assign discard_now = discard_q || abort_go;
@@ -208,14 +188,12 @@ module rfl_sequencer
       gate_q         <= 1'b1;
       active_q       <= 1'b0;
       discard_q      <= 1'b0;
-      flush_left_q   <= '0;
       nodesc_abort_q <= 1'b0;
       pop_q          <= 1'b0;
     end else begin
       gate_q         <= rd_gate_i;
       nodesc_abort_q <= no_desc && active_q && !abort_go;
-      flush_left_q   <= desc_rst_i ? '0 : flush_rest;
-      pop_q          <= accept || pop_discard || flush_pop;
+      pop_q          <= accept || pop_discard;
       if (accept) begin
         active_q  <= !desc_i.last;
         discard_q <= 1'b0;
@@ -338,7 +316,7 @@ module rfl_sequencer
     end
   end
 
-  assign finished_step = ReadCountWidth'((pop_discard || flush_pop) && desc_i.first) +
+  assign finished_step = ReadCountWidth'(pop_discard && desc_i.first) +
       ReadCountWidth'(end_counted) + (abort_go ? ReadCountWidth'(killed_firsts) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -439,7 +417,7 @@ module rfl_sequencer
   assert property (p_side_quiet_outside_rg);
 
   property p_no_pop_behind_pop;
-    @(posedge clk_i) disable iff (!rst_ni) popping |-> !(accept || pop_discard || flush_pop);
+    @(posedge clk_i) disable iff (!rst_ni) popping |-> !(accept || pop_discard);
   endproperty
   assert property (p_no_pop_behind_pop);
 
@@ -448,18 +426,13 @@ module rfl_sequencer
   endproperty
   assert property (p_no_rise_behind_pop);
 
-  property p_flush_within_depth;
-    @(posedge clk_i) disable iff (!rst_ni) 32'(flush_left_q) <= Cfg.desc_depth;
+  property p_flush_empties_fifo;
+    @(posedge clk_i) disable iff (!rst_ni) desc_flush_o |-> !desc_valid_i && desc_count_i == '0;
   endproperty
-  assert property (p_flush_within_depth);
-
-  property p_flush_within_fifo;
-    @(posedge clk_i) disable iff (!rst_ni) !desc_rst_i |-> flush_rest <= desc_count_i;
-  endproperty
-  assert property (p_flush_within_fifo);
+  assert property (p_flush_empties_fifo);
 
   property p_no_accept_in_flush;
-    @(posedge clk_i) disable iff (!rst_ni) flush_rest != '0 |-> !accept && !pop_discard;
+    @(posedge clk_i) disable iff (!rst_ni) desc_flush_o |-> !accept && !pop_discard;
   endproperty
   assert property (p_no_accept_in_flush);
 

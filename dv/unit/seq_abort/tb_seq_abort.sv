@@ -18,6 +18,9 @@ module tb_seq_abort;
   localparam int unsigned GapWords = 300;
   localparam int unsigned PhaseSteps = 8;
   localparam int unsigned WaitingCounts[2] = '{1, 4};
+  localparam int unsigned LocalKinds = 2;
+  localparam int unsigned LocalRiseLast = 6;
+  localparam int unsigned MeetPhases = 4;
 
   // verilog_format: off
   localparam logic [FragBitsWidth-1:0] WaitBits    = 24'd800;
@@ -30,35 +33,39 @@ module tb_seq_abort;
   // Clocks, resets and DUT
   // ===========================================================================
 
-  logic                                            clk;
-  logic                                            pclk;
-  logic                                            rst_n;
-  logic                                            prst_n;
-  rfl_apb_req_t                                    apb_req;
-  rfl_apb_rsp_t                                    apb_rsp;
-  logic                                            irq;
-  logic                                            desc_valid;
-  rfl_desc_t                                       desc;
-  logic                                            desc_pop;
-  logic                                            desc_rst;
-  logic         [DescLevelWidth-1:0]               desc_count;
-  logic                                            enable;
-  logic                                            abort_cmd;
-  logic         [DescLevelWidth-1:0]               abort_count;
-  logic                                            fir_reload;
-  logic                                            preset_abort;
-  rfl_run_cfg_t                                    cfg_regs;
-  rfl_run_cfg_t                                    cfg;
-  rfl_side_t                                       side;
-  logic                                            rd_gate;
-  logic                                            read_end;
-  logic                                            frag_valid;
-  rfl_desc_t                                       frag;
-  logic                                            seq_abort;
-  rfl_event_t                                      seq_events;
-  logic         [ReadCountWidth-1:0]               reads_finished;
-  logic                                            busy;
-  logic         [       MaxTaps-1:0][TapWidth-1:0] taps;
+  logic                                                clk;
+  logic                                                pclk;
+  logic                                                rst_n;
+  logic                                                prst_n;
+  rfl_apb_req_t                                        apb_req;
+  rfl_apb_rsp_t                                        apb_rsp;
+  logic                                                irq;
+  logic                                                desc_valid;
+  rfl_desc_t                                           desc;
+  logic                                                desc_pop;
+  logic                                                desc_flush;
+  logic                                                desc_rst;
+  logic             [DescLevelWidth-1:0]               desc_count;
+  logic                                                enable;
+  logic                                                abort_cmd;
+  logic             [DescLevelWidth-1:0]               abort_count;
+  logic                                                fir_reload;
+  logic                                                preset_abort;
+  rfl_run_cfg_t                                        cfg_regs;
+  rfl_run_cfg_t                                        cfg;
+  rfl_side_t                                           side;
+  logic                                                rd_gate;
+  logic                                                read_end;
+  logic                                                frag_done;
+  rfl_frag_status_e                                    frag_status;
+  logic                                                rate_err;
+  logic                                                frag_valid;
+  rfl_desc_t                                           frag;
+  logic                                                seq_abort;
+  rfl_event_t                                          seq_events;
+  logic             [ReadCountWidth-1:0]               reads_finished;
+  logic                                                busy;
+  logic             [       MaxTaps-1:0][TapWidth-1:0] taps;
 
   initial begin
     clk = 1'b0;
@@ -93,6 +100,7 @@ module tb_seq_abort;
       .desc_valid_o    (desc_valid),
       .desc_o          (desc),
       .desc_pop_i      (desc_pop),
+      .desc_flush_i    (desc_flush),
       .desc_rst_o      (desc_rst),
       .desc_count_o    (desc_count),
       .enable_o        (enable),
@@ -126,16 +134,17 @@ module tb_seq_abort;
       .desc_count_i      (desc_count),
       .desc_i            (desc),
       .desc_pop_o        (desc_pop),
+      .desc_flush_o      (desc_flush),
       .cfg_regs_i        (cfg_regs),
       .cfg_o             (cfg),
       .side_o            (side),
       .frag_valid_o      (frag_valid),
       .frag_o            (frag),
       .frag_pop_i        (frag_valid),
-      .frag_done_i       (1'b0),
-      .frag_status_i     (FragOk),
+      .frag_done_i       (frag_done),
+      .frag_status_i     (frag_status),
       .abort_o           (seq_abort),
-      .rate_err_i        (1'b0),
+      .rate_err_i        (rate_err),
       .read_end_i        (read_end),
       .read_end_aborted_i(1'b0),
       .event_o           (seq_events),
@@ -180,7 +189,14 @@ module tb_seq_abort;
     return word;
   endfunction
 
+  // The simulator can order the closing nonblocking writes of one access after
+  // the opening ones of the next access in the same time step, which drops
+  // that access. An access that follows another at once therefore starts
+  // half a pclk cycle later, which still gives the same setup edge.
+  time access_end;
+
   task automatic apb_write(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
+    if (access_end == $time) @(negedge pclk);
     apb_req.paddr   <= addr;
     apb_req.pwrite  <= 1'b1;
     apb_req.pwdata  <= data;
@@ -190,6 +206,7 @@ module tb_seq_abort;
     @(posedge pclk);
     apb_req.penable <= 1'b1;
     @(posedge pclk);
+    access_end = $time;
     if (apb_rsp.pslverr) begin
       $error("write of 0x%08h to 0x%03h refused", data, addr);
       errors++;
@@ -199,6 +216,7 @@ module tb_seq_abort;
   endtask
 
   task automatic apb_read(logic [ApbAddrWidth-1:0] addr, output logic [ApbDataWidth-1:0] data);
+    if (access_end == $time) @(negedge pclk);
     apb_req.paddr   <= addr;
     apb_req.pwrite  <= 1'b0;
     apb_req.pstrb   <= '0;
@@ -208,6 +226,7 @@ module tb_seq_abort;
     apb_req.penable <= 1'b1;
     @(posedge pclk);
     data = apb_rsp.prdata;
+    access_end = $time;
     if (apb_rsp.pslverr) begin
       $error("read of 0x%03h refused", addr);
       errors++;
@@ -460,9 +479,9 @@ module tb_seq_abort;
     pclk_wait(phase);
 
     abort_write();
-    abort_end = $time;
+    abort_end = access_end;
     push(ReadBits, 1'b1, 1'b1, 1'b1);
-    push_end = $time;
+    push_end = access_end;
 
     do @(posedge clk); while ($time + ClkPs < push_end + 4 * ClkPs);
     rise_edge = $time + ClkPs;
@@ -511,7 +530,7 @@ module tb_seq_abort;
 
     abort_write();
     push(ReadBits, 1'b1, 1'b1, 1'b1);
-    push_end = $time;
+    push_end = access_end;
     clk_wait(delay);
     rise_edge = $time + ClkPs;
     fragment_now();
@@ -533,6 +552,147 @@ module tb_seq_abort;
              rise_edge - push_end);
       errors++;
     end
+  endtask
+
+  // Abort raised by the channel, as SYNC_TIMEOUT from the framer or as
+  // RATE_ERR, in the clock that ends at the current edge plus one
+  task automatic local_abort_next(int unsigned kind);
+    if (kind == 0) begin
+      frag_done   <= 1'b1;
+      frag_status <= FragSyncTimeout;
+    end else begin
+      rate_err <= 1'b1;
+    end
+    @(posedge clk);
+    frag_done   <= 1'b0;
+    frag_status <= FragOk;
+    rate_err    <= 1'b0;
+  endtask
+
+  function automatic string local_name(int unsigned kind);
+    return kind == 0 ? "SYNC_TIMEOUT" : "RATE_ERR";
+  endfunction
+
+  // Reads with a first fragment A and the restart read both end, and every
+  // flushed read counts as finished, so the lock must be released
+  task automatic expect_reads_closed(string name, int unsigned reads);
+    repeat (reads) end_read();
+    settle();
+    expect_bit({name, ", READ_DONE"}, RegIrqStatus, IrqReadDone, 1'b1);
+    expect_bit({name, ", CFG_LOCKED"}, RegStatus, StatusCfgLockedLsb, 1'b0);
+  endtask
+
+  // Fragment A of a read fails while descriptors wait in the FIFO. A restart
+  // descriptor is pushed so that its access phase ends less than three clk
+  // cycles before the edge that samples the abort, so the flush must keep
+  // it. The next rise comes `delay` clocks after the abort and at least four
+  // cycles after the push, so the restart serves it.
+  task automatic case_local_abort(int unsigned kind, int unsigned waiting, int unsigned lag,
+                                  int unsigned delay);
+    string     name;
+    rfl_desc_t restart_desc;
+    time       push_end;
+    time       abort_edge;
+    time       rise_edge;
+    name = $sformatf("%s flush, %0d waiting, lag %0d, delay %0d", local_name(kind), waiting, lag,
+                     delay);
+    restart_desc = make_desc(RestartBits, 1'b1, 1'b1, 1'b1);
+    restart_all();
+    push(ReadBits, 1'b1, 1'b0, 1'b0);
+    clk_wait(12);
+    fragment();
+    repeat (waiting) push(WaitBits, 1'b1, 1'b1, 1'b0);
+    clk_wait(40);
+
+    push(RestartBits, 1'b1, 1'b1, 1'b1);
+    push_end = access_end;
+    @(posedge clk);
+    clk_wait(lag);
+    abort_edge = $time + ClkPs;
+    local_abort_next(kind);
+    clk_wait(delay - 1);
+    rise_edge = $time + ClkPs;
+    if (abort_edge >= push_end + 3 * ClkPs || rise_edge < push_end + 4 * ClkPs) begin
+      $error("%s: push %0d ps before the abort and %0d ps before the rise", name,
+             abort_edge - push_end, rise_edge - push_end);
+      errors++;
+    end
+    fragment_now();
+    expect_counts(name, 2, 0);
+    if (taken.size() == 2 && taken[1] != restart_desc) begin
+      $error("%s: the rise took %0d bits, restart %b, %0d bits expected", name, taken[1].frag_bits,
+             taken[1].restart, RestartBits);
+      errors++;
+    end
+
+    settle();
+    expect_bit({name, ", event"}, RegIrqStatus, kind == 0 ? IrqSyncTimeout : IrqRateErr, 1'b1);
+    expect_bit({name, ", NO_DESC"}, RegIrqStatus, IrqNoDesc, 1'b0);
+    expect_level(name, 0);
+    expect_reads_closed(name, 2);
+  endtask
+
+  // SYNC_TIMEOUT in the clock in which CTRL.ABORT is taken. Descriptors
+  // pushed before the ABORT write go in any case, also one that has not
+  // reached the channel yet (fresh), and the restart pushed after it goes
+  // only if the channel already sees it. The rise follows at least four
+  // cycles after the restart push.
+  task automatic case_local_meets_command(int unsigned waiting, logic fresh, int unsigned phase);
+    string     name;
+    rfl_desc_t read_desc;
+    rfl_desc_t restart_desc;
+    time       push_end;
+    time       abort_edge;
+    logic      restart_at_rise;
+    name = $sformatf("abort meets SYNC_TIMEOUT, %0d waiting, fresh %b, phase %0d", waiting, fresh,
+                     phase);
+    read_desc = make_desc(ReadBits, 1'b1, 1'b0, 1'b0);
+    restart_desc = make_desc(RestartBits, 1'b1, 1'b1, 1'b1);
+    restart_all();
+    push(ReadBits, 1'b1, 1'b0, 1'b0);
+    clk_wait(12);
+    fragment();
+    repeat (waiting) push(WaitBits, 1'b1, 1'b1, 1'b0);
+    if (!fresh) clk_wait(40);
+    pclk_wait(phase);
+
+    fork
+      begin
+        abort_write();
+        push(RestartBits, 1'b1, 1'b1, 1'b1);
+        push_end = access_end;
+      end
+      begin
+        do @(negedge clk); while (!abort_cmd);
+        abort_edge  = $time + ClkPs / 2;
+        frag_done   = 1'b1;
+        frag_status = FragSyncTimeout;
+        @(negedge clk);
+        frag_done   = 1'b0;
+        frag_status = FragOk;
+      end
+    join
+    do @(posedge clk); while ($time + ClkPs < push_end + 4 * ClkPs || $time < abort_edge);
+    fragment_now();
+    restart_at_rise = taken.size() == 2 && taken[1] == restart_desc;
+
+    if (taken.size() + no_descs != 2 || discards != 0 || taken[0] != read_desc) begin
+      $error("%s: %0d fragments accepted, %0d NO_DESC, %0d DISCARD", name, taken.size(), no_descs,
+             discards);
+      errors++;
+    end else if (taken.size() == 2 && !restart_at_rise) begin
+      $error("%s: the rise took %0d bits, restart %b", name, taken[1].frag_bits, taken[1].restart);
+      errors++;
+    end else if (abort_edge < push_end + 3 * ClkPs && !restart_at_rise) begin
+      $error("%s: restart pushed %0d ps before the abort was flushed", name, abort_edge - push_end);
+      errors++;
+    end else if (abort_edge >= push_end + 4 * ClkPs && restart_at_rise) begin
+      $error("%s: restart pushed %0d ps before the abort was kept", name, abort_edge - push_end);
+      errors++;
+    end
+    settle();
+    expect_level(name, 0);
+    expect_reads_closed(name, restart_at_rise ? 2 : 1);
   endtask
 
   // Reads fill the reads_waiting limit. A first descriptor, and a restart
@@ -578,8 +738,12 @@ module tb_seq_abort;
 
   initial begin
     apb_req = '0;
+    access_end = 0;
     rd_gate = 1'b0;
     read_end = 1'b0;
+    frag_done = 1'b0;
+    frag_status = FragOk;
+    rate_err = 1'b0;
     errors = 0;
     rst_n = 1'b0;
     prst_n = 1'b0;
@@ -613,6 +777,24 @@ module tb_seq_abort;
       end
     end
     $display("rise near abort: %0d rises in the clock of the abort", abort_clock_rises);
+
+    // Rises from the first clock at least four cycles after the restart push
+    // to LocalRiseLast clocks after the abort
+    for (int unsigned kind = 0; kind < LocalKinds; kind++) begin
+      foreach (WaitingCounts[index]) begin
+        for (int unsigned lag = 0; lag <= 1; lag++) begin
+          for (int unsigned delay = 3 - lag; delay <= LocalRiseLast; delay++) begin
+            case_local_abort(kind, WaitingCounts[index], lag, delay);
+          end
+        end
+      end
+    end
+    foreach (WaitingCounts[index]) begin
+      for (int unsigned phase = 0; phase < MeetPhases; phase++) begin
+        case_local_meets_command(WaitingCounts[index], 1'b0, phase);
+        case_local_meets_command(WaitingCounts[index], 1'b1, phase);
+      end
+    end
     case_reads_waiting();
 
     if (errors != 0) $fatal(1, "TEST FAILED, pclk %0d ps, %0d errors", pclk_ps, errors);
@@ -621,7 +803,7 @@ module tb_seq_abort;
   end
 
   initial begin
-    #(200_000_000);
+    #(500_000_000);
     $fatal(1, "time-out");
   end
 
