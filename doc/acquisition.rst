@@ -222,6 +222,7 @@ gear-down start        640 bits         ACQ_GEAR = 0x280
 gear step              256 bits         fixed in the timing unit
 ZPS trim               0                ZPS_TRIM = 0x00
 blanking               jump plus 2      words after the jump, fixed in the timing unit
+zero-jump gear         tracking shifts  section 8.9, fixed in the timing unit
 loop latency           16 clocks        model constant LOOP_DELAY
 loop normalization     section 9        TIM_NORM, TIM_SNR_THRESH, TIM_SNR_GAIN, TIM_SLOPE
 detector lane mask     on, section 9.8  TIM_NORM[2] = 1 (PD_MASK)
@@ -721,7 +722,8 @@ the four words after it. The line is then fitted through every clean
 sub-window, each clean phase unwrapped from the clean one before it, and
 extrapolated to the jump. The longest run of clean sub-windows only decides
 whether there is a fit. Below the shortest run the jump and the preset are
-left out, as they are for every asperity in the window without the fit.
+left out, as they are for every asperity in the window without the fit, and
+the loop closes with the tracking shifts (section 8.9).
 Reads without a dirty sub-window are fitted over the whole window as before,
 and the random-data lock run (``acquisition.py`` with its defaults) gives
 the same figures as before the change. ``--ta-fit run`` restores the fit
@@ -821,6 +823,73 @@ test-targets`` slipped whatever the fit (20 of 20 at 30 dB), also with a
 (``+acq_dft=02000120``). With the restore, the clean-set fit and the
 detector lane mask of section 9.8, neither case slips a read (section 3.8 of
 the Riffle-RDC Timing Recovery Unit note).
+
+8.9 Zero jump
+-------------
+
+A window with a dirty sub-window and no clean run of 6 gets no jump and no
+preset, so the loop closes at ω_nom from whatever phase the NCO holds. Such
+a fragment keeps the tracking shifts (KP_TRK, KI_TRK) for every word. The
+acquisition shifts suit a loop that starts at the fitted phase and
+frequency. From an arbitrary phase the 2T preamble gives word sums about
+twice those of random data, the SNR factor is 0 because the asperity fills
+the window, and KP 5 then overshoots through the 16-clock latency. The
+integrator swings to about 1,000 ppm within 20 words, and in most reads it
+settles at a false frequency that the gear steps keep, or the phase runs
+through the S-curve. The model runs the zero jump with ``--zero-step N``,
+which starts the gear N steps in. The default of 30 steps reaches any
+tracking shift, as the timing unit does, and 0 gives the acquisition shifts.
+
+The layout of the following table has a 520-bit preamble, 8,192 data bits
+and two square asperities of 30 LSB and 48 bits at preamble bits 70 and 170
+on the partial-response channel of the target, which leaves clean runs of 3,
+2 and 2 sub-windows in the reset window. Every read gets the zero jump. The
+runs were ``acquisition.py --pr-channel --preamble 520 --data-bits 8192
+--ta-preamble 70,48,30,square --ta-preamble 170,48,30,square --lanes P
+--snr S``, 48 reads at 0 ppm and 24 at each of ±1,000 ppm, with
+``--zero-step 0`` for the acquisition shifts. Settled is the median and the
+largest bit from the preamble start after which the phase error stays within
+±0.10 T, and 8,728 is the end of the data field.
+
+=====  ======  ======  ===================  ===================  ===================  ===================
+P      SNR     Offset  Acquisition shifts   Acquisition shifts   Tracking shifts      Tracking shifts
+       (dB)    (ppm)   slipped              settled (bit)        slipped              settled (bit)
+=====  ======  ======  ===================  ===================  ===================  ===================
+8      30.0    0       31 of 48             8,728, 8,728         0 of 48              520, 4,035
+8      30.0    +1,000  15 of 24             8,728, 8,728         24 of 24             8,728, 8,728
+8      30.0    -1,000  11 of 24             1,715, 8,728         24 of 24             8,728, 8,728
+8      23.6    0       23 of 48             1,890, 8,728         1 of 48              531, 3,180
+8      23.6    +1,000  13 of 24             8,728, 8,728         24 of 24             8,728, 8,728
+8      23.6    -1,000  11 of 24             1,311, 8,728         24 of 24             8,728, 8,728
+4      30.0    0       5 of 48              671, 8,728           0 of 48              520, 1,298
+4      30.0    +1,000  12 of 24             3,354, 8,725         24 of 24             8,724, 8,725
+4      30.0    -1,000  6 of 24              668, 8,728           22 of 24             8,556, 8,728
+4      23.6    0       8 of 48              631, 8,728           0 of 48              532, 1,346
+4      23.6    +1,000  9 of 24              1,042, 8,725         24 of 24             8,725, 8,726
+4      23.6    -1,000  8 of 24              644, 8,728           24 of 24             8,728, 8,728
+=====  ======  ======  ===================  ===================  ===================  ===================
+
+At 0 ppm the tracking shifts remove the false lock, and one read of 48 slips
+at P = 8 and 23.6 dB. A read that starts near ±T/2, where the detector has
+no slope, still hangs there before it pulls in, in the worst read until bit
+4,035, so its first data bits are sampled far from their instants. At ±1,000 ppm no read
+acquires with either setting, because without a preset the proportional path
+at KP 7 cannot hold a drift of P·10^-3 T per word inside the S-curve. The
+acquisition shifts slip in about half of those reads, and the tracking
+shifts in every one. Starting the gear 1, 2 or 3 steps in left 12, 3 and 2
+of 24 reads slipped at 0 ppm, P = 8 and 30 dB. Holding the integrator for
+32, 64 or 128 words after the zero jump with the acquisition shifts
+(``--zero-hold W``) left 5, 0 and 0 slipped, but the median read settled
+only by bit 1,276, 1,228 and 1,148.
+
+A phase jump taken from the fit through every clean sub-window, without the
+preset, together with the tracking shifts (``--zero-fit``), slipped in no
+read of 48 at 0 ppm and P = 8 and settled by bit 527 at 30 dB and bit 1,031
+at 23.6 dB. The timing unit does not have it, because its fit is sized for
+clean sets of 6 sub-windows or more. The full fit with its preset through
+the same clean set (``--ta-min-run 3``) gave a preset error of 480 to
+850 ppm RMS and slipped in 1 to 6 of 24 reads at each offset, so the
+shortest run of 6 is kept.
 
 9. Loop Normalization
 =====================

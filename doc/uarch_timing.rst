@@ -214,6 +214,17 @@ of the word whose sum the loop takes and cut the acquisition gains short by
 256 bits. With the reset gains (KP 5, KI 6 to KP 7, KI 10) and ACQ_GEAR of
 640 bits the steps are KP 5 KI 7 from bit 640, KP 6 KI 8 from bit 896,
 KP 6 KI 9 from bit 1,152 and KP 7 KI 10 from bit 1,408.
+
+A zero jump (section 3.8) sets a flag that holds the gear at KP_TRK and
+KI_TRK until the next ``rise`` reaches the detector's second stage. The
+acquisition shifts are set for a loop that starts at the fitted phase and
+frequency. From an arbitrary phase the 2T preamble gives large one-sided
+word sums, the loop overshoots through its 16-clock latency, and the
+integrator can settle at a false frequency of 1,000 to 1,400 ppm that the
+later gear steps keep. The zero jump comes after the fragment's own
+``rise`` has reached the gear and before the next one, which an assertion
+checks, so the flag always belongs to the fragment at the detector.
+
 With err the word error, the loop filter computes
 
 * ``freq += err · 2^(14 - Ki)`` in units of 2^-32, limited to ±2^-6
@@ -337,8 +348,9 @@ assertion checks that no mark arrives late. A dirty phase is left out of
 the sums, and the next clean phase is unwrapped from the clean one before
 the gap. The longest clean run is still tracked. With a run shorter than 6
 sub-windows the jump is zero and there is no preset, and the loop closes at
-ω_nom. The model found no gain from also marking the words after ``ta``
-falls, so they are not marked.
+ω_nom with the tracking shifts (section 3.6). The ``zero_o`` pulse of
+``rfl_tim_zps`` comes with that jump. The model found no gain from also
+marking the words after ``ta`` falls, so they are not marked.
 
 With a dirty sub-window in the window, one line is fitted through every
 clean sub-window. With y = K - 1 - i counted back from the last sub-window,
@@ -639,11 +651,13 @@ Gear steps, every closed-loop run               gear shifts registered with the 
                                                 section 3.6 on the word's bit at the phase
                                                 detector, acquisition, intermediate and
                                                 tracking gains used
+Gear after a zero jump                          KP_TRK and KI_TRK on every used word, 208
+                                                sums at P = 8 and 416 at P = 4
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule and the mask of section
-                                                3.5, 11,802 sums at P = 8 and 23,620 at
-                                                P = 4, 90 and 116 with a tie (ties
-                                                injected in one run), 45,929 and 35,694
+                                                3.5, 12,218 sums at P = 8 and 24,453 at
+                                                P = 4, 84 and 107 with a tie (ties
+                                                injected in one run), 49,743 and 39,272
                                                 nonzero lane terms masked
 Phase detector, PD_MASK clear                   bit-exact, 11,804 sums at P = 8 and 23,628
                                                 at P = 4 (``+pd_mask=0``)

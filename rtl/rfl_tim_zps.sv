@@ -35,6 +35,7 @@ module rfl_tim_zps
     output logic signed [             23:0]                  preset_freq_o,
     output logic                                             jump_valid_o,
     output logic signed [   OmegaWidth-2:0]                  jump_o,
+    output logic                                             zero_o,
     output logic                                             dft_valid_o,
     output logic                                             dft_start_o,
     output logic signed [  SampleWidth+3:0]                  dft_i_o,
@@ -592,10 +593,12 @@ module rfl_tim_zps
       preset_valid_o <= 1'b0;
       jump_valid_o   <= 1'b0;
       jump_o         <= '0;
+      zero_o         <= 1'b0;
     end else begin
       fire_q <= state_q == ZpsSolve && step_q == StepWidth'(StepSum);
       preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q;
       jump_valid_o <= fire_q;
+      zero_o <= fire_q && reject_q;
       jump_o <= reject_q ? (OmegaWidth - 1)'(0) : -(OmegaWidth - 1)'($signed(error_at_jump));
     end
   end
@@ -624,6 +627,19 @@ module rfl_tim_zps
   endproperty
   a_moments_final :
   assert property (p_moments_final);
+
+  // A zero jump comes with no preset
+  property p_zero_jump;
+    @(posedge clk_i) disable iff (!rst_ni) zero_o |-> jump_valid_o && jump_o == '0;
+  endproperty
+  a_zero_jump :
+  assert property (p_zero_jump);
+
+  property p_zero_preset;
+    @(posedge clk_i) disable iff (!rst_ni) fire_q && reject_q |-> !preset_valid_o;
+  endproperty
+  a_zero_preset :
+  assert property (p_zero_preset);
 
   property p_jump_range;
     @(posedge clk_i) disable iff (!rst_ni)

@@ -54,6 +54,7 @@ module rfl_timing
   // GearStepBits and KP by one every two steps, until both reach their
   // tracking values. The bits are those of the words whose detector sums
   // the loop takes, so the gear follows the word at the phase detector.
+  // A fragment with a zero jump takes the tracking values throughout.
   localparam int unsigned GearStepBits = 256;
   localparam int unsigned PdDepth = 2;
   localparam int unsigned ShiftWidth = 4;
@@ -113,6 +114,7 @@ module rfl_timing
   logic signed [           23:0] zps_freq;
   logic                          zps_jump_valid;
   logic signed [ OmegaWidth-2:0] zps_jump;
+  logic                          zps_zero;
   logic        [ OmegaWidth-1:0] nco_phase;
   logic        [ OmegaWidth-1:0] omega;
   logic                          dft_valid;
@@ -142,6 +144,7 @@ module rfl_timing
       .preset_freq_o (zps_freq),
       .jump_valid_o  (zps_jump_valid),
       .jump_o        (zps_jump),
+      .zero_o        (zps_zero),
       .dft_valid_o   (dft_valid),
       .dft_start_o   (dft_start),
       .dft_i_o       (dft_i),
@@ -377,6 +380,8 @@ module rfl_timing
   logic                   gear_track_q;
   logic [ ShiftWidth-1:0] gear_kp_q;
   logic [ ShiftWidth-1:0] gear_ki_q;
+  logic                   gear_zero_q;
+  logic                   gear_zero;
   logic                   gear_word;
   logic                   gear_rise;
   logic [BitCountWidth:0] gear_bits;
@@ -409,6 +414,7 @@ module rfl_timing
   assign gear_step      = gear_rise ? '0 : gear_step_q;
   assign gear_due       = gear_bits >= gear_next;
   assign gear_step_next = gear_step + GearWidth'(gear_due);
+  assign gear_zero      = gear_zero_q && !gear_rise;
 
   always_comb begin
     gear_kp_sum = GearWidth'(cfg_i.kp_acq) + (gear_step_next >> 1);
@@ -418,6 +424,24 @@ module rfl_timing
     if (gear_step_next == '0) begin
       gear_kp = cfg_i.kp_acq;
       gear_ki = cfg_i.ki_acq;
+    end
+    if (gear_zero) begin
+      gear_kp = cfg_i.kp_trk;
+      gear_ki = cfg_i.ki_trk;
+    end
+  end
+
+  // The loop closes from an arbitrary phase after a zero jump. The
+  // acquisition shifts overshoot from there and can settle the integrator
+  // at a false frequency, so the fragment keeps the tracking shifts. Its
+  // zero jump always comes after its own rise has reached this stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_zero_q <= 1'b0;
+    end else if (gear_word && gear_rise) begin
+      gear_zero_q <= 1'b0;
+    end else if (zps_zero) begin
+      gear_zero_q <= 1'b1;
     end
   end
 
@@ -549,6 +573,21 @@ module rfl_timing
   endproperty
   a_gear_step :
   assert property (p_gear_step);
+
+  // A zero jump belongs to the fragment already at the phase detector
+  property p_zero_not_rise;
+    @(posedge clk_i) disable iff (!rst_ni) zps_zero |-> !(gear_word && gear_rise);
+  endproperty
+  a_zero_not_rise :
+  assert property (p_zero_not_rise);
+
+  // After a zero jump every word takes the tracking shifts until the next rise
+  property p_zero_track;
+    @(posedge clk_i) disable iff (!rst_ni)
+    gear_zero && gear_word |=> gear_kp_q == cfg_i.kp_trk && gear_ki_q == cfg_i.ki_trk;
+  endproperty
+  a_zero_track :
+  assert property (p_zero_track);
 
   // The jump and the integrator preset never meet a fragment start
   property p_jump_not_rise;

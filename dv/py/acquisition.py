@@ -50,6 +50,11 @@ TA_RELEASE     = 4
 KP_POINT       = 10
 KI_POINT       = 18
 
+# After a zero jump the loop starts from an arbitrary phase, where the
+# acquisition shifts overshoot. The gear then starts this many steps in,
+# enough to reach any tracking shift.
+ZERO_STEP      = 30
+
 # =============================================================================
 # Loop normalization registers (reset values)
 # =============================================================================
@@ -127,14 +132,25 @@ class Setup:
     ta_settle: int = 0
     ta_fit: str = "clean"
     pd_mask: bool = PD_MASK
+    zero_step: int = ZERO_STEP
+    zero_hold: int = 0
+    zero_fit: bool = False
 
-    def gains(self, bit_count):
-        """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two."""
-        if bit_count < self.track:
+    def gains(self, bit_count, zero=False):
+        """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two.
+
+        zero marks a fragment whose window gave no fit, whose gear starts
+        zero_step steps in.
+        """
+        steps = 0
+        if bit_count >= self.track:
+            if self.gear_step == 0:
+                return self.kp_trk, self.ki_trk
+            steps = 1 + (bit_count - self.track) // self.gear_step
+        if zero:
+            steps = max(steps, self.zero_step)
+        if steps == 0:
             return self.kp_acq, self.ki_acq
-        if self.gear_step == 0:
-            return self.kp_trk, self.ki_trk
-        steps = 1 + (bit_count - self.track) // self.gear_step
         return min(self.kp_acq + steps // 2, self.kp_trk), min(self.ki_acq + steps, self.ki_trk)
 
     def jump_clock(self):
@@ -169,6 +185,8 @@ class Trial:
     factor: int = 0
     blocks: list = None
     ta_words: int = 0
+    zero: bool = False
+    settle_bit: int = 0
 
     @property
     def locked(self):
@@ -182,9 +200,9 @@ class Trial:
 class Readback:
     """Finish-line channel at one SNR with its trained gain and FIR."""
 
-    def __init__(self, snr_db, seed=1):
+    def __init__(self, snr_db, seed=1, pr=False):
         self.scn = Scenario(lanes=LANES, pw50=2.0, snr_db=snr_db, amp=20.0, target=(8, 16, 8),
-                            taps=12, agc_target=1024)
+                            taps=12, agc_target=1024, pr=(8, 16, 8) if pr else None)
         training = Training(self.scn, [seed, 99])
         self.gain = training.gain / 256.0
         self.taps = training.taps / 256.0
@@ -207,7 +225,8 @@ class Readback:
         """Frontend output, scenario, rise word and first preamble bit of one fragment.
 
         ta is a thermal asperity (first bit from the preamble start, length in
-        bits, amplitude in ADC LSB) or None.
+        bits, amplitude in ADC LSB, and "square" for a square pulse), a list
+        of them, or None.
         """
         rng = np.random.default_rng([seed, 7])
         scn = replace(self.scn, omega=omega_nom * (1 + ppm * 1e-6), phase=rng.uniform(0, 1),
@@ -218,8 +237,8 @@ class Readback:
             bits = ((np.arange(DATA_BITS) // run + bits[0]) % 2).astype(np.int8)
         scn.fragments = [Fragment(preamble, SYNC_LEN, SYNC_PATTERN, DATA_BITS, PAD_BITS, 1,
                                   data=bits)]
-        if ta is not None:
-            scn.fragments[0].ta.append(ta)
+        for event in asperities(ta):
+            scn.fragments[0].ta.append(event)
         bits_seed, wave_seed = np.random.SeedSequence([seed, 11]).spawn(2)
         layout = lay_out(scn, bits_seed)
         rise = int(np.argmax(layout.gate))
@@ -229,6 +248,14 @@ class Readback:
                             ta_events=layout.ta_events, seed=wave_seed)
         x = adc(analog) * self.gain
         return x, scn, rise, layout.starts[0]
+
+
+def asperities(ta):
+    if ta is None:
+        return []
+    if isinstance(ta, list):
+        return ta
+    return [ta]
 
 
 def cordic_angle(i, q, iterations):
@@ -388,7 +415,7 @@ def scaled_shifts(code, kp, ki):
 def ta_words(samples, rise, count, ta):
     """Frontend ta flag of the words from the rise on, from the ADC word means."""
     flags = np.zeros(count, dtype=bool)
-    if ta is None:
+    if not asperities(ta):
         return flags
     state = False
     over_run = under_run = 0
@@ -458,6 +485,8 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
     dft_positions = []
     jump = None
     preset = None
+    zero = False
+    taken = 0
 
     for w in range(words):
         clock = first_clock + w
@@ -490,10 +519,15 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                     # no fit at all once ta is set on a word of the span
                     dirty = np.full(len(dirty), seen_ta)
             fit = estimate(values, where, setup, dirty)
+            phase_only = False
+            if fit is None and setup.zero_fit:
+                fit = estimate(values, where, replace(setup, ta_min_run=2), dirty)
+                phase_only = fit is not None
 
             # with no clean run the loop closes at omega_nom from where it is
             if fit is None:
                 jump = 0.0
+                zero = True
             else:
                 intercept, slope, mean = fit
                 wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
@@ -501,12 +535,15 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 error = wrap(intercept + slope * (tau - mean) - wanted, np.pi / 2)
                 jump = -error / slope
                 tau += jump
-                step = (np.pi / 2) / slope
+                step = (np.pi / 2) / slope if not phase_only else step
+                zero = phase_only
                 if setup.preset_error is not None:
                     step = omega * (1 + setup.preset_error * 1e-6)
             preset = step
             closed = True
             first_after_jump = len(positions)
+            if codes is not None:
+                codes["zero"] = zero
 
         # loop corrections due in this clock
         if clock in pending:
@@ -551,7 +588,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             if first_after_jump is None or k < first_after_jump + setup.blank * LANES:
                 word_blank = True
             if k % LANES == 0:
-                word_gains = setup.gains(bit_count)
+                word_gains = setup.gains(bit_count, zero)
             if k % LANES == LANES - 1:
                 if closed and not word_blank and not ta[w]:
                     if sums is not None:
@@ -563,10 +600,12 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                     pat_used.append(pat)
                     mantissa, kp, ki = scaled_shifts(factor + pat_used.pop(0), *word_gains)
                     error = word_sum * round(4 * mantissa)
+                    integral = error if not zero or taken >= setup.zero_hold else 0.0
+                    taken += 1
                     due = clock + setup.latency
                     old = pending.get(due, (0.0, 0.0, clock))
                     pending[due] = (old[0] + error * 2.0 ** -(KP_POINT + 2 + kp),
-                                    old[1] + error * 2.0 ** -(KI_POINT + 2 + ki), old[2])
+                                    old[1] + integral * 2.0 ** -(KI_POINT + 2 + ki), old[2])
 
                     # pattern block, its code serves the next block
                     block_total += word_slope
@@ -604,6 +643,7 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     result.factor = codes["factor"]
     result.blocks = codes["blocks"]
     result.ta_words = int(np.sum(ta))
+    result.zero = codes["zero"]
 
     # interpolant times against the nearest bit instants, from bit 256 on
     times = positions / scn.omega + scn.phase - k0
@@ -626,6 +666,8 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     result.errors = centred
     result.bits = bits.astype(np.int64)
     result.peak = float(abs(centred[worst]))
+    outside = np.flatnonzero(np.abs(centred) > LOCK_LIMIT)
+    result.settle_bit = int(bits[outside[-1]]) + 1 if len(outside) else preamble
     result.peak_bit = int(bits[worst])
     result.jitter = float(np.sqrt(np.mean(centred[data] ** 2)))
     result.jump_error = float(error[0])
@@ -677,7 +719,7 @@ def timeline(setup):
 def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=False):
     print(f"{'ppm':>6s} {'locked':>8s} {'peak_med':>9s} {'peak_max':>9s} {'jit_mean':>9s} "
           f"{'jit_max':>8s} {'jit_rms':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s} "
-          f"{'slipped':>8s}")
+          f"{'slipped':>8s} {'zero':>4s} {'settle_med':>10s} {'settle_max':>10s}")
     for ppm in ppms:
         results = trials(channel, setup, ppm, count, first_seed, omega_nom)
         jump = np.array([r.jump_error for r in results])
@@ -692,7 +734,9 @@ def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=Fa
         print(f"{ppm:+6.0f} {locked:4d}/{count:<3d} {np.median(peak):9.4f} {np.max(peak):9.4f} "
               f"{np.mean(jitter):9.4f} {np.max(jitter):8.4f} {rms:8.4f} {np.mean(offset):+8.4f} "
               f"{np.sqrt(np.mean(jump ** 2)):9.4f} {np.sqrt(np.mean(preset ** 2)):10.0f} "
-              f"{slipped:4d}/{count:<3d}")
+              f"{slipped:4d}/{count:<3d} {sum(r.zero for r in results):4d} "
+              f"{np.median([r.settle_bit for r in results]):10.0f} "
+              f"{max(r.settle_bit for r in results):10d}")
         if list_slips:
             for r in results:
                 if r.slipped:
@@ -811,13 +855,15 @@ def print_scurve(channel, setup, count, first_seed):
 
 def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
     """Phase error, integrator error, word sum and codes of one read over spans of bits."""
+    asperity = setup.ta_preamble or setup.ta
     x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
-                                        setup.max_run)
+                                        setup.max_run, asperity)
     words = (setup.preamble + SYNC_LEN + DATA_BITS) // LANES + 4
+    ta = ta_words(x / channel.gain, rise, words, asperity)
     sums = []
     codes = {}
     positions, _, _, preset = run(channel, setup, x, rise, omega_nom, words, omega=scn.omega,
-                                  sums=sums, codes=codes)
+                                  sums=sums, ta=ta, codes=codes)
     times = positions / scn.omega + scn.phase - k0
     bits = np.floor(times + 0.5)
     error = times - bits
@@ -825,11 +871,11 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
     # inside a word the interpolants are one integrator step apart
     drift = (np.diff(positions) / scn.omega - 1) * 1e6
     print(f"seed {seed}, ppm {ppm:+.0f}, preset error {(preset / scn.omega - 1) * 1e6:+.0f} ppm, "
-          f"SNR measure {codes['snr']}, SNR code {codes['factor']}")
+          f"SNR measure {codes['snr']}, SNR code {codes['factor']}, zero jump {codes['zero']}")
     print(f"{'bit':>5s} {'phase_T':>8s} {'min_T':>7s} {'max_T':>7s} {'freq_ppm':>8s} "
           f"{'mean_S':>7s} {'pat':>4s} {'KP':>3s} {'KI':>3s}")
     end = setup.preamble + SYNC_LEN + DATA_BITS
-    for start in range(setup.preamble, end, every):
+    for start in range(setup.dft_end, end, every):
         span = np.flatnonzero((bits >= start) & (bits < start + every))
         span = span[span < len(drift)]
         if len(span) == 0:
@@ -839,7 +885,7 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
         for bit, _, code in codes["blocks"]:
             if bit < start:
                 pat = code
-        kp, ki = setup.gains(start)
+        kp, ki = setup.gains(start, codes["zero"])
         print(f"{start:5d} {np.mean(error[span]):+8.3f} {np.min(error[span]):+7.3f} "
               f"{np.max(error[span]):+7.3f} {np.median(drift[span]):+8.0f} "
               f"{np.mean(word_sums) if word_sums else math.nan:+7.0f} {pat:+4d} {kp:3d} {ki:3d}")
@@ -866,6 +912,7 @@ def numbers(text, kind=float):
 
 
 def main(argv):
+    global LANES, DATA_BITS
     parser = argparse.ArgumentParser(description="timing acquisition model")
     parser.add_argument("--snr", type=float, default=SNR_DB, help="dB")
     parser.add_argument("--trials", type=int, default=100)
@@ -895,7 +942,9 @@ def main(argv):
                         help="words after the jump also blanked")
     parser.add_argument("--preamble", type=int, default=PREAMBLE, help="bits, lock counted from its end")
     parser.add_argument("--latency", type=int, default=LOOP_DELAY, help="loop clocks")
-    parser.add_argument("--ta-preamble", help="asperity BIT,LENGTH,LSB from the preamble start")
+    parser.add_argument("--ta-preamble", action="append",
+                        help="asperity BIT,LENGTH,LSB[,square] from the preamble start, "
+                        "repeated for more than one")
     parser.add_argument("--ta-min-run", type=int, default=Setup.ta_min_run,
                         help="shortest clean run of sub-windows fitted, 0 for no fit under ta")
     parser.add_argument("--ta-settle", type=int, default=Setup.ta_settle,
@@ -903,6 +952,17 @@ def main(argv):
     parser.add_argument("--ta-fit", choices=("run", "clean"), default=Setup.ta_fit,
                         help="sub-windows fitted under ta: every clean one, or the longest "
                         "clean run")
+    parser.add_argument("--zero-step", type=int, default=ZERO_STEP,
+                        help="gear steps taken from the start by a fragment whose window gave "
+                        "no fit")
+    parser.add_argument("--zero-hold", type=int, default=Setup.zero_hold,
+                        help="words after a zero jump whose sums leave the integrator alone")
+    parser.add_argument("--zero-fit", action="store_true",
+                        help="jump without a preset on a window with a clean run of 2 or more")
+    parser.add_argument("--lanes", type=int, choices=(4, 8), default=LANES, help="P")
+    parser.add_argument("--data-bits", type=int, default=DATA_BITS, help="data field, bits")
+    parser.add_argument("--pr-channel", action="store_true",
+                        help="partial-response channel on the target instead of PW50/T = 2")
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
     parser.add_argument("--list-slips", action="store_true",
                         help="print the seed, first slipped bit and preset error of every slip")
@@ -943,6 +1003,8 @@ def main(argv):
                         "offset of --ppm")
     parser.add_argument("--trace-bits", type=int, default=64, help="bits per line of --trace")
     args = parser.parse_args(argv[1:])
+    LANES = args.lanes
+    DATA_BITS = args.data_bits
 
     start, end = numbers(args.dft, int)
     kp_acq, ki_acq, kp_trk, ki_trk = numbers(args.gains, int)
@@ -952,7 +1014,8 @@ def main(argv):
                   blank=args.blank, preamble=args.preamble, latency=args.latency,
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
                   max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle,
-                  ta_fit=args.ta_fit)
+                  ta_fit=args.ta_fit, zero_step=args.zero_step, zero_hold=args.zero_hold,
+                  zero_fit=args.zero_fit)
     pat_min, pat_max = numbers(args.pat_clamp, int)
     table = tuple(numbers(args.table, int))
     if len(table) != 64 or min(table) < 0 or max(table) > 15:
@@ -964,8 +1027,12 @@ def main(argv):
                     pat_max=pat_max, slope=table, pd_mask=bool(args.pd_mask),
                     ta=tuple(numbers(args.ta)) if args.ta else None)
     if args.ta_preamble:
-        bit, length, level = numbers(args.ta_preamble)
-        setup.ta_preamble = (int(bit), int(length), level)
+        events = []
+        for text in args.ta_preamble:
+            fields = text.split(",")
+            bit, length, level = numbers(",".join(fields[:3]))
+            events.append((int(bit), int(length), level, *fields[3:]))
+        setup.ta_preamble = events[0] if len(events) == 1 else events
 
     if args.registers:
         for name, word in registers(setup).items():
@@ -980,7 +1047,7 @@ def main(argv):
         print_jitter(setup, numbers(args.jitter_snr), args.trials, args.seed)
         return 0
 
-    channel = Readback(args.snr)
+    channel = Readback(args.snr, pr=args.pr_channel)
     if args.slope:
         print_slope(channel, setup, args.trials, args.seed)
         return 0

@@ -349,6 +349,7 @@ module tb_timing;
   int     gear_acq_words = 0;
   int     gear_mid_words = 0;
   int     gear_trk_words = 0;
+  int     gear_zero_words = 0;
   int     gear_want_kp = 0;
   int     gear_want_ki = 0;
   int     pd_ref_weight                [$];
@@ -542,8 +543,9 @@ module tb_timing;
   // Gear rule of the datasheet: the sum of a word at bit b after the rise
   // takes the acquisition gains below ACQ_GEAR, then step
   // n = 1 + (b - ACQ_GEAR) / 256 with the shifts min(KP_ACQ + n / 2, KP_TRK)
-  // and min(KI_ACQ + n, KI_TRK). The gains are read where the loop filter
-  // takes the sum.
+  // and min(KI_ACQ + n, KI_TRK). A fragment with a zero jump takes KP_TRK
+  // and KI_TRK throughout. The gains are read where the loop filter takes
+  // the sum.
   task automatic check_gear(int bit_count);
     int steps = 0;
     int want_kp;
@@ -562,6 +564,11 @@ module tb_timing;
       want_ki = int'(cfg.ki_acq) + steps;
       if (want_kp > int'(cfg.kp_trk)) want_kp = int'(cfg.kp_trk);
       if (want_ki > int'(cfg.ki_trk)) want_ki = int'(cfg.ki_trk);
+    end
+    if (zps_reject_case) begin
+      want_kp = int'(cfg.kp_trk);
+      want_ki = int'(cfg.ki_trk);
+      gear_zero_words++;
     end
     gear_want_kp = want_kp;
     gear_want_ki = want_ki;
@@ -1174,6 +1181,7 @@ module tb_timing;
     zps_reject_seen = 0;
     zps_jump_seen   = -1;
     gear_check      = 1;
+    gear_zero_words = 0;
     norm_check      = 1;
     begin
       int value;
@@ -1217,10 +1225,13 @@ module tb_timing;
           $sqrt(real'(run_subs) * real'(run_subs * run_subs - 1) / 12.0 / fit_spread);
     end
 
-    // Too short a clean run: no preset and a zero jump, the loop is not judged
+    // Too short a clean run: no preset, a zero jump and the tracking shifts,
+    // the loop is not judged
     if (zps_reject_case) begin
       if (preset_ppm != 1.0e6) fail("frequency preset with no clean run");
       if (zps_jump_seen != 0) fail($sformatf("jump of %0d with no clean run", zps_jump_seen));
+      $display("zps zero jump: %0d word sums checked at the tracking shifts", gear_zero_words);
+      if (gear_zero_words == 0) fail("no word sum checked after the zero jump");
       zps_run_check(rise_word);
       return;
     end
