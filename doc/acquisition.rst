@@ -222,7 +222,7 @@ gear-down start        640 bits         ACQ_GEAR = 0x280
 gear step              256 bits         fixed in the timing unit
 ZPS trim               0                ZPS_TRIM = 0x00
 blanking               jump plus 2      words after the jump, fixed in the timing unit
-zero-jump gear         tracking shifts  section 8.9, fixed in the timing unit
+short-run jump         phase-only       section 8.9, fixed in the timing unit
 loop latency           16 clocks        model constant LOOP_DELAY
 loop normalization     section 9        TIM_NORM, TIM_SNR_THRESH, TIM_SNR_GAIN, TIM_SLOPE
 detector lane mask     on, section 9.8  TIM_NORM[2] = 1 (PD_MASK)
@@ -721,9 +721,9 @@ A sub-window is dirty when ``ta`` is set on one of its words or on one of
 the four words after it. The line is then fitted through every clean
 sub-window, each clean phase unwrapped from the clean one before it, and
 extrapolated to the jump. The longest run of clean sub-windows only decides
-whether there is a fit. Below the shortest run the jump and the preset are
-left out, as they are for every asperity in the window without the fit, and
-the loop closes with the tracking shifts (section 8.9).
+whether there is a fit. Below the shortest run the preset is left out, as it
+is for every asperity in the window without the fit, and the jump is taken
+as given in section 8.9.
 Reads without a dirty sub-window are fitted over the whole window as before,
 and the random-data lock run (``acquisition.py`` with its defaults) gives
 the same figures as before the change. ``--ta-fit run`` restores the fit
@@ -824,72 +824,83 @@ test-targets`` slipped whatever the fit (20 of 20 at 30 dB), also with a
 detector lane mask of section 9.8, neither case slips a read (section 3.8 of
 the Riffle-RDC Timing Recovery Unit note).
 
-8.9 Zero jump
--------------
+8.9 Short Clean Runs
+--------------------
 
-A window with a dirty sub-window and no clean run of 6 gets no jump and no
-preset, so the loop closes at ω_nom from whatever phase the NCO holds. Such
-a fragment keeps the tracking shifts (KP_TRK, KI_TRK) for every word. The
-acquisition shifts suit a loop that starts at the fitted phase and
-frequency. From an arbitrary phase the 2T preamble gives word sums about
-twice those of random data, the SNR factor is 0 because the asperity fills
-the window, and KP 5 then overshoots through the 16-clock latency. The
-integrator swings to about 1,000 ppm within 20 words, and in most reads it
-settles at a false frequency that the gear steps keep, or the phase runs
-through the S-curve. The model runs the zero jump with ``--zero-step N``,
-which starts the gear N steps in. The default of 30 steps reaches any
-tracking shift, as the timing unit does, and 0 gives the acquisition shifts.
+A window with a dirty sub-window and no clean run of 6 gets no preset, and
+the loop closes at ω_nom. With a clean run of 2 to 5 the jump is phase-only.
+The phase of the last clean sub-window is carried to the jump at ω_nom, and
+the gear starts at step 1 (KP 5, KI 7 at reset) instead of the acquisition
+shifts. With no clean run of 2 the jump is zero and every word takes the
+tracking shifts (KP_TRK, KI_TRK). The model selects the jump with
+``--zero-jump`` (``last`` by default) and the gear start with
+``--short-step`` (1) and ``--zero-step`` (30, which reaches any tracking
+shift).
 
-The layout of the following table has a 520-bit preamble, 8,192 data bits
-and two square asperities of 30 LSB and 48 bits at preamble bits 70 and 170
-on the partial-response channel of the target, which leaves clean runs of 3,
-2 and 2 sub-windows in the reset window. Every read gets the zero jump. The
-runs were ``acquisition.py --pr-channel --preamble 520 --data-bits 8192
---ta-preamble 70,48,30,square --ta-preamble 170,48,30,square --lanes P
---snr S``, 48 reads at 0 ppm and 24 at each of ±1,000 ppm, with
-``--zero-step 0`` for the acquisition shifts. Settled is the median and the
-largest bit from the preamble start after which the phase error stays within
-±0.10 T, and 8,728 is the end of the data field.
+A zero jump closes the loop from an arbitrary phase. The 2T preamble then
+gives word sums about twice those of random data, the SNR factor is 0
+because the asperity fills the window, and KP 5 overshoots through the
+16-clock latency. With the acquisition shifts the integrator swings to about
+1,000 ppm within 20 words and in most reads settles at a false frequency
+that the gear steps keep. The tracking shifts avoid that at 0 ppm, but a
+read that starts near ±T/2, where the detector has no slope, hangs there
+before it pulls in, and without a preset the proportional path at KP 7
+cannot hold a drift of 1,000 ppm inside the S-curve. The phase-only jump
+starts every read near the bit instant, so the acquisition gear can pull
+the frequency. The last clean phase lies nearest the jump, so a frequency
+offset moves it least.
 
-=====  ======  ======  ===================  ===================  ===================  ===================
-P      SNR     Offset  Acquisition shifts   Acquisition shifts   Tracking shifts      Tracking shifts
-       (dB)    (ppm)   slipped              settled (bit)        slipped              settled (bit)
-=====  ======  ======  ===================  ===================  ===================  ===================
-8      30.0    0       31 of 48             8,728, 8,728         0 of 48              520, 4,035
-8      30.0    +1,000  15 of 24             8,728, 8,728         24 of 24             8,728, 8,728
-8      30.0    -1,000  11 of 24             1,715, 8,728         24 of 24             8,728, 8,728
-8      23.6    0       23 of 48             1,890, 8,728         1 of 48              531, 3,180
-8      23.6    +1,000  13 of 24             8,728, 8,728         24 of 24             8,728, 8,728
-8      23.6    -1,000  11 of 24             1,311, 8,728         24 of 24             8,728, 8,728
-4      30.0    0       5 of 48              671, 8,728           0 of 48              520, 1,298
-4      30.0    +1,000  12 of 24             3,354, 8,725         24 of 24             8,724, 8,725
-4      30.0    -1,000  6 of 24              668, 8,728           22 of 24             8,556, 8,728
-4      23.6    0       8 of 48              631, 8,728           0 of 48              532, 1,346
-4      23.6    +1,000  9 of 24              1,042, 8,725         24 of 24             8,725, 8,726
-4      23.6    -1,000  8 of 24              644, 8,728           24 of 24             8,728, 8,728
-=====  ======  ======  ===================  ===================  ===================  ===================
+The following table compares the jumps and gears on a 520-bit preamble,
+8,192 data bits and two square asperities of 30 LSB and 48 bits at preamble
+bits 70 and 170 on the partial-response channel of the target. This leaves
+clean runs of 3, 2 and 2 sub-windows in the reset window, the last two at
+its end. The runs were ``acquisition.py --pr-channel --preamble 520
+--data-bits 8192 --ta-preamble 70,48,30,square --ta-preamble
+170,48,30,square --lanes P --snr S`` with ω_nom 1.0012, 48 reads at 0 ppm
+and 24 at each offset. Each cell gives the slipped reads, then the median
+and the largest bit from the preamble start after which the phase error
+stays within ±0.10 T (8,728 is the end of the data field).
 
-At 0 ppm the tracking shifts remove the false lock, and one read of 48 slips
-at P = 8 and 23.6 dB. A read that starts near ±T/2, where the detector has
-no slope, still hangs there before it pulls in, in the worst read until bit
-4,035, so its first data bits are sampled far from their instants. At ±1,000 ppm no read
-acquires with either setting, because without a preset the proportional path
-at KP 7 cannot hold a drift of P·10^-3 T per word inside the S-curve. The
-acquisition shifts slip in about half of those reads, and the tracking
-shifts in every one. Starting the gear 1, 2 or 3 steps in left 12, 3 and 2
-of 24 reads slipped at 0 ppm, P = 8 and 30 dB. Holding the integrator for
-32, 64 or 128 words after the zero jump with the acquisition shifts
-(``--zero-hold W``) left 5, 0 and 0 slipped, but the median read settled
-only by bit 1,276, 1,228 and 1,148.
+===  ======  ========  ====================  ====================  ====================  ====================  ====================
+P    SNR     Offset    Zero jump             Zero jump             Last phase            Last phase            Last phase
+     (dB)    (ppm)     acquisition           tracking              acquisition           tracking              step 1
+===  ======  ========  ====================  ====================  ====================  ====================  ====================
+8    30.0    0         31 / 8,728 / 8,728    0 / 520 / 4,035       0 / 791 / 1,358       0 / 520 / 520         0 / 651 / 1,366
+8    30.0    +500      19 / 8,728 / 8,728    4 / 1,881 / 2,731     1 / 1,122 / 8,728     0 / 1,234 / 1,605     0 / 999 / 1,468
+8    30.0    -500      13 / 8,728 / 8,728    2 / 1,526 / 4,101     3 / 1,479 / 3,677     0 / 603 / 1,487       0 / 1,103 / 1,327
+8    30.0    +1,000    15 / 8,728 / 8,728    24 / 8,728 / 8,728    2 / 1,262 / 8,728     24 / 8,728 / 8,728    1 / 1,246 / 8,728
+8    30.0    -1,000    11 / 1,715 / 8,728    24 / 8,728 / 8,728    5 / 1,196 / 8,728     24 / 8,728 / 8,728    3 / 1,276 / 8,728
+8    23.6    0         23 / 1,890 / 8,728    1 / 531 / 3,180       0 / 938 / 1,262       0 / 520 / 520         0 / 918 / 1,342
+8    23.6    +500      18 / 8,728 / 8,728    4 / 2,205 / 6,062     0 / 1,107 / 1,470     0 / 1,410 / 1,877     0 / 995 / 1,286
+8    23.6    -500      11 / 1,423 / 8,728    1 / 1,722 / 4,317     0 / 1,203 / 1,703     0 / 1,287 / 1,591     0 / 1,067 / 1,319
+8    23.6    +1,000    13 / 8,728 / 8,728    24 / 8,728 / 8,728    1 / 1,194 / 8,701     24 / 8,728 / 8,728    2 / 1,226 / 8,716
+8    23.6    -1,000    11 / 1,311 / 8,728    24 / 8,728 / 8,728    4 / 1,208 / 8,728     24 / 8,728 / 8,728    4 / 1,252 / 8,728
+4    30.0    0         5 / 671 / 8,728       0 / 520 / 1,298       0 / 520 / 520         0 / 520 / 520         0 / 520 / 520
+4    30.0    +500      9 / 872 / 8,728       3 / 1,700 / 2,739     0 / 520 / 520         0 / 1,136 / 1,573     0 / 520 / 520
+4    30.0    -500      2 / 689 / 8,728       2 / 1,307 / 2,726     0 / 520 / 520         0 / 1,169 / 1,611     0 / 520 / 520
+4    30.0    +1,000    12 / 3,354 / 8,725    24 / 8,724 / 8,725    0 / 520 / 719         24 / 8,720 / 8,725    0 / 520 / 960
+4    30.0    -1,000    6 / 668 / 8,728       22 / 8,556 / 8,728    0 / 520 / 520         22 / 8,316 / 8,728    0 / 520 / 2,279
+4    23.6    0         8 / 631 / 8,728       0 / 532 / 1,346       0 / 520 / 639         0 / 520 / 520         0 / 520 / 607
+4    23.6    +500      7 / 834 / 8,728       2 / 1,819 / 2,935     0 / 520 / 639         0 / 1,401 / 1,657     0 / 520 / 615
+4    23.6    -500      1 / 606 / 8,728       1 / 1,562 / 2,822     0 / 520 / 604         0 / 1,433 / 1,771     0 / 520 / 594
+4    23.6    +1,000    9 / 1,042 / 8,725     24 / 8,725 / 8,726    0 / 540 / 730         24 / 8,724 / 8,725    0 / 520 / 803
+4    23.6    -1,000    8 / 644 / 8,728       24 / 8,728 / 8,728    0 / 520 / 804         24 / 8,528 / 8,728    0 / 520 / 2,407
+===  ======  ========  ====================  ====================  ====================  ====================  ====================
 
-A phase jump taken from the fit through every clean sub-window, without the
-preset, together with the tracking shifts (``--zero-fit``), slipped in no
-read of 48 at 0 ppm and P = 8 and settled by bit 527 at 30 dB and bit 1,031
-at 23.6 dB. The timing unit does not have it, because its fit is sized for
-clean sets of 6 sub-windows or more. The full fit with its preset through
-the same clean set (``--ta-min-run 3``) gave a preset error of 480 to
-850 ppm RMS and slipped in 1 to 6 of 24 reads at each offset, so the
-shortest run of 6 is kept.
+The step-1 gear slips no read at 0 ppm and 10 of 384 at the offsets,
+against 16 with the acquisition shifts and 190 with the tracking shifts.
+Every slip is at P = 8 and ±1,000 ppm, against 11 to 15 of 24 with the zero
+jump and the acquisition shifts. The mean of every clean sub-window at ω_nom
+in place of the last one (``--zero-jump clean``) slipped 27 reads at the
+offsets with the acquisition shifts. The line fitted through the clean set
+without its preset (``--zero-jump fit``) slipped 4 and 8 of 48 reads at
+0 ppm and P = 8 with the acquisition shifts. Starting the gear 2 steps in
+slipped 35 reads at the offsets. With a zero jump, starting the gear 1, 2
+or 3 steps in slipped 12, 3 and 2 of 24 reads at 0 ppm, P = 8 and 30 dB,
+and holding the integrator for 32 to 128 words settled the median read only
+by bit 1,150 to 1,280. The full fit with its preset through the same clean
+set (``--ta-min-run 3``) gave a preset error of 480 to 850 ppm RMS, so the
+shortest fitted run stays at 6.
 
 9. Loop Normalization
 =====================

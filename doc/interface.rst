@@ -205,11 +205,11 @@ first bit of the word that carries ``rise``. The sum of a word whose first
 bit is bit b takes KP_ACQ and KI_ACQ while b < ACQ_GEAR, and otherwise the
 shifts of step n = 1 + floor((b - ACQ_GEAR)/256), which are
 min(KI_ACQ + n, KI_TRK) and min(KP_ACQ + floor(n/2), KP_TRK). They hold once
-both reach their tracking values. A fragment whose zero-phase start gives a
-zero jump (section 10.6) takes KP_TRK and KI_TRK for every word instead.
-When a normalization factor is enabled, its code moves these shifts and
-scales the word sums as given in section 10.8. The figures stated for the
-timing loop hold for the reset values of
+both reach their tracking values. After a phase-only jump (section 10.6)
+the words below ACQ_GEAR take the shifts of step 1, and after a zero jump
+every word takes KP_TRK and KI_TRK. When a normalization factor is enabled,
+its code moves these shifts and scales the word sums as given in section
+10.8. The figures stated for the timing loop hold for the reset values of
 LOOP_GAINS, ACQ_GEAR, TIM_NORM and TIM_SLOPE, and other settings carry no
 bound.
 
@@ -991,9 +991,12 @@ TA_ASSERT words over its threshold. With a dirty sub-window in the window,
 the line is fitted through every clean sub-window, each clean φ_i unwrapped
 from the clean one before it, and extrapolated to the last word of the
 window. The jump keeps its clock. A window with a dirty sub-window and no
-clean run of at least 6 sub-windows gets a zero jump, ω is not preset and the
-loop closes at ω_nom with the tracking shifts of section 4.3. A wholly clean
-window is fitted at any K from 2. The
+clean run of at least 6 sub-windows is not preset and the loop closes at
+ω_nom. With a clean run of 2 to 5 it gets a phase-only jump. The phase
+φ_c of the last clean sub-window c is carried to the last word of the
+window at ω_nom, over 16(K - 1 - c) + 9 - P samples, and the jump keeps its
+clock. With no clean run of 2 the jump is zero. The gear after either jump
+is given in section 4.3. A wholly clean window is fitted at any K from 2. The
 four words match the reset TA_ASSERT. A larger TA_ASSERT leaves the first
 words of an asperity in the fit.
 

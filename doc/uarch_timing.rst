@@ -215,15 +215,17 @@ of the word whose sum the loop takes and cut the acquisition gains short by
 640 bits the steps are KP 5 KI 7 from bit 640, KP 6 KI 8 from bit 896,
 KP 6 KI 9 from bit 1,152 and KP 7 KI 10 from bit 1,408.
 
-A zero jump (section 3.8) sets a flag that holds the gear at KP_TRK and
-KI_TRK until the next ``rise`` reaches the detector's second stage. The
-acquisition shifts are set for a loop that starts at the fitted phase and
-frequency. From an arbitrary phase the 2T preamble gives large one-sided
-word sums, the loop overshoots through its 16-clock latency, and the
-integrator can settle at a false frequency of 1,000 to 1,400 ppm that the
-later gear steps keep. The zero jump comes after the fragment's own
-``rise`` has reached the gear and before the next one, which an assertion
-checks, so the flag always belongs to the fragment at the detector.
+The two jumps without a fit of section 3.8 each set a flag that holds until
+the next ``rise`` reaches the detector's second stage. After a phase-only
+jump (``short_o``) the gear starts at step 1 (KP 5, KI 7 at reset). The
+loop then starts at the right phase with no preset, and KI_ACQ + 1 slipped
+fewer reads at frequency offsets in the model than KI_ACQ. After a zero
+jump (``zero_o``) the gear holds KP_TRK and KI_TRK. The loop then starts
+from an arbitrary phase, where the acquisition shifts overshoot through the
+16-clock latency and the integrator can settle at a false frequency of
+1,000 to 1,400 ppm. Either jump comes after the fragment's own ``rise`` has
+reached the gear and before the next one, which an assertion checks, so a
+flag always belongs to the fragment at the detector.
 
 With err the word error, the loop filter computes
 
@@ -346,11 +348,17 @@ the window. The dirty marks of a sub-window are complete six clocks before
 its phase reaches the sums, provided ``valid_i`` stays high, and an
 assertion checks that no mark arrives late. A dirty phase is left out of
 the sums, and the next clean phase is unwrapped from the clean one before
-the gap. The longest clean run is still tracked. With a run shorter than 6
-sub-windows the jump is zero and there is no preset, and the loop closes at
-ω_nom with the tracking shifts (section 3.6). The ``zero_o`` pulse of
-``rfl_tim_zps`` comes with that jump. The model found no gain from also
-marking the words after ``ta`` falls, so they are not marked.
+the gap. The longest clean run and the last clean sub-window c are still
+tracked. A run shorter than 6 sub-windows gets no preset, and the loop
+closes at ω_nom. With a run of 2 to 5 the jump is phase-only. The least
+squares unit then takes c alone (S = 1, the mean scale 1, no slope) and
+replaces the fitted extrapolation by ``(1 - ω_nom)·(16g + 9 - P)`` with
+g = K - 1 - c, which carries φ_c to the jump at ω_nom. The last clean phase
+is used because it lies nearest the jump, so a frequency offset moves it
+least. Below a run of 2 the jump is zero. ``rfl_tim_zps`` pulses
+``short_o`` or ``zero_o`` with the jump for the gear (section 3.6). The
+model found no gain from also marking the words after ``ta`` falls, so they
+are not marked.
 
 With a dirty sub-window in the window, one line is fitted through every
 clean sub-window. With y = K - 1 - i counted back from the last sub-window,
@@ -651,13 +659,18 @@ Gear steps, every closed-loop run               gear shifts registered with the 
                                                 section 3.6 on the word's bit at the phase
                                                 detector, acquisition, intermediate and
                                                 tracking gains used
-Gear after a zero jump                          KP_TRK and KI_TRK on every used word, 208
-                                                sums at P = 8 and 416 at P = 4
+Phase-only jump, clean run of 2 (ta over bits   no preset, jump error within 0.04 T of
+64 to 224) and of 4 ending 11 sub-windows       (ρ_ref - 1 + ω_nom)·(16g + 9 - P) with
+early (ta from bit 112), 3 runs                 ρ_ref the reference slope of the clean set
+                                                (0.001, 0.174 and 0.166 T), step 1 on 45
+                                                to 48 used words
+Gear after a zero jump (ta over the window)     KP_TRK and KI_TRK on every used word, 207
+                                                sums at P = 8 and 412 at P = 4
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule and the mask of section
-                                                3.5, 12,218 sums at P = 8 and 24,453 at
-                                                P = 4, 84 and 107 with a tie (ties
-                                                injected in one run), 49,743 and 39,272
+                                                3.5, 12,836 sums at P = 8 and 25,688 at
+                                                P = 4, 155 and 111 with a tie (ties
+                                                injected in one run), 51,089 and 40,444
                                                 nonzero lane terms masked
 Phase detector, PD_MASK clear                   bit-exact, 11,804 sums at P = 8 and 23,628
                                                 at P = 4 (``+pd_mask=0``)

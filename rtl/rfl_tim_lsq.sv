@@ -27,6 +27,7 @@ module rfl_tim_lsq
     input  logic        [SecondWidth-1:0] second_i,
     input  logic signed [ExtentWidth-1:0] extent_i,
     input  logic                          start_i,
+    input  logic                          nominal_i,
     input  logic                          general_i,
     input  logic        [   SubWidth-1:0] subs_i,
     input  logic        [   SubWidth-1:0] gap_i,
@@ -104,14 +105,14 @@ module rfl_tim_lsq
   // For a run of S sub-windows that ends g sub-windows before the end of the
   // window, the slope in 2^-24 UI per sample is 2N * 96 / (S (S^2 - 1)) and
   // the extrapolation to the jump (8S + 16g + 1 - P) times that, with
-  // 2N = sum (2i - S + 1) phi_i. The mean is 1 / S.
+  // 2N = sum (2i - S + 1) phi_i. The mean is 1 / S, also for S = 1.
   function automatic scale_t scale_of(scale_e kind, int subs, int gap);
     real    count;
     real    spread;
     real    value;
     scale_t result;
     int     shift;
-    if (subs < 2) return '0;
+    if (subs < 2 && !(kind == ScaleMean && subs == 1)) return '0;
     count  = real'(subs);
     spread = count * (count * count - 1.0);
     unique case (kind)
@@ -392,12 +393,16 @@ module rfl_tim_lsq
   slope_t                               moment_q;
   scale_t                               extrap_scale_q;
   parts_t      [                   2:0] parts_q;
-  longint                               scaled_q       [3];
+  longint                               scaled_q         [3];
   phase_t                               centre_q;
   phase_t                               expect_q;
   int                                   rho_q;
   logic        [         FracWidth-1:0] term_slope_q;
   logic        [         FracWidth-1:0] term_other_q;
+  logic                                 nominal_q;
+  logic        [         FracWidth-1:0] term_nominal_q;
+  logic signed [          OmegaWidth:0] rho_nominal;
+  logic        [          SubWidth+3:0] nominal_distance;
   longint                               moment_full;
   longint                               moment_wide;
   logic        [          SubWidth-1:0] sub_count;
@@ -407,6 +412,8 @@ module rfl_tim_lsq
   logic        [                   2:0] extrap_left;
 
   assign sub_count = subs_i - 1'b1;
+  assign rho_nominal = (OmegaWidth + 1)'(1 << FracWidth) - $signed({1'b0, omega_nom_i});
+  assign nominal_distance = {gap_i, 4'b1001} - (SubWidth + 4)'(Lanes);
 
   // Each unwrap step is below half a bit, so abs(2N) stays below 2^29 and
   // the top chunk of the moment is a signed 10-bit value
@@ -449,6 +456,10 @@ module rfl_tim_lsq
         count_part_q[k] <= ramp_chunk * $signed({1'b0, count_i});
       end
       mean_sum_q <= sum_i;
+      // A single sub-window is carried to the jump at omega_nom, in place of
+      // the fitted slope. Its distance is 16g + 9 - P samples.
+      nominal_q <= nominal_i;
+      term_nominal_q <= FracWidth'(rho_nominal * $signed({1'b0, nominal_distance}));
       // u_exp = -1/4 turn' + 4 (arg G - arg H) + trim
       expect_q <= phase_t'(16'h8000 + ((target_angle_i - eq_angle_i) << 2) + (phase_t'(trim_i) << 8));
     end
@@ -480,7 +491,9 @@ module rfl_tim_lsq
       rho_q <= int'(clamp_wide(
           round_shift(scaled_q[ScaleSlope], slope_scale.shift), longint'(RhoLimit)
       ));
-      if (extrap_shift < 0) begin
+      if (nominal_q) begin
+        term_slope_q <= term_nominal_q;
+      end else if (extrap_shift < 0) begin
         term_slope_q <= FracWidth'(scaled_q[ScaleExtrap] <<< extrap_left);
       end else begin
         term_slope_q <= FracWidth'(round_shift(scaled_q[ScaleExtrap], extrap_shift[5:0]));
@@ -507,10 +520,18 @@ module rfl_tim_lsq
 `ifndef SYNTHESIS
   property p_run_fits;
     @(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> subs_i >= SubWidth'(2) && 32'(subs_i) + 32'(gap_i) <= MaxSubs;
+    start_i |-> subs_i >= SubWidth'(nominal_i ? 1 : 2) && 32'(subs_i) + 32'(gap_i) <= MaxSubs;
   endproperty
   a_run_fits :
   assert property (p_run_fits);
+
+  // The nominal jump takes one sub-window and no fitted slope
+  property p_nominal_single;
+    @(posedge clk_i) disable iff (!rst_ni)
+    start_i && nominal_i |-> subs_i == SubWidth'(1) && !general_i && ramp_i == '0;
+  endproperty
+  a_nominal_single :
+  assert property (p_nominal_single);
 
   property p_moment_range;
     @(posedge clk_i) disable iff (!rst_ni)

@@ -36,6 +36,7 @@ module rfl_tim_zps
     output logic                                             jump_valid_o,
     output logic signed [   OmegaWidth-2:0]                  jump_o,
     output logic                                             zero_o,
+    output logic                                             short_o,
     output logic                                             dft_valid_o,
     output logic                                             dft_start_o,
     output logic signed [  SampleWidth+3:0]                  dft_i_o,
@@ -389,7 +390,8 @@ module rfl_tim_zps
   // across any dirty sub-windows, and dirty phases are left out. sum_q is
   // the sum of the clean phases so far and ramp_q the sum of sum_q before
   // each sub-window, so that the first moment needs no multiply per
-  // sub-window. The longest clean run is tracked for the shortest-run rule.
+  // sub-window. The longest clean run is tracked for the shortest-run rule,
+  // and unwrap_q ends on the phase of the last clean sub-window.
   phase_t                psi;
   phase_t                psi_last_q;
   int                    unwrap_q;
@@ -405,6 +407,7 @@ module rfl_tim_zps
   logic   [SubWidth-1:0] run_len_q;
   logic   [SubWidth-1:0] best_len_q;
   logic   [SubWidth-1:0] best_last_q;
+  logic   [SubWidth-1:0] clean_last_q;
   phase_t                target_angle_q;
 
   assign psi         = {angle[PhaseWidth-3:0], 2'b00};
@@ -421,6 +424,7 @@ module rfl_tim_zps
       run_len_q      <= '0;
       best_len_q     <= '0;
       best_last_q    <= '0;
+      clean_last_q   <= '0;
     end else begin
       unwrap_valid_q <= angle_valid && angle_tag[2:1] == TagSub;
       if (angle_valid && angle_tag[2:1] == TagSub) begin
@@ -428,10 +432,12 @@ module rfl_tim_zps
         seen_q   <= (seen_q && !angle_tag[0]) || clean_next;
       end
       if (start) begin
-        run_len_q  <= '0;
-        best_len_q <= '0;
+        run_len_q    <= '0;
+        best_len_q   <= '0;
+        clean_last_q <= '0;
       end else if (unwrap_valid_q) begin
         run_len_q <= clean ? run_len_q + 1'b1 : '0;
+        if (clean) clean_last_q <= arrive_q;
         if (clean && run_len_q + 1'b1 >= best_len_q) begin
           best_len_q  <= run_len_q + 1'b1;
           best_last_q <= arrive_q;
@@ -525,24 +531,33 @@ module rfl_tim_zps
 
   // Without a dirty sub-window the whole window is one run and the tables of
   // S fit it. Otherwise one line goes through every clean sub-window. A
-  // window whose longest clean run is too short gets no jump and no preset.
+  // window whose longest clean run is too short gets no preset. From a run
+  // of 2 it jumps on the phase of its last clean sub-window, carried to the
+  // jump at omega_nom, and below that the jump is zero.
   logic                 solve_start;
   logic                 reject_q;
+  logic                 zero_q;
   logic                 fire_q;
   logic [ SubWidth-1:0] gap;
   logic                 general;
+  logic                 short_run;
+  logic                 nominal;
   logic [FracWidth-1:0] offset;
   logic [FracWidth-1:0] error_at_jump;
 
   assign solve_start = state_q == ZpsSolve && step_q == StepWidth'(StepSolve);
   assign gap = sub_count - best_last_q;
   assign general = count_q != subs_q;
+  assign short_run = best_len_q != subs_q && best_len_q < SubWidth'(MinRun);
+  assign nominal = short_run && best_len_q >= SubWidth'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reject_q <= 1'b0;
+      zero_q   <= 1'b0;
     end else if (solve_start) begin
-      reject_q <= best_len_q != subs_q && best_len_q < SubWidth'(MinRun);
+      reject_q <= short_run;
+      zero_q   <= short_run && !nominal;
     end
   end
 
@@ -566,11 +581,12 @@ module rfl_tim_zps
       .second_i      (second_q),
       .extent_i      (extent_q),
       .start_i       (solve_start && best_len_q >= SubWidth'(2)),
-      .general_i     (general),
-      .subs_i        (general ? count_q : best_len_q),
-      .gap_i         (general ? '0 : gap),
-      .sum_i         (sum_q),
-      .ramp_i        (ramp_q),
+      .nominal_i     (nominal),
+      .general_i     (general && !nominal),
+      .subs_i        (nominal ? SubWidth'(1) : general ? count_q : best_len_q),
+      .gap_i         (nominal ? sub_count - clean_last_q : general ? '0 : gap),
+      .sum_i         (nominal ? sum_t'(unwrap_q) : sum_q),
+      .ramp_i        (nominal ? '0 : ramp_q),
       .target_angle_i(target_angle_q),
       .eq_angle_i    (angle),
       .trim_i        (trim_i),
@@ -594,12 +610,14 @@ module rfl_tim_zps
       jump_valid_o   <= 1'b0;
       jump_o         <= '0;
       zero_o         <= 1'b0;
+      short_o        <= 1'b0;
     end else begin
       fire_q <= state_q == ZpsSolve && step_q == StepWidth'(StepSum);
       preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q;
       jump_valid_o <= fire_q;
-      zero_o <= fire_q && reject_q;
-      jump_o <= reject_q ? (OmegaWidth - 1)'(0) : -(OmegaWidth - 1)'($signed(error_at_jump));
+      zero_o <= fire_q && zero_q;
+      short_o <= fire_q && reject_q && !zero_q;
+      jump_o <= zero_q ? (OmegaWidth - 1)'(0) : -(OmegaWidth - 1)'($signed(error_at_jump));
     end
   end
 
@@ -640,6 +658,20 @@ module rfl_tim_zps
   endproperty
   a_zero_preset :
   assert property (p_zero_preset);
+
+  // A short run jumps from a clean sub-window at or after the run's end
+  property p_short_last;
+    @(posedge clk_i) disable iff (!rst_ni)
+    solve_start && nominal |-> clean_last_q >= best_last_q && clean_last_q <= sub_count;
+  endproperty
+  a_short_last :
+  assert property (p_short_last);
+
+  property p_short_jump;
+    @(posedge clk_i) disable iff (!rst_ni) short_o |-> jump_valid_o && !zero_o && !preset_valid_o;
+  endproperty
+  a_short_jump :
+  assert property (p_short_jump);
 
   property p_jump_range;
     @(posedge clk_i) disable iff (!rst_ni)

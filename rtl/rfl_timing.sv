@@ -54,7 +54,8 @@ module rfl_timing
   // GearStepBits and KP by one every two steps, until both reach their
   // tracking values. The bits are those of the words whose detector sums
   // the loop takes, so the gear follows the word at the phase detector.
-  // A fragment with a zero jump takes the tracking values throughout.
+  // A fragment with a zero jump takes the tracking values throughout, and
+  // one with a phase-only jump starts at the first step.
   localparam int unsigned GearStepBits = 256;
   localparam int unsigned PdDepth = 2;
   localparam int unsigned ShiftWidth = 4;
@@ -115,6 +116,7 @@ module rfl_timing
   logic                          zps_jump_valid;
   logic signed [ OmegaWidth-2:0] zps_jump;
   logic                          zps_zero;
+  logic                          zps_short;
   logic        [ OmegaWidth-1:0] nco_phase;
   logic        [ OmegaWidth-1:0] omega;
   logic                          dft_valid;
@@ -145,6 +147,7 @@ module rfl_timing
       .jump_valid_o  (zps_jump_valid),
       .jump_o        (zps_jump),
       .zero_o        (zps_zero),
+      .short_o       (zps_short),
       .dft_valid_o   (dft_valid),
       .dft_start_o   (dft_start),
       .dft_i_o       (dft_i),
@@ -382,6 +385,9 @@ module rfl_timing
   logic [ ShiftWidth-1:0] gear_ki_q;
   logic                   gear_zero_q;
   logic                   gear_zero;
+  logic                   gear_short_q;
+  logic                   gear_short;
+  logic [  GearWidth-1:0] gear_step_gain;
   logic                   gear_word;
   logic                   gear_rise;
   logic [BitCountWidth:0] gear_bits;
@@ -415,13 +421,15 @@ module rfl_timing
   assign gear_due       = gear_bits >= gear_next;
   assign gear_step_next = gear_step + GearWidth'(gear_due);
   assign gear_zero      = gear_zero_q && !gear_rise;
+  assign gear_short     = gear_short_q && !gear_rise;
+  assign gear_step_gain = gear_short && gear_step_next == '0 ? GearWidth'(1) : gear_step_next;
 
   always_comb begin
-    gear_kp_sum = GearWidth'(cfg_i.kp_acq) + (gear_step_next >> 1);
-    gear_ki_sum = GearWidth'(cfg_i.ki_acq) + gear_step_next;
+    gear_kp_sum = GearWidth'(cfg_i.kp_acq) + (gear_step_gain >> 1);
+    gear_ki_sum = GearWidth'(cfg_i.ki_acq) + gear_step_gain;
     gear_kp     = gear_kp_sum >= GearWidth'(cfg_i.kp_trk) ? cfg_i.kp_trk : ShiftWidth'(gear_kp_sum);
     gear_ki     = gear_ki_sum >= GearWidth'(cfg_i.ki_trk) ? cfg_i.ki_trk : ShiftWidth'(gear_ki_sum);
-    if (gear_step_next == '0) begin
+    if (gear_step_gain == '0) begin
       gear_kp = cfg_i.kp_acq;
       gear_ki = cfg_i.ki_acq;
     end
@@ -433,15 +441,20 @@ module rfl_timing
 
   // The loop closes from an arbitrary phase after a zero jump. The
   // acquisition shifts overshoot from there and can settle the integrator
-  // at a false frequency, so the fragment keeps the tracking shifts. Its
-  // zero jump always comes after its own rise has reached this stage.
+  // at a false frequency, so the fragment keeps the tracking shifts. A
+  // phase-only jump has no preset, and KI_ACQ + 1 slips fewer reads at a
+  // frequency offset than KI_ACQ. Either jump comes after the fragment's
+  // own rise has reached this stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gear_zero_q <= 1'b0;
+      gear_zero_q  <= 1'b0;
+      gear_short_q <= 1'b0;
     end else if (gear_word && gear_rise) begin
-      gear_zero_q <= 1'b0;
-    end else if (zps_zero) begin
-      gear_zero_q <= 1'b1;
+      gear_zero_q  <= 1'b0;
+      gear_short_q <= 1'b0;
+    end else begin
+      if (zps_zero) gear_zero_q <= 1'b1;
+      if (zps_short) gear_short_q <= 1'b1;
     end
   end
 
@@ -576,7 +589,7 @@ module rfl_timing
 
   // A zero jump belongs to the fragment already at the phase detector
   property p_zero_not_rise;
-    @(posedge clk_i) disable iff (!rst_ni) zps_zero |-> !(gear_word && gear_rise);
+    @(posedge clk_i) disable iff (!rst_ni) (zps_zero || zps_short) |-> !(gear_word && gear_rise);
   endproperty
   a_zero_not_rise :
   assert property (p_zero_not_rise);
@@ -588,6 +601,20 @@ module rfl_timing
   endproperty
   a_zero_track :
   assert property (p_zero_track);
+
+  // After a phase-only jump no word takes the acquisition KI
+  property p_short_step;
+    @(posedge clk_i) disable iff (!rst_ni)
+    gear_short && gear_word |=> gear_ki_q != cfg_i.ki_acq || cfg_i.ki_acq == cfg_i.ki_trk;
+  endproperty
+  a_short_step :
+  assert property (p_short_step);
+
+  property p_short_zero;
+    @(posedge clk_i) disable iff (!rst_ni) !(gear_zero_q && gear_short_q);
+  endproperty
+  a_short_zero :
+  assert property (p_short_zero);
 
   // The jump and the integrator preset never meet a fragment start
   property p_jump_not_rise;

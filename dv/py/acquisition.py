@@ -55,6 +55,9 @@ KI_POINT       = 18
 # enough to reach any tracking shift.
 ZERO_STEP      = 30
 
+# Gear start after a phase-only jump (clean run of 2 to 5 sub-windows)
+SHORT_STEP     = 1
+
 # =============================================================================
 # Loop normalization registers (reset values)
 # =============================================================================
@@ -134,21 +137,20 @@ class Setup:
     pd_mask: bool = PD_MASK
     zero_step: int = ZERO_STEP
     zero_hold: int = 0
-    zero_fit: bool = False
+    zero_jump: str = "last"
+    short_step: int = SHORT_STEP
 
-    def gains(self, bit_count, zero=False):
+    def gains(self, bit_count, first_step=0):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two.
 
-        zero marks a fragment whose window gave no fit, whose gear starts
-        zero_step steps in.
+        The gear of a fragment without a fitted jump starts first_step steps in.
         """
         steps = 0
         if bit_count >= self.track:
             if self.gear_step == 0:
                 return self.kp_trk, self.ki_trk
             steps = 1 + (bit_count - self.track) // self.gear_step
-        if zero:
-            steps = max(steps, self.zero_step)
+        steps = max(steps, first_step)
         if steps == 0:
             return self.kp_acq, self.ki_acq
         return min(self.kp_acq + steps // 2, self.kp_trk), min(self.ki_acq + steps, self.ki_trk)
@@ -307,7 +309,7 @@ def dirty_windows(flags, setup):
     return dirty
 
 
-def estimate(values, positions, setup, dirty=None):
+def estimate(values, positions, setup, dirty=None, nominal=None, take="clean"):
     """Intercept, slope (rad per sample) and mean position of the preamble tone phase.
 
     values are the DFT input samples, positions their places in samples, and
@@ -315,7 +317,8 @@ def estimate(values, positions, setup, dirty=None):
     sub-window, None is returned when the longest clean run is shorter than
     setup.ta_min_run. Otherwise every clean sub-window is fitted, its phase
     unwrapped from the clean one before it, or only the longest clean run
-    with ta_fit "run".
+    with ta_fit "run". A nominal slope replaces the fitted one, and take
+    "last" keeps only the last clean sub-window.
     """
     count = len(values) // setup.window * setup.window
     values = np.asarray(values[:count]).reshape(-1, setup.window)
@@ -336,14 +339,18 @@ def estimate(values, positions, setup, dirty=None):
         if run is None:
             return None
         keep = ~dirty[:len(phases)]
-        if setup.ta_fit == "run":
+        if setup.ta_fit == "run" or take == "run":
             keep = slice(run[0], run[1])
         phases, index, positions = (v[keep] for v in (phases, index, positions))
 
     # tone phase at each sub-window centre, then a straight line through them
     tone = np.unwrap(phases) + np.pi / 2 * np.mean(index, axis=1)
     centre = np.mean(positions, axis=1)
+    if take == "last":
+        tone, centre = tone[-1:], centre[-1:]
     mean = np.mean(centre)
+    if nominal is not None:
+        return np.mean(tone), nominal, mean
     slope = np.sum((centre - mean) * (tone - np.mean(tone))) / np.sum((centre - mean) ** 2)
     return np.mean(tone), slope, mean
 
@@ -486,6 +493,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
     jump = None
     preset = None
     zero = False
+    first_step = 0
     taken = 0
 
     for w in range(words):
@@ -520,14 +528,17 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                     dirty = np.full(len(dirty), seen_ta)
             fit = estimate(values, where, setup, dirty)
             phase_only = False
-            if fit is None and setup.zero_fit:
-                fit = estimate(values, where, replace(setup, ta_min_run=2), dirty)
+            if fit is None and setup.zero_jump != "none":
+                nominal = None if setup.zero_jump == "fit" else np.pi / 2 / omega_nom
+                fit = estimate(values, where, replace(setup, ta_min_run=2), dirty, nominal,
+                               setup.zero_jump)
                 phase_only = fit is not None
 
             # with no clean run the loop closes at omega_nom from where it is
             if fit is None:
                 jump = 0.0
                 zero = True
+                first_step = setup.zero_step
             else:
                 intercept, slope, mean = fit
                 wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
@@ -536,7 +547,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 jump = -error / slope
                 tau += jump
                 step = (np.pi / 2) / slope if not phase_only else step
-                zero = phase_only
+                first_step = setup.short_step if phase_only else 0
                 if setup.preset_error is not None:
                     step = omega * (1 + setup.preset_error * 1e-6)
             preset = step
@@ -544,6 +555,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             first_after_jump = len(positions)
             if codes is not None:
                 codes["zero"] = zero
+                codes["first_step"] = first_step
 
         # loop corrections due in this clock
         if clock in pending:
@@ -588,7 +600,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             if first_after_jump is None or k < first_after_jump + setup.blank * LANES:
                 word_blank = True
             if k % LANES == 0:
-                word_gains = setup.gains(bit_count, zero)
+                word_gains = setup.gains(bit_count, first_step)
             if k % LANES == LANES - 1:
                 if closed and not word_blank and not ta[w]:
                     if sums is not None:
@@ -885,7 +897,7 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
         for bit, _, code in codes["blocks"]:
             if bit < start:
                 pat = code
-        kp, ki = setup.gains(start, codes["zero"])
+        kp, ki = setup.gains(start, codes["first_step"])
         print(f"{start:5d} {np.mean(error[span]):+8.3f} {np.min(error[span]):+7.3f} "
               f"{np.max(error[span]):+7.3f} {np.median(drift[span]):+8.0f} "
               f"{np.mean(word_sums) if word_sums else math.nan:+7.0f} {pat:+4d} {kp:3d} {ki:3d}")
@@ -957,8 +969,13 @@ def main(argv):
                         "no fit")
     parser.add_argument("--zero-hold", type=int, default=Setup.zero_hold,
                         help="words after a zero jump whose sums leave the integrator alone")
-    parser.add_argument("--zero-fit", action="store_true",
-                        help="jump without a preset on a window with a clean run of 2 or more")
+    parser.add_argument("--zero-jump", choices=("none", "fit", "clean", "last", "run"),
+                        default=Setup.zero_jump,
+                        help="phase jump without a preset on a window with a clean run of 2 "
+                        "to 5: none, the clean-set line, or the mean of every clean "
+                        "sub-window, the last one or the longest run at omega_nom")
+    parser.add_argument("--short-step", type=int, default=SHORT_STEP,
+                        help="gear steps taken from the start after a phase-only jump")
     parser.add_argument("--lanes", type=int, choices=(4, 8), default=LANES, help="P")
     parser.add_argument("--data-bits", type=int, default=DATA_BITS, help="data field, bits")
     parser.add_argument("--pr-channel", action="store_true",
@@ -1015,7 +1032,7 @@ def main(argv):
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
                   max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle,
                   ta_fit=args.ta_fit, zero_step=args.zero_step, zero_hold=args.zero_hold,
-                  zero_fit=args.zero_fit)
+                  zero_jump=args.zero_jump, short_step=args.short_step)
     pat_min, pat_max = numbers(args.pat_clamp, int)
     table = tuple(numbers(args.table, int))
     if len(table) != 64 or min(table) < 0 or max(table) > 15:

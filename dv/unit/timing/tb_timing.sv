@@ -326,6 +326,7 @@ module tb_timing;
   int     zps_last_seen = -1;
   bit     zps_reject_seen = 0;
   bit     zps_reject_case = 0;
+  bit     zps_short_case = 0;
   longint zps_jump_seen = 0;
   longint zps_rho_seen = 0;
   int     tie_period = 0;
@@ -350,6 +351,7 @@ module tb_timing;
   int     gear_mid_words = 0;
   int     gear_trk_words = 0;
   int     gear_zero_words = 0;
+  int     gear_short_words = 0;
   int     gear_want_kp = 0;
   int     gear_want_ki = 0;
   int     pd_ref_weight                [$];
@@ -544,8 +546,8 @@ module tb_timing;
   // takes the acquisition gains below ACQ_GEAR, then step
   // n = 1 + (b - ACQ_GEAR) / 256 with the shifts min(KP_ACQ + n / 2, KP_TRK)
   // and min(KI_ACQ + n, KI_TRK). A fragment with a zero jump takes KP_TRK
-  // and KI_TRK throughout. The gains are read where the loop filter takes
-  // the sum.
+  // and KI_TRK throughout, and one with a phase-only jump takes n of at
+  // least 1. The gains are read where the loop filter takes the sum.
   task automatic check_gear(int bit_count);
     int steps = 0;
     int want_kp;
@@ -556,6 +558,10 @@ module tb_timing;
     end
     if (bit_count >= int'(cfg.acq_gear)) begin
       steps = 1 + (bit_count - int'(cfg.acq_gear)) / GearStepBits;
+    end
+    if (zps_short_case && steps == 0) begin
+      steps = 1;
+      gear_short_words++;
     end
     want_kp = int'(cfg.kp_acq);
     want_ki = int'(cfg.ki_acq);
@@ -1176,13 +1182,14 @@ module tb_timing;
       if (ta_bits > 0 && count >= ta_from_bit && count < ta_from_bit + ta_bits)
         word_side[w].ta = 1'b1;
     end
-    zps_run_seen    = -1;
-    zps_last_seen   = -1;
-    zps_reject_seen = 0;
-    zps_jump_seen   = -1;
-    gear_check      = 1;
-    gear_zero_words = 0;
-    norm_check      = 1;
+    zps_run_seen     = -1;
+    zps_last_seen    = -1;
+    zps_reject_seen  = 0;
+    zps_jump_seen    = -1;
+    gear_check       = 1;
+    gear_zero_words  = 0;
+    gear_short_words = 0;
+    norm_check       = 1;
     begin
       int value;
       frag_snr_code.push_back(snr_reference(rise_word, value));
@@ -1225,8 +1232,31 @@ module tb_timing;
           $sqrt(real'(run_subs) * real'(run_subs * run_subs - 1) / 12.0 / fit_spread);
     end
 
-    // Too short a clean run: no preset, a zero jump and the tracking shifts,
-    // the loop is not judged
+    // Clean run of 2 to 5: no preset, and a jump on the last clean phase
+    // carried to the jump at omega_nom. Its residual is the slope error over
+    // that distance, taken from the reference slope of the clean set.
+    if (zps_short_case) begin
+      int last_clean = zps_last_clean(rise_word);
+      int distance = 16 * (run_subs - 1 - last_clean) + 9 - int'(Lanes);
+      real residual = (fit_slope - real'(One - longint'(cfg.omega_nom))) * real'(distance)
+                      / real'(One);
+      if (residual < 0.0) residual = -residual;
+      $display(
+          "zps phase-only jump: last clean sub-window %0d, %0d samples, error %f T against %f T, %0d sums at step 1",
+          last_clean, distance, jump_err, residual, gear_short_words);
+      if (preset_ppm != 1.0e6) fail("frequency preset with a short clean run");
+      if (zps_jump_seen == 0) fail("zero jump with a clean run of 2");
+      if (jump_err > residual + JumpTolerance || jump_err < residual - JumpTolerance) begin
+        fail($sformatf(
+             "phase error %f T after the phase-only jump, expected %f T", jump_err, residual));
+      end
+      if (gear_short_words == 0) fail("no word sum checked at step 1 after the phase-only jump");
+      zps_run_check(rise_word);
+      return;
+    end
+
+    // No clean run of 2: no preset, a zero jump and the tracking shifts, the
+    // loop is not judged
     if (zps_reject_case) begin
       if (preset_ppm != 1.0e6) fail("frequency preset with no clean run");
       if (zps_jump_seen != 0) fail($sformatf("jump of %0d with no clean run", zps_jump_seen));
@@ -1318,6 +1348,25 @@ module tb_timing;
         last = j;
       end
     end
+  endfunction
+
+  // Last clean sub-window of the window, -1 for none
+  function automatic int zps_last_clean(int rise_word);
+    int words = 16 / int'(Lanes);
+    int first_word = rise_word + int'(cfg.acq_dft_start) / int'(Lanes);
+    int subs = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    int last = -1;
+    if (subs > 32) subs = 32;
+    for (int j = 0; j < subs; j++) begin
+      bit dirty = 0;
+      for (
+          int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++
+      ) begin
+        if (word_side[w].ta) dirty = 1;
+      end
+      if (!dirty) last = j;
+    end
+    return last;
   endfunction
 
   // Least-squares slope in 2^-24 UI per sample of the phases of the clean
@@ -1769,9 +1818,22 @@ module tb_timing;
     ta_bits     = 24;
     test_zps(0.65, 0.999, 320, 1600, 0);
 
-    // ta over most of the window leaves runs of at most 2 sub-windows
-    ta_from_bit     = 64;
-    ta_bits         = 160;
+    // ta over most of the window leaves runs of at most 2 sub-windows, the
+    // last one at the end of the window, then ta from bit 112 to past the
+    // end leaves one run of 4 or 5 sub-windows, 11 or 10 before the end
+    ta_from_bit    = 64;
+    ta_bits        = 160;
+    zps_short_case = 1;
+    test_zps(0.3, 1.001, 320, 1600, 0);
+    ta_from_bit = 112;
+    ta_bits     = 160;
+    test_zps(0.45, 1.001, 320, 1600, 0);
+    test_zps(0.7, 0.999, 320, 1600, 0);
+    zps_short_case  = 0;
+
+    // ta over the whole window leaves no clean sub-window
+    ta_from_bit     = 16;
+    ta_bits         = 256;
     zps_reject_case = 1;
     test_zps(0.3, 1.001, 320, 1600, 0);
     zps_reject_case = 0;
