@@ -887,20 +887,23 @@ P    SNR     Offset    Zero jump             Zero jump             Last phase   
 4    23.6    -1,000    8 / 644 / 8,728       24 / 8,728 / 8,728    0 / 520 / 804         24 / 8,528 / 8,728    0 / 520 / 2,407
 ===  ======  ========  ====================  ====================  ====================  ====================  ====================
 
-The step-1 gear slips no read at 0 ppm and 10 of 384 at the offsets,
-against 16 with the acquisition shifts and 190 with the tracking shifts.
-Every slip is at P = 8 and ±1,000 ppm, against 11 to 15 of 24 with the zero
-jump and the acquisition shifts. The mean of every clean sub-window at ω_nom
-in place of the last one (``--zero-jump clean``) slipped 27 reads at the
-offsets with the acquisition shifts. The line fitted through the clean set
-without its preset (``--zero-jump fit``) slipped 4 and 8 of 48 reads at
-0 ppm and P = 8 with the acquisition shifts. Starting the gear 2 steps in
-slipped 35 reads at the offsets. With a zero jump, starting the gear 1, 2
-or 3 steps in slipped 12, 3 and 2 of 24 reads at 0 ppm, P = 8 and 30 dB,
-and holding the integrator for 32 to 128 words settled the median read only
-by bit 1,150 to 1,280. The full fit with its preset through the same clean
-set (``--ta-min-run 3``) gave a preset error of 480 to 850 ppm RMS, so the
-shortest fitted run stays at 6.
+The step-1 gear slips no read at 0 ppm and 10 of 384 at the offsets, against
+16 with the acquisition shifts and 190 with the tracking shifts. Every slip
+is at P = 8 and ±1,000 ppm, against 11 to 15 of 24 with the zero jump and
+the acquisition shifts. On 48 further reads from seed 101 at P = 8 and
+±1,000 ppm, step 1 slipped 13 of 192 reads and the acquisition shifts 19.
+With ω_nom = 1, step 1 slipped no read of 48 at 0 ppm at either P and SNR.
+The mean of every clean sub-window at ω_nom in place of the last one
+(``--zero-jump clean``) slipped 27 reads at the offsets with the acquisition
+shifts. The line fitted through the clean set without its preset
+(``--zero-jump fit``) slipped 4 and 8 of 48 reads at 0 ppm and P = 8 with
+the acquisition shifts. Starting the gear 2 steps in slipped 35 reads at the
+offsets. With a zero jump, starting the gear 1, 2 or 3 steps in slipped 12,
+3 and 2 of 24 reads at 0 ppm, P = 8 and 30 dB, and holding the integrator
+for 32 to 128 words settled the median read only by bit 1,150 to 1,280. The
+full fit with its preset through the same clean set (``--ta-min-run 3``)
+gave a preset error of 480 to 850 ppm RMS, so the shortest fitted run stays
+at 6.
 
 9. Loop Normalization
 =====================
