@@ -42,6 +42,7 @@ module rfl_regs
 
   localparam int unsigned Taps = Cfg.fir_taps;
   localparam int unsigned DescDepth = Cfg.desc_depth;
+  localparam int unsigned MarkWidth = DescLevelWidth + 4;
   localparam int unsigned CommandBits = 3;
   localparam int unsigned CmdAbort = 0;
   localparam int unsigned CmdReload = 1;
@@ -68,7 +69,7 @@ module rfl_regs
   // Only the first flag of a dropped descriptor is counted
   rfl_desc_t                       desc_drop_data;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [ DescLevelWidth-1:0] abort_mark_seen_q;
+  logic      [      MarkWidth-1:0] abort_mark_seen_q;
 
   rfl_cdc_fifo #(
       .entry_t(rfl_desc_t),
@@ -89,7 +90,7 @@ module rfl_regs
       .r_data_o     (desc_o),
       .r_pop_i      (desc_pop_i),
       .r_skip_i     (desc_skip),
-      .r_skip_ptr_i (abort_mark_seen_q),
+      .r_skip_ptr_i (DescLevelWidth'(abort_mark_seen_q)),
       .r_flush_i    (desc_flush_i),
       .r_drop_o     (desc_drop),
       .r_drop_data_o(desc_drop_data),
@@ -173,15 +174,30 @@ module rfl_regs
   // Writes in the FIFO's combined reset are dropped, because the reset that
   // raised it has already flushed the FIFO and stopped the read.
 
-  logic                      abort_toggle_seen_q;
-  logic                      abort_write;
-  logic                      abort_req_q;
-  logic                      abort_ack;
-  logic                      abort_busy;
-  logic                      abort_wait_q;
-  logic                      abort_launch;
-  logic [DescLevelWidth-1:0] abort_mark_q;
-  logic [DescLevelWidth-1:0] abort_wait_mark_q;
+  logic [MarkWidth-1:0] push_count_q;
+
+  // Write position with four more bits than the FIFO pointer, so that a mark
+  // that the head has already passed is never read as one ahead of it. It
+  // counts the pushes that the FIFO takes, so its low bits are w_ptr_o.
+  always_ff @(posedge pclk_i or negedge prst_ni) begin
+    if (!prst_ni) begin
+      push_count_q <= '0;
+    end else if (desc_wrst) begin
+      push_count_q <= '0;
+    end else if (desc_push && !desc_full) begin
+      push_count_q <= push_count_q + MarkWidth'(1);
+    end
+  end
+
+  logic                 abort_toggle_seen_q;
+  logic                 abort_write;
+  logic                 abort_req_q;
+  logic                 abort_ack;
+  logic                 abort_busy;
+  logic                 abort_wait_q;
+  logic                 abort_launch;
+  logic [MarkWidth-1:0] abort_mark_q;
+  logic [MarkWidth-1:0] abort_wait_mark_q;
 
   assign abort_write  = (cmd_toggle[CmdAbort] ^ abort_toggle_seen_q) & ~desc_wrst;
   assign abort_busy   = abort_req_q ^ abort_ack;
@@ -198,11 +214,11 @@ module rfl_regs
       abort_toggle_seen_q <= cmd_toggle[CmdAbort];
       abort_wait_q        <= (abort_wait_q | abort_write) & ~abort_launch & ~desc_wrst;
       if (abort_write) begin
-        abort_wait_mark_q <= desc_wptr;
+        abort_wait_mark_q <= push_count_q;
       end
       if (abort_launch) begin
         abort_req_q  <= ~abort_req_q;
-        abort_mark_q <= abort_write ? desc_wptr : abort_wait_mark_q;
+        abort_mark_q <= abort_write ? push_count_q : abort_wait_mark_q;
       end
     end
   end
@@ -263,10 +279,34 @@ module rfl_regs
       .q_o   (abort_ack)
   );
 
-  // Descriptors between the read position and the mark. A read position past
-  // the mark gives a distance above the depth and so a count of zero.
-  assign abort_ahead   = abort_mark_seen_q - desc_rptr;
-  assign abort_count_o = (32'(abort_ahead) <= DescDepth) ? abort_ahead : '0;
+  // Read position with the same four extra bits, from the moves of the head
+  logic [     MarkWidth-1:0] head_count_q;
+  logic [DescLevelWidth-1:0] head_ptr_q;
+  logic [     MarkWidth-1:0] head_position;
+  logic [     MarkWidth-1:0] mark_distance;
+  logic                      mark_passed;
+
+  assign head_position = head_count_q + MarkWidth'(DescLevelWidth'(desc_rptr - head_ptr_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_count_q <= '0;
+      head_ptr_q   <= '0;
+    end else if (desc_rrst) begin
+      head_count_q <= '0;
+      head_ptr_q   <= '0;
+    end else begin
+      head_count_q <= head_position;
+      head_ptr_q   <= desc_rptr;
+    end
+  end
+
+  // Descriptors between the read position and the mark. A flush of the
+  // channel can carry the head past a mark still in flight.
+  assign mark_distance = abort_mark_seen_q - head_position;
+  assign mark_passed   = mark_distance[MarkWidth-1] || (32'(mark_distance) > DescDepth);
+  assign abort_ahead   = mark_passed ? '0 : DescLevelWidth'(mark_distance);
+  assign abort_count_o = abort_ahead;
 
   assign cmd_pulse     = desc_rrst ? '0 : cmd_edge_q;
   assign abort_cmd_o   = cmd_pulse[CmdAbort];
@@ -275,7 +315,7 @@ module rfl_regs
   // The FIFO drops the descriptors before the mark in the clock of the
   // command, and all it shows in the clock of desc_flush_i, so the channel
   // already sees the first one after them
-  assign desc_skip     = abort_cmd_o;
+  assign desc_skip     = abort_cmd_o && !mark_passed;
 
   // ===========================================================================
   // Reads flushed by an abort
@@ -388,6 +428,14 @@ module rfl_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cmd_edge_q[CmdAbort] |-> !(cmd_sync[CmdAbort] ^ cmd_prev_q[CmdAbort]))
   else $error("abort mark taken again before its command");
+
+  assert property (@(posedge pclk_i) disable iff (!prst_ni)
+                   DescLevelWidth'(push_count_q) == desc_wptr)
+  else $error("write position apart from the FIFO pointer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   DescLevelWidth'(head_position) == desc_rptr)
+  else $error("read position apart from the FIFO pointer");
   // verilator lint_on SYNCASYNCNET
 `endif
 
