@@ -833,15 +833,24 @@ whose word means hover near TA_THRESH can clear ``ta`` and set it again, so
 one asperity can give more than one event, and its LLRs are erased only on
 the words that carry ``ta``.
 
-An asperity that ends before its ``ta`` has lasted TA_MAX words can leave
-wrong data bits from the word that holds its first sample to 256 words after
-its last word with ``ta``, and no data bit outside that span is wrong. This
-is the span that the testbench leaves unchecked in the asperity cases of
-``make test-top`` (ta, ta_data_loops) and ``make test-targets``
-(ta_data_loops_p4, ta_erase_p4), which pass. An asperity that outlasts TA_MAX
-has no stated span. After the forced release the DC estimate is wrong when
-the asperity ends, ``ta`` can rise again for another TA_MAX words, and data
-bits can stay wrong to the end of the read.
+An asperity that ends before its ``ta`` has lasted TA_MAX words, or that
+raises no ``ta`` at all, can leave wrong data bits from C + 3 bits before the
+word that holds its first sample to 256 words after its last word with
+``ta``, or after its own last word when it raised none. The span starts
+before the asperity because the decision of a bit takes in the samples up to
+C bits after it through the FIR and two more through the target. No data bit
+outside that span is wrong, except where the asperity's own tail goes on
+below TA_THRESH after ``ta`` clears. Such a tail can leave wrong bits past
+the span while it lasts. This is the span that the testbench leaves unchecked
+in the data-field asperity cases of ``make test-top`` (ta, ta_data_loops and
+the four ta_unflagged cases) and ``make test-targets`` (ta_data_loops_p4,
+ta_erase_p4 and the four ta_unflagged cases at P = 4), and every one of them
+passes except ta_erase_p4. In that case a pulse of 60 LSB with a 1,024-bit
+decay leaves 7 bits wrong in its tail, the last of them 13 bits past the
+span. An asperity that outlasts TA_MAX has no stated span. After the forced
+release the DC estimate is wrong when the asperity ends, ``ta`` can rise
+again for another TA_MAX words, and data bits can stay wrong to the end of
+the read.
 
 10.3 Detector
 -------------
