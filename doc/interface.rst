@@ -106,7 +106,10 @@ Every sector that is opened leaves the port with exactly SECTOR_BITS/P beats,
 whatever happens to its data. SECTOR_BITS is the value captured for the
 sector's own read (section 6.5), also when ``presetn_ni`` alone lets later
 reads take other values while its sectors wait. Sectors leave in order. There
-is no ``tkeep``.
+is no ``tkeep``. The output buffer counts the sectors refused behind one
+stored sector in 16 bits, so a stall of the port may refuse at most 65,535 of
+them in a row (84 ms of sectors of 4,096 bits at P = 8 and 400 MHz), and an
+assertion flags a longer one.
 
 3.2 APB4
 --------
@@ -169,8 +172,10 @@ follows, in this order.
   (DISCARD) and the fragment is ignored.
 * Four accepted fragments in flight, or a descriptor that would start a read
   (``first``, or ``restart`` in the discard state) while ``reads_waiting``
-  reads are open: the rise is handled as one without a descriptor, and the
-  descriptor stays in the FIFO.
+  reads are open: the rise is handled as one without a descriptor. With no
+  read active the descriptor stays in the FIFO. With a read active that read
+  is aborted, and the abort flushes the descriptor with the others that the
+  channel sees, so the read it would have started needs a ``restart``.
 * A ``first`` descriptor captures the whole configuration and starts a read.
   A read that is still active ends as aborted, with its open sector closed
   as TRUNCATED, no event and no discard state.

@@ -35,7 +35,9 @@ otherwise                                              yes    accepted
 =====================================================  =====  ========  =========================
 
 The reads limit applies to a descriptor that would start a read (section
-1.8). With a full queue or at the limit the descriptor stays in the FIFO. A
+1.8). With a full queue or at the limit and no read active the descriptor
+stays in the FIFO. With a read active, the NO_DESC abort of the next clock
+flushes it with every other descriptor that the channel sees. A
 rise in the cycle of an abort is judged in the state that the abort leaves,
 that is with no read active and in the discard state, so a ``restart``
 descriptor can be accepted in that cycle. The FIFO already shows the first
