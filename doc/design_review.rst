@@ -384,15 +384,15 @@ CR-57  ta_data_loops: the equalizer feedback of the  data         Every data-fie
        gain loops; at P = 4 with TA_ASSERT 8 the
        gain fell and bits were wrong to the end of
        the read
-CR-58  ends_held: ten one-sector reads under a       lost event   A read end that finds the eight records in    make formal-outbuf (ends task, depth 15),
-       stall wrote ten read-end records into a FIFO               use joins the newest one, which counts its    make unit-outbuf, make test-top
-       of eight, so one READ_DONE was lost and the                ends and reports them one per clock when the  (ends_held, ends_held_timeout), make
-       configuration lock stayed closed; ten reads                newest is due; TRUNCATED of refused sectors   test-builds (the same at P = 4)
-       ending in SYNC_TIMEOUT behind one held                     moved to runs of tags
+CR-58  ends_held: ten one-sector reads under a       lost event   The output buffer keeps one read-end record   make formal-outbuf (ends task, depth 15),
+       stall wrote ten read-end records into a FIFO               for each of the reads_waiting reads that may  make unit-outbuf, make test-top
+       of eight, so one READ_DONE was lost and the                be open (CR-69)                               (ends_held, ends_held_timeout), make
+       configuration lock stayed closed; ten reads                                                              test-builds (the same at P = 4)
+       ending in SYNC_TIMEOUT behind one held
        sector did the same
-CR-59  rst_format: after presetn_ni alone with the   protocol     Two spill entries take a run of a new length  make formal-outbuf (sectors task), make
-       sector queue full, refused sectors of a new                while the queue is full, and the datasheet    unit-outbuf, make test-top (rst_format),
-       SECTOR_BITS joined the run of the old length               limits such changes to two per stall          make test-builds (rst_format at P = 4)
+CR-59  rst_format: after presetn_ni alone with the   protocol     Spill entries take a run of a new length      make formal-outbuf (sectors task), make
+       sector queue full, refused sectors of a new                while the queue is full, one for each open    unit-outbuf, make test-top (rst_format),
+       SECTOR_BITS joined the run of the old length               read but the newest stored one (CR-68)        make test-builds (rst_format at P = 4)
        and left with its beat count
 CR-60  rate_restart: after a RATE_ERR abort the      data loss    At a rise the repacker drops the newest       make unit-timing (restart after an
        repacker still held 2P interpolants at the                 whole words it holds, so a fragment starts    overflow), make test-top (rate_restart,
@@ -421,6 +421,30 @@ CR-64  zps_split_lms_p4b: at the reset registers     data         AGC_TARGET res
        the data-field gain, both DC loops took the                the testbench loads the AGC_TARGET that its   before), make test-top (regs, rst_apb)
        gain error as DC on data of nonzero mean,                  gain was trained for
        and y moved by -6 LSB: 8 bits wrong at P = 4
+CR-65  zps_no_clean_run: two asperities of 30 LSB   data         A window without a clean run of six takes a   make test-top (zps_no_clean_run, _b, _c),
+       and 48 bits at preamble bits 70 and 170 left  corruption   phase-only jump from its last clean           make test-targets (zps_no_clean_run_p4,
+       no clean run of six sub-windows, the loop                  sub-window, extrapolated at OMEGA_NOM, and    _p4b, _p4c), make unit-timing; at
+       closed at its old phase with the acquisition               the gear starts one step in; with no clean    ±1,000 ppm such reads still slip (model,
+       shifts and settled at a false frequency, and               sub-window at all the loop keeps the          known issue)
+       a third to a half of the data bits were                    tracking shifts
+       wrong with no flag
+CR-66  ta_unflagged: a clipping asperity of ±34     data         The data-field DC error is limited to a word  make test-top (four ta_unflagged cases),
+       LSB one word too short to raise ta moved the  corruption   mean of e of 8 Y LSB and the gain error to    make test-targets (four ta_unflagged cases
+       data-field DC and gain loops into a false                  8P(|G0| + |G1| + |G2|)                        at P = 4)
+       lock, and a quarter of the bits were wrong
+       to the end of the read
+CR-67  abort_rise: a restart descriptor pushed 4     data         Every abort drops its descriptors in its own  make unit-seq-abort (pclk 631 to 9,700 ps),
+       to 11 clk cycles before a rise that met the   corruption   clock by moving the FIFO head, and a rise in  make test-top (abort_rise,
+       CTRL.ABORT flush was left in the FIFO and                  that clock is judged in the state the abort   abort_rise_four, abort_rise_short)
+       served the next fragment                                   leaves
+CR-68  rst_format_three: a third SECTOR_BITS change  protocol     The sector queue holds the stored entries     make unit-outbuf, make formal-outbuf,
+       by presetn_ni alone during one stall joined                and reads_waiting - 1 spill entries, so a     make test-top (rst_format_three)
+       refused sectors to a run of another length                 refused sector joins only a run of its own
+                                                                  length
+CR-69  trunc_runs: ten reads each ending inside a    flag lost    A refused sector's TRUNCATED flag is kept in  make unit-outbuf, make formal-outbuf,
+       refused sector overran the eight groups of                 its read's end record, and a rise that would  make test-top (trunc_runs, reads_open)
+       truncated tags, and one sector left without                open more than reads_waiting (16) reads
+       TRUNCATED                                                  raises NO_DESC and keeps its descriptor
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
@@ -461,6 +485,31 @@ DR-22  LLR calibration had no unit, a 1e6-bit run    lesser       20 metric unit
                                                                   expected errors                               xfail)
 =====  ============================================  ===========  ============================================  ==========================================
 
+1.5 Review of the open-read limit and the abort flush
+-----------------------------------------------------
+
+A reading of the datasheet after the changes of CR-65 to CR-69, which worked
+reads at the limit, aborts meeting rises, marks in flight and resets through
+the new rules, gave the following cases.
+
+=====  ============================================  ===========  ============================================  ==========================================
+Id     Failing case                                  Severity     Fix                                           Covered by
+=====  ============================================  ===========  ============================================  ==========================================
+DR-23  Read 16 active with 15 reads waiting: a       protocol     The datasheet states that the NO_DESC abort   no test, documents only
+       first descriptor refused by the read limit                 flushes the refused descriptor, so the read
+       was said to stay in the FIFO, but the                      it would have started needs a restart
+       NO_DESC abort of the next clock flushes it
+DR-24  Two CTRL.ABORT writes, eight pushes and a     lesser       The mark is compared on read and write        make unit-seq-abort, make test-top
+       RATE_ERR: the flush carried the head                       positions four bits wider than the FIFO       (abort_rise, abort_rise_four); the race
+       exactly eight entries past the second                      pointer, and a passed mark moves nothing      itself is not reached by any test
+       mark, which the FIFO pointers read as eight
+       ahead, so eight later descriptors would be
+       dropped
+DR-25  A stall of 65,536 refused sectors behind one  data         None: the datasheet states the limit (84 ms   no test, an assertion flags it; known
+       stored sector wraps its 16-bit run count      corruption   of 4,096-bit sectors), and an assertion       issue
+                                                                  flags a longer run
+=====  ============================================  ===========  ============================================  ==========================================
+
 2. Checked and found to hold
 ============================
 
@@ -471,3 +520,14 @@ loop filter, LMS, pointers), back-to-back sector boundaries inside a fragment,
 split sectors, the order-matched sideband FIFO beside the SOVA, the 2T tone
 cancelling in the DC word mean, and the output buffer in fakeram7_2048x39
 macros.
+
+The review of section 1.5 found the following to hold: 16 read-end records
+and 23 queue entries for 16 open reads, with a refused sector of a new length
+at every spill entry in use needing a 17th open read, which is refused at its
+rise; the open count across a ``presetn_ni``-alone reset and across ``rst_ni``
+alone; an abort in the clock of a rise with the FIFO full; a CTRL.ABORT mark
+still in flight passed by one to seven entries; a DESC_PUSH refused as full
+while the released pointer catches up; the configuration lock's count of
+flushed first descriptors across a descriptor FIFO reset; the 8-bit read
+counts against the limit of 16; and the frontend's two data-field limits
+against the datasheet's wording.
