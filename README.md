@@ -271,10 +271,12 @@ same reasons.
   builds, so these have no case row, and they were not rerun on the present
   RTL.
 - The equalizer's DC trim, the LMS and the timing loop still take the words
-  of an asperity that come before its TA flag, because they see those words
-  before the flag is raised and have no restore. The trim's clamp limits
-  its step to TA_ASSERT/4 LSB of y, and the step is not taken back. No case
-  shows bit errors from it.
+  of an asperity that come before its TA flag, and the words of one too
+  short to raise `ta`, because they have no restore. The trim's clamp limits
+  its step to TA_ASSERT/4 LSB of y, and the step is not taken back. A
+  clipping asperity of 7 words with no flag moved the adapted taps by 4 to
+  6 LSB, most of which came back within about 2,000 words. No case shows
+  bit errors from it.
 - An asperity that outlasts TA_MAX has no bound on the data bits it leaves
   wrong. After the forced release the DC estimate is wrong when the
   asperity ends, so `ta` can rise again, and the read can stay wrong to its
@@ -284,14 +286,22 @@ same reasons.
   rise starts the fragment as after reset, so no data is lost, but the lane
   rule of the timing probe (interface datasheet, section 10.4) breaks across
   such a gap.
-- The output buffer keeps eight read-end records. While more than eight
-  read ends wait at a stalled port, a later end joins the newest record, so
-  an earlier READ_DONE comes late, together with a later read's. A sector
-  refused from its first beat and closed by an abort keeps TRUNCATED only
-  while at most eight runs of such sectors wait, and more than two
-  SECTOR_BITS changes by `presetn_ni` alone during one stall give a refused
-  sector the old length. Each limit is in the interface datasheet and has
-  an assertion, and no case goes past it.
+- A stall of the AXI4-Stream port may refuse at most 65,535 sectors in a row
+  behind one stored sector (84 ms of 4,096-bit sectors at P = 8), because
+  the output buffer counts them in 16 bits. A longer stall wraps the count
+  and loses sectors. An assertion flags it, and no case reaches it.
+- A window of the zero-phase start with no clean run of six sub-windows
+  takes a phase-only jump from its last clean sub-window, with no frequency
+  preset. At 0 ppm every such read of the floating-point model acquires,
+  but at ±1,000 ppm 1 to 4 of 24 reads of the two-asperity layout still slip
+  at P = 8 (`make test-acq` does not run this layout; Riffle-RDC Timing
+  Acquisition Note, section 8.9). A window with no clean sub-window at all keeps
+  the tracking shifts and slips at ±1,000 ppm.
+- ta_erase_p4 (`make test-targets`, xfail) has 7 wrong bits in the tail of a
+  decaying asperity of 60 LSB, after `ta` has cleared and up to 13 bits past
+  the span that the interface datasheet states (section 10.2). Such a tail
+  stays below TA_THRESH and is not flagged, and the datasheet gives no bound
+  on the bits it leaves wrong. The sector carries the TA flag.
 - The testbench's check that the sync mark is unique in its window assumes
   the first preamble bit at window bit -2 or later, but the mark check of
   `make test-targets` sees -3 at P = 8.
@@ -393,9 +403,6 @@ same reasons.
   outcome check the order strictly. The scoreboard does not predict a false
   mark found after a slip, and after a preamble asperity about the first
   2,500 bits of each data field are not sign-checked.
-- A descriptor flush pops one descriptor every second clock, and a read
-  gate rise or an abort in the clock after a pop is judged one clock later,
-  because the pop is registered. No directed case hits those clocks.
 - The frontend-to-timing latency is 26 clocks against a budget of 8, because
   of the zero-phase start's 16-word delay line. The end-to-end latency stays
   within its budget.
