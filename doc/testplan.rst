@@ -66,11 +66,13 @@ Figure            Value            Note
 ω                 1.0              OMEGA_NOM = 0x1000000
 PW50/T            2.0
 SNR               30 dB            as defined by the waveform generator
-amp               16 ADC LSB       peak of the isolated transition response
+amp               16 ADC LSB       peak of the isolated transition response,
+                                   or as the case sets it
 target            8, 16, 8         TARGET reset value
 preamble          288 to 352 bits  multiple of 4, random per case
 sync mark         0xA1B7, 16 bits  SYNC_TOL 1, or as the case sets it
-sync window       256 to 576 bits  SYNC_WINDOW reset value
+sync window       256 to 576 bits  SYNC_WINDOW reset value, or as the case
+                                   sets it
 pad               D + U + 64 bits
 gap               1,500 to 2,500   clocks after each fragment
 TA_CTRL           0x00040410       TA_THRESH 16, or 8 in ``dc_offset``
@@ -117,7 +119,7 @@ PR cases        clean partial-response channel at the reset target, and no
 
 With ``+pr_channel`` the waveform generator writes a clean partial-response
 readback in place of the Lorentzian head. Its bit instants carry the levels
-of the target (8, 16, 8) scaled to a largest level of 16 LSB, a
+of the target (8, 16, 8) scaled so that the largest equals amp, a
 Hann-windowed sinc of ±32 T interpolates between them, and white noise at
 the sample times sets the SNR. The reset FIR taps equalize this channel, so
 these cases leave out the trained register file with ``+reset_regs``, and
@@ -149,11 +151,30 @@ The model replays the read at transaction level, fragment by fragment, in
 the order of the read gate rises found in the waveform file. Descriptor
 pushes, resets and aborts are placed on the same clock axis. At each rise it
 applies the rules of the front half: no descriptor, discard state, a
-descriptor without ``first`` outside a read, a ``first`` descriptor, or a
-continuation. An accepted fragment delivers its data bits to the open sector
-and opens a new sector every SECTOR_BITS bits. Every abort closes the open
-sector as TRUNCATED, flushes the model's descriptor FIFO and enters the
-discard state.
+descriptor without ``first`` outside a read, a read that would exceed the
+open-read limit, a ``first`` descriptor, or a continuation. An accepted
+fragment delivers its data bits to the open sector and opens a new sector
+every SECTOR_BITS bits. Every abort closes the open sector as TRUNCATED,
+flushes the model's descriptor FIFO and enters the discard state.
+
+CTRL.ABORT with no read in progress raises ABORT for certain when a
+descriptor waits in the FIFO. With the FIFO empty the model accepts ABORT
+either way, because the sectors of an ended read may still be in the buffer.
+A descriptor pushed after the CTRL.ABORT write is kept and serves the next
+gate rise, so a case must end that push at least four clk cycles before the
+edge that first samples the gate high (interface datasheet, section 4.3).
+
+A read is open from its gate rise until its end is reported, one clock after
+the ``tlast`` of its last sector. A rise whose descriptor would start a read
+(``first``, or ``restart`` in the discard state) while 16 reads are open
+(``reads_waiting``) raises NO_DESC. With no read active the descriptor stays
+in the FIFO, and a read that is active is aborted. Under a long stall a read
+whose last sector holds data from within the stall is open at least until
+the stall ends, and at most until every sector held by the stall up to its
+own has left. A scenario in which the count at a rise may lie on either side
+of the limit is rejected. After every rise the model records the FIFO level
+and the last clock to which it holds, for the DESC_LEVEL checks of section
+3.2.
 
 The sync search is run on the written bits. A scenario is rejected unless
 the mark is the only match in the search window for every framer bit count
@@ -206,8 +227,9 @@ its ``last`` fragment finishes when its last sector has left. An aborted
 read finishes within its abort window once its open sector, or with none
 open every sector written before it, has left. A ``first`` descriptor that is
 discarded finishes at its gate rise, and one flushed by an abort within that
-abort's window. A push that falls inside an abort window is rejected by the
-model, because it may be flushed or kept.
+abort's window. Apart from the push after a CTRL.ABORT write, a push that
+falls inside an abort window is rejected by the model, because it may be
+flushed or kept.
 
 2.1 Timing bounds
 -----------------
@@ -264,24 +286,38 @@ only possible ``ta`` bits may carry it, and with TA_ERASE set the sure bits
 must be erased. CNT_TA and the count of TA events must lie between the
 smallest and the largest count of the runs.
 
-Bit signs are not checked from the asperity's first word until its tail has
-decayed below 2 LSB over 16 words, and for at least 256 words after the last
-possible ``ta`` word, because the DC loop only starts to follow the tail
-when ``ta`` falls. A DC offset released by TA_MAX leaves no tail, so only the
-possible ``ta`` words and 4 words after them are left unchecked, starting
-from the first run of possible ``ta`` words that reaches the data field.
+An asperity that starts in the data field leaves its bits unchecked over
+the span of the interface datasheet (section 10.2), from C + 3 bits before
+the word that holds its first sample to 256 words after its last word with
+``ta``, or after its own last word when it raised no ``ta``. The ports do
+not show ``ta`` word by word, so its last word with ``ta`` is taken as the
+word after the last one that the detection rule flags at any level of the
+sweep. For a square pulse its own last word is the one that holds its last
+sample, and for a decaying pulse the word in which the waveform generator
+cuts the decay. Every asperity has its own span, and the bits between two
+spans are checked.
 
-Asperities placed in the data field with ``+ta_data`` are square pulses. The
-rule is applied to each of them on its own, over the words from halfway
-after the start of the asperity before it to halfway to the start of the
-next, so every asperity has its own unchecked span. Where two spans fall in
-one sector, the range that covers both is left unchecked. With
-``+check_ta_gain`` the mean frontend gain over the 64 words after the last
-possible ``ta`` word of each asperity must lie within 0.2 dB of its mean
-over the 64 words that end a word before the pulse. The DC estimate and the
-gain are loaded back when ``ta`` rises and hold while it is set (interface
-datasheet, section 10.2), so the asperity must leave the gain where it was,
-and 0.2 dB is the bound of the settled gain after a step in section 10.1.
+In any other read, such as one with an asperity in the preamble or over the
+mark or one with a DC offset, bit signs are not checked from the asperity's
+first word until its tail has decayed below 2 LSB over 16 words, and for at
+least 256 words after the last possible ``ta`` word, because the DC loop
+only starts to follow the tail when ``ta`` falls. A DC offset released by
+TA_MAX leaves no tail, so only the possible ``ta`` words and 4 words after
+them are left unchecked, starting from the first run of possible ``ta``
+words that reaches the data field. With ``+check_from_mark`` this range is
+checked as well, so every data bit from the mark on is compared.
+
+Asperities placed with ``+ta_data`` or ``+ta_pre_square`` are square pulses.
+With several of them in the data field the detection rule is applied to each
+on its own, over the words from halfway after the start of the asperity
+before it to halfway to the start of the next, so that each gets its own
+``ta`` prediction. With ``+check_ta_gain`` the mean frontend gain over the 64
+words after the last possible ``ta`` word of each asperity must lie within
+0.2 dB of its mean over the 64 words that end a word before the pulse. The
+DC estimate and the gain are loaded back when ``ta`` rises and hold while it
+is set (interface datasheet, section 10.2), so the asperity must leave the
+gain where it was, and 0.2 dB is the bound of the settled gain after a step
+in section 10.1.
 
 3. Checks
 =========
@@ -332,11 +368,20 @@ pause while it waits, counts every bit it finds set and clears it. At the end
 the count of each event must equal the model's number of instances: one
 NO_DESC per ignored gate rise, one DISCARD per discarded descriptor, one
 READ_DONE per read that ends normally, one OVERFLOW per sector seen with
-OVERFLOW, and the range of CNT_TA for TA. When more reads than the eight
-read-end records of the output buffer can wait for the port under a stall,
-the ends beyond eight join the newest record and are reported in
-consecutive clocks with it, so up to that many READ_DONE events may be seen
-as one.
+OVERFLOW, and the range of CNT_TA for TA. The READ_DONE count is exact also
+under a stall, because the output buffer keeps a read-end record for each of
+the 16 reads that may be open and reports the ends one per clock.
+
+In the cases run with ``+level_poll`` the testbench reads DESC_LEVEL once,
+shortly after every gate rise, and compares it with the level that the model
+recorded for that rise. The level holds until the next push or action, or
+until the gate falls. A fragment that may abort inside its gate (a mark
+that is not certain to be found, or a repacker overflow) flushes the FIFO at
+a clock that the model does not know, so its level holds only at the rise. A
+read made later than the timing slack before the level may change is not
+judged, and the case fails unless at least one read was judged. The
+abort_rise cases read DESC_LEVEL after the rise of every fragment that their
+abort is timed against, and fail when the model has no certain level there.
 
 Every test with a ``first`` descriptor also checks that STATUS.CFG_LOCKED is
 set after the push and that a CFG write then ends with PSLVERR and changes
@@ -407,246 +452,292 @@ compared, and the run log gives the count.
 The cases are listed in ``dv/tests/cases/top.cases`` with their seeds and
 plusargs. They are described in the following table.
 
-==================  ==============================================================
-Case                Scenario and checks
-==================  ==============================================================
-main_4k             one fragment of six 4,096-bit sectors, random backpressure
-                    within two sectors, every beat and flag, READ_DONE only,
-                    counters
-main_32k            the same with two 32,768-bit sectors
-main_4k_slow_lms    main_4k with LMS_MU of 15
-main_4k_lms10,      main_4k and main_32k on the same seeds with LMS_MU of 10
+====================  ==============================================================
+Case                  Scenario and checks
+====================  ==============================================================
+main_4k               one fragment of six 4,096-bit sectors, random backpressure
+                      within two sectors, every beat and flag, READ_DONE only,
+                      counters
+main_32k              the same with two 32,768-bit sectors
+main_4k_slow_lms      main_4k with LMS_MU of 15
+main_4k_lms10,        main_4k and main_32k on the same seeds with LMS_MU of 10
 main_32k_lms10
-main_4k_no_lms      main_4k with ACQ_LMS of 0xFFF8, so the taps never adapt
-throughput          64 contiguous 4,096-bit sectors, LDPC always ready, idle
-                    clocks and latency
-throughput_4kib     the same with 64 sectors of 32,768 bits at the reset LMS_MU
-main_no_lms_slip    a further seed of main_4k_no_lms with a timing slip
-split               three fragments of one read cut inside sectors, split sectors
-                    intact
-sync_err2           SYNC_TOL 2 and two bit errors in the written mark,
-                    STATUS.SYNC_ERRS of 2, data intact
-sync_err1           SYNC_TOL 1 and one bit error in the written mark,
-                    STATUS.SYNC_ERRS of 1, data intact
-sync_tol0           main path with SYNC_TOL 0 and a clean mark
-overflow            twenty 4,096-bit sectors with ``tready`` low for 7,000 clocks,
-                    full length of every sector, OVERFLOW on the predicted
-                    sectors, data before every zero tail intact, CNT_OVERFLOW
-rg_drop             the read gate falls inside a sector of fragment 1, the pushed
-                    continuation is discarded, a restart read follows intact,
-                    RG_DROP, DISCARD and READ_DONE
-no_desc             a fragment with no descriptor is ignored, then a read loses
-                    its second descriptor and its split sector is closed
-                    TRUNCATED at the fragment boundary, a restart read follows
-discard             a continuation descriptor with no read active is discarded
-                    and its fragment ignored, the next read is intact
-rst_chan            ``rst_ni`` alone inside a sector, AXIS idle in reset,
-                    CHAN_RESET seen, DESC_PUSH refused and the FIFO empty in
-                    reset, released with the gate still high (not a rise), a
-                    push from the first pclk cycle after the reset, restart
-                    read intact, counters cleared by the reset
-rst_apb             ``presetn_ni`` alone inside a sector, ABORT, open sector
-                    TRUNCATED, a DESC_PUSH in the first pclk cycle after the
-                    reset refused with nothing pushed, registers back to reset
-                    values, counters cleared, restart read intact
-abort               CTRL.ABORT inside a sector, ABORT, open sector TRUNCATED,
-                    restart read intact
-abort_early         CTRL.ABORT one clock after the gate rise of a read's first
-                    fragment, while it is queued ahead of the framer, nothing
-                    of that read sent, the read finished for the lock, restart
-                    read intact
-overflow_drop       the overflow stall with the read gate falling halfway through
-                    sector 12 of a 20-sector read, that sector with both OVERFLOW
-                    and TRUNCATED, RG_DROP
-rst_chan_end        ``rst_ni`` alone inside a sector as in rst_chan, with no
-                    restart read, so the cut read ends the run and the next
-                    fragment is ignored with NO_DESC
-ta                  a thermal asperity of 60 LSB peak with a 1,024-bit decay,
-                    early in a sector, TA on that sector only, TA event, CNT_TA,
-                    data outside the asperity and its recovery intact
-ta_erase            the same with TA_ERASE set, LLRs erased where ``ta`` is sure
-                    and nowhere outside the possible range
-regs                reset values (FIR_ADAPT as FIR_TAP), field masks, byte
-                    strobes, every PSLVERR case of the datasheet, configuration
-                    lock, full FIFO, each reset alone with the FIFO full and an
-                    access in its first cycle, FIR_ADAPT back to the FIR_TAP
-                    reset values after ``rst_ni``
-sync_timeout        fragment 1 of a split read carries a mark with 3 errors,
-                    SYNC_TIMEOUT, open sector TRUNCATED, a later read without
-                    restart discarded, a restart read intact
-sync_timeout_b      a further seed of sync_timeout
-read_tail           a read whose data end 1,536 bits into its third sector,
-                    that sector TRUNCATED, READ_DONE
-offset_plus,        ω_nom 1.0012 with the medium at +1,000 and -1,000 ppm,
-offset_minus        512-bit preamble, every bit intact
-rate_err            medium at ω 0.995 with ω_nom 1.0, RATE_ERR, the sector
-                    TRUNCATED, no READ_DONE
-sector_40k          two 40,960-bit sectors, every beat and flag
-main_slip_2         a further seed of a two-sector read
-rst_rise            ``rst_ni`` alone between reads, released one clock before a
-                    gate rise with the gate low, the fragment ignored, the next
-                    read intact, counters cleared
-rst_rise_b,         further seeds of rst_rise
+main_4k_no_lms        main_4k with ACQ_LMS of 0xFFF8, so the taps never adapt
+throughput            64 contiguous 4,096-bit sectors, LDPC always ready, idle
+                      clocks and latency
+throughput_4kib       the same with 64 sectors of 32,768 bits at the reset LMS_MU
+main_no_lms_slip      a further seed of main_4k_no_lms with a timing slip
+split                 three fragments of one read cut inside sectors, split sectors
+                      intact
+sync_err2             SYNC_TOL 2 and two bit errors in the written mark,
+                      STATUS.SYNC_ERRS of 2, data intact
+sync_err1             SYNC_TOL 1 and one bit error in the written mark,
+                      STATUS.SYNC_ERRS of 1, data intact
+sync_tol0             main path with SYNC_TOL 0 and a clean mark
+overflow              twenty 4,096-bit sectors with ``tready`` low for 7,000 clocks,
+                      full length of every sector, OVERFLOW on the predicted
+                      sectors, data before every zero tail intact, CNT_OVERFLOW
+rg_drop               the read gate falls inside a sector of fragment 1, the pushed
+                      continuation is discarded, a restart read follows intact,
+                      RG_DROP, DISCARD and READ_DONE
+no_desc               a fragment with no descriptor is ignored, then a read loses
+                      its second descriptor and its split sector is closed
+                      TRUNCATED at the fragment boundary, a restart read follows
+discard               a continuation descriptor with no read active is discarded
+                      and its fragment ignored, the next read is intact
+rst_chan              ``rst_ni`` alone inside a sector, AXIS idle in reset,
+                      CHAN_RESET seen, DESC_PUSH refused and the FIFO empty in
+                      reset, released with the gate still high (not a rise), a
+                      push from the first pclk cycle after the reset, restart
+                      read intact, counters cleared by the reset
+rst_apb               ``presetn_ni`` alone inside a sector, ABORT, open sector
+                      TRUNCATED, a DESC_PUSH in the first pclk cycle after the
+                      reset refused with nothing pushed, registers back to reset
+                      values, counters cleared, restart read intact
+abort                 CTRL.ABORT inside a sector, ABORT, open sector TRUNCATED,
+                      restart read intact
+abort_early           CTRL.ABORT one clock after the gate rise of a read's first
+                      fragment, while it is queued ahead of the framer, nothing
+                      of that read sent, the read finished for the lock, restart
+                      read intact
+overflow_drop         the overflow stall with the read gate falling halfway through
+                      sector 12 of a 20-sector read, that sector with both OVERFLOW
+                      and TRUNCATED, RG_DROP
+rst_chan_end          ``rst_ni`` alone inside a sector as in rst_chan, with no
+                      restart read, so the cut read ends the run and the next
+                      fragment is ignored with NO_DESC
+ta                    a thermal asperity of 60 LSB peak with a 1,024-bit decay,
+                      early in a sector, TA on that sector only, TA event, CNT_TA,
+                      data outside the asperity and its recovery intact
+ta_erase              the same with TA_ERASE set, LLRs erased where ``ta`` is sure
+                      and nowhere outside the possible range
+regs                  reset values (FIR_ADAPT as FIR_TAP), field masks, byte
+                      strobes, every PSLVERR case of the datasheet, configuration
+                      lock, full FIFO, each reset alone with the FIFO full and an
+                      access in its first cycle, FIR_ADAPT back to the FIR_TAP
+                      reset values after ``rst_ni``
+sync_timeout          fragment 1 of a split read carries a mark with 3 errors,
+                      SYNC_TIMEOUT, open sector TRUNCATED, a later read without
+                      restart discarded, a restart read intact
+sync_timeout_b        a further seed of sync_timeout
+read_tail             a read whose data end 1,536 bits into its third sector,
+                      that sector TRUNCATED, READ_DONE
+offset_plus,          ω_nom 1.0012 with the medium at +1,000 and -1,000 ppm,
+offset_minus          512-bit preamble, every bit intact
+rate_err              medium at ω 0.995 with ω_nom 1.0, RATE_ERR, the sector
+                      TRUNCATED, no READ_DONE
+sector_40k            two 40,960-bit sectors, every beat and flag
+main_slip_2           a further seed of a two-sector read
+rst_rise              ``rst_ni`` alone between reads, released one clock before a
+                      gate rise with the gate low, the fragment ignored, the next
+                      read intact, counters cleared
+rst_rise_b,           further seeds of rst_rise
 rst_rise_c
-dc_offset           DC offset above TA_THRESH from the rise, ``ta`` in the
-                    preamble released by TA_MAX, TA event, and every bit intact
-                    outside the words whose data may set ``ta`` itself
-dc_offset_b,        further seeds of dc_offset, dc_offset_b with a data run
-dc_offset_c         that sets ``ta`` and a forced release in the data field
-ta_sync             asperity over the sync mark, either the mark found and the
-                    data intact or SYNC_TIMEOUT, then a restart read intact
-ta_sync_b           a further seed of ta_sync
-lock_flush          read A of two fragments and read B pushed before A starts,
-                    A's first mark with 3 errors, SYNC_TIMEOUT, the abort
-                    flushes A's second descriptor and B's, CFG_LOCKED clear
-                    after the abort and a CFG write taken, the next fragment
-                    ignored with NO_DESC, a restart read intact
-format              read A of two 4,096-bit sectors with ``tready`` low until
-                    1,000 clocks after its last data bit, CFG writes refused
-                    while its sectors sit in the buffer, then SECTOR_BITS set
-                    to 8,192 once they have left and read B pushed, A's
-                    sectors 4,096 bits long and intact, B's 8,192 bits long
-abort_push          read A of three fragments, its first mark with 3 errors,
-                    read B's ``first`` descriptor without restart pushed after
-                    the timeout, A's second and third descriptors flushed, B's
-                    discarded at A's second fragment (DISCARD), A's third
-                    fragment ignored (NO_DESC), nothing of A sent, a restart
-                    read intact
-drop_push           the read gate falls inside fragment 1 of a read, a
-                    continuation pushed during that fragment is flushed by the
-                    abort, one pushed after it is discarded, the split sector
-                    TRUNCATED, a retry read with restart intact
-overflow_64         64 sectors of 4,096 bits with ``tready`` low for 12 sector
-                    times early in the read, every sector full length, data
-                    intact up to each zero tail, OVERFLOW only on sectors that
-                    lost beats, each OVERFLOW event counted once
-overflow_64_long    the same with 12,000 clocks of stall from sector 30
-overflow_32k        eight 32,768-bit sectors with ``tready`` low for five
-                    sector times, the case of DR-5
-overflow_40k        four 40,960-bit sectors with ``tready`` low for three sector
-                    times, so the RAM fills before the sector queue
-rg_drop_mark        fragment 1 carries one word of data after its mark, then
-                    the gate falls, RG_DROP, the split sector TRUNCATED
-rg_drop_pad,        fragment 1 carries all its data and the gate falls D + U
-rg_drop_pad_b       bits into the pad, no error, both reads intact
-rg_drop_short_pad   the same with one word of pad, no error and every flag as
-                    for a full pad, the last D + U bits of the fragment not
-                    checked
-agc_high_0,         a two-sector read at the sampling phases 0, 1/4, 1/2 and
-agc_high_2,         3/4 of a sample with GAIN_INIT 3 dB above the trained gain,
-agc_high_4,         every bit intact
+dc_offset             DC offset above TA_THRESH from the rise, ``ta`` in the
+                      preamble released by TA_MAX, TA event, and every bit intact
+                      outside the words whose data may set ``ta`` itself
+dc_offset_b,          further seeds of dc_offset, dc_offset_b with a data run
+dc_offset_c           that sets ``ta`` and a forced release in the data field
+ta_sync               asperity over the sync mark, either the mark found and the
+                      data intact or SYNC_TIMEOUT, then a restart read intact
+ta_sync_b             a further seed of ta_sync
+lock_flush            read A of two fragments and read B pushed before A starts,
+                      A's first mark with 3 errors, SYNC_TIMEOUT, the abort
+                      flushes A's second descriptor and B's, CFG_LOCKED clear
+                      after the abort and a CFG write taken, the next fragment
+                      ignored with NO_DESC, a restart read intact
+format                read A of two 4,096-bit sectors with ``tready`` low until
+                      1,000 clocks after its last data bit, CFG writes refused
+                      while its sectors sit in the buffer, then SECTOR_BITS set
+                      to 8,192 once they have left and read B pushed, A's
+                      sectors 4,096 bits long and intact, B's 8,192 bits long
+abort_push            read A of three fragments, its first mark with 3 errors,
+                      read B's ``first`` descriptor without restart pushed after
+                      the timeout, A's second and third descriptors flushed, B's
+                      discarded at A's second fragment (DISCARD), A's third
+                      fragment ignored (NO_DESC), nothing of A sent, a restart
+                      read intact
+drop_push             the read gate falls inside fragment 1 of a read, a
+                      continuation pushed during that fragment is flushed by the
+                      abort, one pushed after it is discarded, the split sector
+                      TRUNCATED, a retry read with restart intact
+overflow_64           64 sectors of 4,096 bits with ``tready`` low for 12 sector
+                      times early in the read, every sector full length, data
+                      intact up to each zero tail, OVERFLOW only on sectors that
+                      lost beats, each OVERFLOW event counted once
+overflow_64_long      the same with 12,000 clocks of stall from sector 30
+overflow_32k          eight 32,768-bit sectors with ``tready`` low for five
+                      sector times, the case of DR-5
+overflow_40k          four 40,960-bit sectors with ``tready`` low for three sector
+                      times, so the RAM fills before the sector queue
+rg_drop_mark          fragment 1 carries one word of data after its mark, then
+                      the gate falls, RG_DROP, the split sector TRUNCATED
+rg_drop_pad,          fragment 1 carries all its data and the gate falls D + U
+rg_drop_pad_b         bits into the pad, no error, both reads intact
+rg_drop_short_pad     the same with one word of pad, no error and every flag as
+                      for a full pad, the last D + U bits of the fragment not
+                      checked
+agc_high_0,           a two-sector read at the sampling phases 0, 1/4, 1/2 and
+agc_high_2,           3/4 of a sample with GAIN_INIT 3 dB above the trained gain,
+agc_high_4,           every bit intact
 agc_high_6
-agc_low_0,          the same at the phases 0, 3/8 and 5/8 with GAIN_INIT 3 dB
-agc_low_3,          below the trained gain
+agc_low_0,            the same at the phases 0, 3/8 and 5/8 with GAIN_INIT 3 dB
+agc_low_3,            below the trained gain
 agc_low_5
-wander              four 32,768-bit sectors at 30 dB with a DC offset of 3 LSB
-                    and a baseline drift of 3 LSB over 8,192 T, every bit
-                    intact
-wander_b            the same drift in one sector on another seed
-wander_fast         one 32,768-bit sector with a drift of 3 LSB over 4,096 T
-wander_fast_neg     wander_fast with a DC offset of -3 LSB
-wander_3k           a drift of 3 LSB over 3,072 T
-wander_6lsb         a drift of 6 LSB over 4,096 T, marked xfail with 5 bit
-                    errors
-wander_2k           a drift of 3 LSB over 2,048 T, marked xfail with 118 bit
-                    errors
-events_no_desc,     no_desc, discard, sync_timeout, abort_push, ta, rate and
-events_discard,     abort with every event counted as it reaches IRQ_STATUS
+wander                four 32,768-bit sectors at 30 dB with a DC offset of 3 LSB
+                      and a baseline drift of 3 LSB over 8,192 T, every bit
+                      intact
+wander_b              the same drift in one sector on another seed
+wander_fast           one 32,768-bit sector with a drift of 3 LSB over 4,096 T
+wander_fast_neg       wander_fast with a DC offset of -3 LSB
+wander_3k             a drift of 3 LSB over 3,072 T
+wander_6lsb           a drift of 6 LSB over 4,096 T, marked xfail with 5 bit
+                      errors
+wander_2k             a drift of 3 LSB over 2,048 T, marked xfail with 118 bit
+                      errors
+events_no_desc,       no_desc, discard, sync_timeout, abort_push, ta, rate and
+events_discard,       abort with every event counted as it reaches IRQ_STATUS
 events_timeout,
 events_abort_push,
 events_ta,
 events_rate,
 events_abort
-rst_drain           ``presetn_ni`` alone while read A's two sectors sit in the
-                    stalled buffer, accesses during the reset refused, a push
-                    in the first cycle after it refused, read B pushed before
-                    A's sectors leave, CFG_LOCKED held by B until B's last
-                    sector has left, A and B intact, READ_DONE
-apb_edge,           ``presetn_ni`` alone at 5 clock offsets from the rise of
-apb_edge_late       read A's gate (-4 to 4 and 1 to 9), accesses during the reset
-                    refused, nothing of A sent, read B pushed after the reset
-                    intact in every round
-chan_edge,          the same with ``rst_ni`` alone, B pushed from the first pclk
-chan_edge_late      cycle after the reset and exactly one descriptor taken
-fifo_full           a read of eight fragments pushed before it starts fills the
-                    FIFO, a ninth push ends with PSLVERR and DESC_LEVEL stays
-                    8, the read and a following one intact
-chan_drain          ``rst_ni`` alone while read A's two sectors sit in the
-                    stalled buffer, ``tvalid`` low in reset, none of A's
-                    sectors sent and no READ_DONE for A, read B pushed from
-                    the first pclk cycle after the reset intact
-reads_held          six one-sector reads whose marks may be found or missed, an
-                    LDPC stall of 600 clocks from data bit 2,048 of the first
-                    read that holds its sector past the next gate rise, the
-                    outcome settled from the sectors, every sector intact
-cfg_writes,         main_4k, split and overflow with a random CFG register
-cfg_writes_split,   written while a read holds the lock, every such write
-cfg_writes_ovf      refused and read back unchanged, IRQ_ENABLE rewritten
-                    between them, at least one write refused
-enable_off,         read A, then CTRL.ENABLE cleared and read B pushed, the next
-enable_off_b        fragment ignored with B's descriptor kept (DESC_LEVEL 1),
-                    ENABLE set again after its gate falls and B intact from the
-                    fragment after it, enable_off with ``+irq_poll``
-ram_init,           further seeds of regs whose random initial state once fired
-reset_sync_early    an assertion at start-up, in the RAM of the SOVA dispatch
-                    ring and in the channel reset synchronizer
-dibit_30db          a two-sector read at 30 dB, phase 0.41 and LMS_MU 15, every
-                    bit intact (a pair of adjacent bits was swapped while the
-                    training gave PDNP weights of 1.5)
-dibit_30db_b        fifo_full at 30 dB, phase 0.49 and LMS_MU 15, marked xfail
-                    with one swapped pair of bits
-ta_twice            case ta on another seed, whose tail clears ``ta`` and sets it
-                    again at TA_THRESH, two TA events and CNT_TA 2 inside the
-                    range of the threshold sweep
-zps_tap_neg         three one-sector reads of 8,192 bits with a 320-bit preamble
-                    on the PR channel, FIR_TAP[C + 1] and FIR_TAP[C + 2] at
-                    -1/256 so that two tap class sums are negative, every mark
-                    found and every bit intact. The zero-phase jump is moved by
-                    the FIR phase at 1/(4T) (interface datasheet, section 10.6)
-zps_split_lms       eight reads of one 4,096-bit sector in two fragments of 2,048
-                    bits on the PR channel at the reset taps and LMS_MU, whose
-                    second fragments start with the taps that the LMS left, every
-                    mark found and every split sector intact
-ta_data_loops       one read of five 8,192-bit sectors on the PR channel with
-                    square asperities of 34 LSB lasting 10, 14, 18, 20 and 12
-                    words from data bits 4,000, 12,000, 20,000, 28,000 and
-                    36,000, TA on each of their sectors, every bit outside their
-                    spans intact, and the gain after each asperity within 0.2 dB
-                    of the gain before it (section 2.1)
-rate_restart,       two rounds of a read at ω 0.995 aborted with RATE_ERR and two
-rate_restart_b      restart reads at ω 1.0, each restart read with its sector
-                    intact and READ_DONE, and the second round's read at ω 0.995
-                    aborted again with its sector TRUNCATED (interface datasheet,
-                    section 4.5)
-ends_held           ten one-sector reads with ``first`` and ``last`` and
-                    ``tready`` low from the first data bit until 600 clocks
-                    after the last gate fall, eight sectors intact and two
-                    refused whole as zero beats with OVERFLOW, eight to ten
-                    READ_DONE events counted, CFG_LOCKED clear and a CFG write taken once
-                    the last sector has left, also on the 4-lane build
-ends_held_timeout   the same stall over one read of one sector and ten restart
-                    reads that end with SYNC_TIMEOUT, one READ_DONE, ten
-                    SYNC_TIMEOUT events, the lock open once the sector has left,
-                    also on the 4-lane build
-rst_format          read A of twelve 4,096-bit sectors under a stall, eight
-                    stored and four refused, ``presetn_ni`` alone for 20 clocks
-                    after A's data, SECTOR_BITS set to 8,192 and restart read B
-                    of two sectors refused while the queue is full, B's sectors
-                    8,192 bits of zero LLRs with OVERFLOW, CFG_LOCKED held by B
-                    until its sectors have left, also on the 4-lane build
-abort_retry         thirteen rounds with ``pclk`` at 631 ps, each with a
-                    ``first`` descriptor waiting and no read active, CTRL.ABORT,
-                    and a restart read pushed 0 to 12 pclk cycles after the
-                    access phase of the ABORT write, the waiting descriptor
-                    flushed, the fragment 300 clocks later read by the restart
-                    read, no NO_DESC and a READ_DONE per round
-abort_retry_slow    four such rounds with ``pclk`` at 2,503 ps and the push in
-                    the cycle after the ABORT write
-rst_pulse           two reads, then ``presetn_ni`` alone for two pclk cycles of
-                    631 ps with no clk edge inside the pulse, a push in the first
-                    cycle after it refused, DESC_LEVEL 0, registers at their
-                    reset values, a restart read intact
-==================  ==============================================================
+rst_drain             ``presetn_ni`` alone while read A's two sectors sit in the
+                      stalled buffer, accesses during the reset refused, a push
+                      in the first cycle after it refused, read B pushed before
+                      A's sectors leave, CFG_LOCKED held by B until B's last
+                      sector has left, A and B intact, READ_DONE
+apb_edge,             ``presetn_ni`` alone at 5 clock offsets from the rise of
+apb_edge_late         read A's gate (-4 to 4 and 1 to 9), accesses during the reset
+                      refused, nothing of A sent, read B pushed after the reset
+                      intact in every round
+chan_edge,            the same with ``rst_ni`` alone, B pushed from the first pclk
+chan_edge_late        cycle after the reset and exactly one descriptor taken
+fifo_full             a read of eight fragments pushed before it starts fills the
+                      FIFO, a ninth push ends with PSLVERR and DESC_LEVEL stays
+                      8, the read and a following one intact
+chan_drain            ``rst_ni`` alone while read A's two sectors sit in the
+                      stalled buffer, ``tvalid`` low in reset, none of A's
+                      sectors sent and no READ_DONE for A, read B pushed from
+                      the first pclk cycle after the reset intact
+reads_held            six one-sector reads whose marks may be found or missed, an
+                      LDPC stall of 600 clocks from data bit 2,048 of the first
+                      read that holds its sector past the next gate rise, the
+                      outcome settled from the sectors, every sector intact
+cfg_writes,           main_4k, split and overflow with a random CFG register
+cfg_writes_split,     written while a read holds the lock, every such write
+cfg_writes_ovf        refused and read back unchanged, IRQ_ENABLE rewritten
+                      between them, at least one write refused
+enable_off,           read A, then CTRL.ENABLE cleared and read B pushed, the next
+enable_off_b          fragment ignored with B's descriptor kept (DESC_LEVEL 1),
+                      ENABLE set again after its gate falls and B intact from the
+                      fragment after it, enable_off with ``+irq_poll``
+ram_init,             further seeds of regs whose random initial state once fired
+reset_sync_early      an assertion at start-up, in the RAM of the SOVA dispatch
+                      ring and in the channel reset synchronizer
+dibit_30db            a two-sector read at 30 dB, phase 0.41 and LMS_MU 15, every
+                      bit intact (a pair of adjacent bits was swapped while the
+                      training gave PDNP weights of 1.5)
+dibit_30db_b          fifo_full at 30 dB, phase 0.49 and LMS_MU 15, marked xfail
+                      with one swapped pair of bits
+ta_twice              case ta on another seed, whose tail clears ``ta`` and sets it
+                      again at TA_THRESH, two TA events and CNT_TA 2 inside the
+                      range of the threshold sweep
+zps_tap_neg           three one-sector reads of 8,192 bits with a 320-bit preamble
+                      on the PR channel, FIR_TAP[C + 1] and FIR_TAP[C + 2] at
+                      -1/256 so that two tap class sums are negative, every mark
+                      found and every bit intact. The zero-phase jump is moved by
+                      the FIR phase at 1/(4T) (interface datasheet, section 10.6)
+zps_split_lms         eight reads of one 4,096-bit sector in two fragments of 2,048
+                      bits on the PR channel at the reset taps and LMS_MU, whose
+                      second fragments start with the taps that the LMS left, every
+                      mark found and every split sector intact
+ta_data_loops         one read of five 8,192-bit sectors on the PR channel with
+                      square asperities of 34 LSB lasting 10, 14, 18, 20 and 12
+                      words from data bits 4,000, 12,000, 20,000, 28,000 and
+                      36,000, TA on each of their sectors, every bit outside their
+                      spans intact, and the gain after each asperity within 0.2 dB
+                      of the gain before it (section 2.1)
+rate_restart,         two rounds of a read at ω 0.995 aborted with RATE_ERR and two
+rate_restart_b        restart reads at ω 1.0, each restart read with its sector
+                      intact and READ_DONE, and the second round's read at ω 0.995
+                      aborted again with its sector TRUNCATED (interface datasheet,
+                      section 4.5)
+ends_held             ten one-sector reads with ``first`` and ``last`` and
+                      ``tready`` low from the first data bit until 600 clocks
+                      after the last gate fall, eight sectors intact and two
+                      refused whole as zero beats with OVERFLOW, ten READ_DONE
+                      events counted, CFG_LOCKED clear and a CFG write taken
+                      once the last sector has left, also on the 4-lane build
+ends_held_timeout     the same stall over one read of one sector and ten restart
+                      reads that end with SYNC_TIMEOUT, one READ_DONE, ten
+                      SYNC_TIMEOUT events, the lock open once the sector has left,
+                      also on the 4-lane build
+rst_format            read A of twelve 4,096-bit sectors under a stall, eight
+                      stored and four refused, ``presetn_ni`` alone for 20 clocks
+                      after A's data, SECTOR_BITS set to 8,192 and restart read B
+                      of two sectors refused while the queue is full, B's sectors
+                      8,192 bits of zero LLRs with OVERFLOW, CFG_LOCKED held by B
+                      until its sectors have left, also on the 4-lane build
+abort_retry           thirteen rounds with ``pclk`` at 631 ps, each with a
+                      ``first`` descriptor waiting and no read active, CTRL.ABORT,
+                      and a restart read pushed 0 to 12 pclk cycles after the
+                      access phase of the ABORT write, the waiting descriptor
+                      flushed, the fragment 300 clocks later read by the restart
+                      read, no NO_DESC and a READ_DONE per round
+abort_retry_slow      four such rounds with ``pclk`` at 2,503 ps and the push in
+                      the cycle after the ABORT write
+rst_pulse             two reads, then ``presetn_ni`` alone for two pclk cycles of
+                      631 ps with no clk edge inside the pulse, a push in the first
+                      cycle after it refused, DESC_LEVEL 0, registers at their
+                      reset values, a restart read intact
+zps_no_clean_run,     one 8,192-bit sector on the PR channel with a 520-bit
+zps_no_clean_run_b,   preamble, SYNC_WINDOW from 400 to 700 bits and square
+zps_no_clean_run_c    asperities of 30 LSB and 48 bits from preamble bits 70 and
+                      170. They leave the zero-phase window no clean run of six
+                      sub-windows, so the loop closes at ω_nom without a frequency
+                      preset and must acquire on the 302 clean bits after them
+                      (interface datasheet, section 10.6). The mark found and
+                      every data bit intact from the mark on
+ta_unflagged_pos,     one 16,384-bit sector on the PR channel with a largest
+ta_unflagged_pos_b,   signal level of 13.6 LSB, which puts the gain near 2.35,
+ta_unflagged_neg,     TA_ASSERT 8 and a square asperity of 34 LSB that clips the
+ta_unflagged_6w       ADC for 7 whole words from the first word boundary at or
+                      after data bit 650 or 1,250. It is -34 LSB from data bit
+                      800 in ta_unflagged_neg, and lasts 6 words from data bit
+                      1,700 in ta_unflagged_6w. No ``ta``, TA flag or TA event,
+                      and every data bit outside the asperity's span intact
+                      (section 2.1)
+abort_rise,           five, eight and three rounds with ``pclk`` at 631 ps, each
+abort_rise_four,      with one ``first`` descriptor waiting (four in
+abort_rise_short      abort_rise_four) and no read active, CTRL.ABORT and a
+                      restart read pushed in the next access, timed so that the
+                      push ends 4.5 to 5 clk cycles before the edge that first
+                      samples fragment A's gate high, or 4.1 to 10.8 cycles in
+                      abort_rise_four so that the rise meets the flush. ABORT,
+                      the waiting descriptors flushed, A read by the restart read
+                      with READ_DONE, DESC_LEVEL after A's rise, and fragment B,
+                      rising 300 clocks after A's gate falls, ignored with
+                      NO_DESC. In abort_rise_short A's gate falls 1,024 data bits
+                      after its mark, with RG_DROP and A's sector TRUNCATED
+rst_format_three      rst_format with three ``presetn_ni`` pulses under one
+                      stall, each followed by a restart read of two sectors at
+                      SECTOR_BITS 8,192, 12,288 and 16,384, each read's sectors
+                      refused whole as zero LLRs with OVERFLOW and the length of
+                      its own SECTOR_BITS, CFG_LOCKED held until the last has left
+trunc_runs            a read of ten 4,096-bit sectors that fills the sector queue
+                      under a stall, then ten reads of 6,144 bits without restart
+                      that each end inside their second sector, their sectors
+                      refused whole with OVERFLOW and each second sector
+                      TRUNCATED as well, CNT_TRUNC, every READ_DONE counted and
+                      DESC_LEVEL after every rise
+reads_open            seventeen one-sector reads without restart under a stall
+                      from the first data bit until 600 clocks after the last
+                      read's gate fall, so that sixteen reads are open at the
+                      seventeenth rise, which raises NO_DESC and keeps its
+                      descriptor, a spare fragment that rises once the stall is
+                      over read by that descriptor, DESC_LEVEL after every rise
+====================  ==============================================================
 
 4.1 Error cases
 ---------------
@@ -657,21 +748,29 @@ covered by the cases below.
 ===========================================  ===============================================
 Error case                                   Cases
 ===========================================  ===============================================
-gate rise with no descriptor, no read        no_desc, lock_flush, events_no_desc
+gate rise with no descriptor, no read        no_desc, lock_flush, events_no_desc,
+                                             abort_rise, reads_open
 gate rise with no descriptor, read active    no_desc, abort_push, events_no_desc
 descriptor without ``first``, no read        discard, events_discard, rg_drop
 descriptor without ``restart``, discard      sync_timeout, abort_push, drop_push,
                                              events_timeout
 no sync mark in the window                   sync_timeout, lock_flush, abort_push,
                                              events_timeout
-read gate falls before FRAG_BITS             rg_drop, rg_drop_mark, drop_push
+read gate falls before FRAG_BITS             rg_drop, rg_drop_mark, drop_push,
+                                             abort_rise_short
 thermal asperity                             ta, ta_erase, ta_sync, dc_offset, events_ta,
-                                             ta_data_loops
+                                             ta_data_loops, zps_no_clean_run
 output buffer or sector queue full           overflow, overflow_64, overflow_64_long,
-                                             overflow_32k, overflow_40k
+                                             overflow_32k, overflow_40k, rst_format_three,
+                                             trunc_runs
 repacker overflow                            rate_err, events_rate, rate_restart
-CTRL.ABORT, or ``presetn_ni`` alone          abort, rst_apb, events_abort, apb_edge
+CTRL.ABORT, or ``presetn_ni`` alone          abort, rst_apb, events_abort, apb_edge,
+                                             abort_rise, abort_rise_four
 ===========================================  ===============================================
+
+The limit of 16 open reads in the front half (interface datasheet, section
+4.3) is covered by reads_open. The span of an asperity that raises no ``ta``
+(the same datasheet, section 10.2) is covered by the ta_unflagged cases.
 
 A push or write in the first cycle after a reset is started so that the
 first pclk edge after the reset input rises samples its setup phase. After
@@ -753,74 +852,104 @@ to the compile time of the default build (102 s of processor time against
 ``make test-top`` builds the testbench in ``build/tb/`` and runs every case.
 The plusargs of the case list are given in the following table.
 
-======================  ==============================================================
-Plusarg                 Meaning
-======================  ==============================================================
-``+kind=<name>``        main, split, sync_err, overflow, rg_drop, no_desc, discard,
-                        rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
-                        rst_rise, dc, ta_sync, lock_flush, format, abort_push,
-                        drop_push, rst_drain, apb_edge, chan_edge, fifo_full,
-                        chan_drain, enable, split_reads, rate_restart,
-                        rst_format, abort_retry, rst_pulse or reads (section 8.2)
-``+sector_bits=<n>``    SECTOR_BITS of every read
-``+sectors=<n>``        sectors of the main read
-``+bp=<percent>``       probability of ``tready`` low while the stall budget lasts
-``+snr_db=<x>``         SNR in dB written to the scenario file
-``+ta_erase=1``         TA_ERASE set
-``+lms_mu=<n>``         LMS_MU written after the register file
-``+acq_lms=<n>``        ACQ_LMS written after the register file
-``+ready``              LDPC always ready, with the throughput checks
-``+preamble=<n>``       preamble bits of every fragment
-``+tail_bits=<n>``      data bits of the main read after its whole sectors
-``+mark_errors=<n>``    errors in the timed-out mark, 3 by default
-``+sync_tol=<n>``       SYNC_TOL of every read
-``+sync_errors=<n>``    errors in the found mark of ``sync_err``, 2 by default
-``+drop_sector=<n>``    in ``overflow``, the read gate falls halfway through
-                        sector n
-``+restart=0``          no restart read after the reset or abort, and in ``reads``
-                        descriptors without ``restart``
-``+abort_early=1``      in ``abort``, CTRL.ABORT one clock after the first gate rise
-``+omega_nom_ppm=<n>``  ω_nom = 1 + n·10^-6
-``+ppm=<n>``            medium offset from ω_nom in ppm
-``+phase=<milli>``       sampling phase in thousandths of a sample
-``+gain_init=<pct>``     GAIN_INIT as a share of the trained gain
-``+stall_bits=<n>``     data bit at which the long stall starts
-``+stall_clocks=<n>``   clocks of the long stall
-``+expect_held``        at least one sector ends after the gate rise of the
-                        fragment that follows its own
-``+dc=<lsb>``           DC offset in ADC LSB
-``+wander=<lsb>``       amplitude of the baseline drift in ADC LSB
-``+wander_period=<T>``  period of the baseline drift in bit periods
-``+drop_at=<where>``    ``mark``, ``pad`` or ``short_pad`` for ``rg_drop``
-``+edge_first=<n>``     clock offset of the first reset from the gate rise
-``+edge_step=<n>``      clocks added to the offset in every round
-``+edge_rounds=<n>``    rounds of the edge cases. In ``abort_retry`` the three give
-                        the pclk cycles from the ABORT write to the push
-``+pclk_ps=<n>``        ``pclk`` period in ps
-``+timeout_reads``      in ``reads``, every mark after the first read's written with
-                        3 bit errors
-``+stall_reads``        in ``reads``, ``tready`` low from the first data bit until
-                        600 clocks after the last gate fall
-``+lock_poll``          STATUS.CFG_LOCKED polled and judged as in the lock cases
-``+irq_poll``           firmware counts and clears every event
-``+cfg_poke``           random CFG writes while a read holds the lock, each checked refused
-``+dump=<file>``        observed and expected bits and the LLRs of every sector
-``+reset_regs``         no register file, every register the testbench does not set
-                        at its reset value
-``+pr_channel``         clean partial-response channel at the target (section 1.2)
-``+fir_reset``          every FIR_TAP written with its reset value after the register
-                        file
-``+fir_tap=<list>``     FIR_TAP writes after the register file, as index:hex pairs
-                        separated by commas
-``+ta_data=<list>``     square asperities in the data field, as pairs of the first
-                        data bit and the length in words, separated by commas
-``+ta_level=<lsb>``     amplitude of the asperities of ``+ta_data``, 60 LSB by default
-``+ta_assert=<n>``      TA_ASSERT, 4 words by default
-``+check_ta_gain``      gain around every asperity of ``+ta_data`` (section 2.1)
-``+rounds=<n>``         rounds of ``rate_restart``
-``+restart_bits=<n>``   SECTOR_BITS of the restart reads of ``rate_restart``, 8,192 by
-                        default
-======================  ==============================================================
+==========================  ==============================================================
+Plusarg                     Meaning
+==========================  ==============================================================
+``+kind=<name>``            main, split, sync_err, overflow, rg_drop, no_desc, discard,
+                            rst_chan, rst_apb, abort, ta, regs, sync_timeout, rate,
+                            rst_rise, dc, ta_sync, lock_flush, format, abort_push,
+                            drop_push, rst_drain, apb_edge, chan_edge, fifo_full,
+                            chan_drain, enable, split_reads, rate_restart,
+                            rst_format, abort_retry, rst_pulse or reads (section 8.2)
+``+sector_bits=<n>``        SECTOR_BITS of every read
+``+sectors=<n>``            sectors of the main read
+``+bp=<percent>``           probability of ``tready`` low while the stall budget lasts
+``+snr_db=<x>``             SNR in dB written to the scenario file
+``+amp=<lsb>``              largest signal level at the ADC, 16 LSB by default
+``+ta_erase=1``             TA_ERASE set
+``+lms_mu=<n>``             LMS_MU written after the register file
+``+acq_lms=<n>``            ACQ_LMS written after the register file
+``+ready``                  LDPC always ready, with the throughput checks
+``+preamble=<n>``           preamble bits of every fragment
+``+tail_bits=<n>``          data bits of the main read after its whole sectors
+``+mark_errors=<n>``        errors in the timed-out mark, 3 by default
+``+sync_tol=<n>``           SYNC_TOL of every read
+``+sync_window=<a>:<b>``    SYNC_WINDOW start and end in bits
+``+sync_errors=<n>``        errors in the found mark of ``sync_err``, 2 by default
+``+drop_sector=<n>``        in ``overflow``, the read gate falls halfway through
+                            sector n
+``+restart=0``              no restart read after the reset or abort, and in ``reads``
+                            descriptors without ``restart``
+``+abort_early=1``          in ``abort``, CTRL.ABORT one clock after the first gate rise
+``+omega_nom_ppm=<n>``      ω_nom = 1 + n·10^-6
+``+ppm=<n>``                medium offset from ω_nom in ppm
+``+phase=<milli>``          sampling phase in thousandths of a sample
+``+gain_init=<pct>``        GAIN_INIT as a share of the trained gain
+``+stall_bits=<n>``         data bit at which the long stall starts
+``+stall_clocks=<n>``       clocks of the long stall
+``+expect_held``            at least one sector ends after the gate rise of the
+                            fragment that follows its own
+``+dc=<lsb>``               DC offset in ADC LSB
+``+wander=<lsb>``           amplitude of the baseline drift in ADC LSB
+``+wander_period=<T>``      period of the baseline drift in bit periods
+``+drop_at=<where>``        ``mark``, ``pad`` or ``short_pad`` for ``rg_drop``
+``+edge_first=<n>``         clock offset of the first reset from the gate rise
+``+edge_step=<n>``          clocks added to the offset in every round
+``+edge_rounds=<n>``        rounds of the edge cases. In ``abort_retry`` without
+                            ``+push_lead_ps`` the three give the pclk cycles from the
+                            ABORT write to the push
+``+pclk_ps=<n>``            ``pclk`` period in ps
+``+push_lead_ps=<n>``       in ``abort_retry``, rounds whose restart push after
+                            CTRL.ABORT ends this many ps before the clk edge that
+                            first samples fragment A's gate high
+``+push_lead_step_ps=<n>``  ps added to that lead in every round
+``+waiting=<n>``            ``first`` descriptors waiting at the ABORT write, 1 by
+                            default
+``+short_bits=<n>``         data bits after the mark at which fragment A's gate falls
+``+formats=<n>``            in ``rst_format``, ``presetn_ni`` pulses, each followed by a
+                            restart read, 1 by default. With more than one, the n-th
+                            read after A has SECTOR_BITS of n + 1 times A's
+``+timeout_reads``          in ``reads``, every mark after the first read's written with
+                            3 bit errors
+``+stall_reads``            in ``reads``, ``tready`` low from the first data bit until
+                            600 clocks after the last read's gate fall
+``+lead_sectors=<n>``       in ``reads``, sectors of the first read, 1 by default
+``+read_bits=<n>``          in ``reads``, data bits of every later read, one sector by
+                            default
+``+spare_frags=<n>``        in ``reads``, fragments without a descriptor after the last
+                            read, each rising once the stall is over
+``+lock_poll``              STATUS.CFG_LOCKED polled and judged as in the lock cases
+``+level_poll``             DESC_LEVEL read after every gate rise and judged as in
+                            section 3.2
+``+irq_poll``               firmware counts and clears every event
+``+cfg_poke``               random CFG writes while a read holds the lock, each checked refused
+``+dump=<file>``            observed and expected bits and the LLRs of every sector
+``+reset_regs``             no register file, every register the testbench does not set
+                            at its reset value
+``+pr_channel``             clean partial-response channel at the target (section 1.2)
+``+fir_reset``              every FIR_TAP written with its reset value after the register
+                            file
+``+fir_tap=<list>``         FIR_TAP writes after the register file, as index:hex pairs
+                            separated by commas
+``+ta_data=<list>``         square asperities in the data field, as pairs of the first
+                            data bit and the length in words, separated by commas
+``+ta_level=<lsb>``         amplitude of the asperities of ``+ta_data`` and
+                            ``+ta_pre_square``, negative for a negative pulse, 60 LSB by
+                            default
+``+ta_pre_square=<list>``   square asperities in the preamble of the main read, as
+                            pairs of the first preamble bit and the length in bits,
+                            separated by commas
+``+ta_align``               every asperity of ``+ta_data`` moved to the next word
+                            boundary, with the medium at ω 1
+``+ta_assert=<n>``          TA_ASSERT, 4 words by default
+``+check_ta_gain``          gain around every asperity of ``+ta_data`` (section 2.1)
+``+check_from_mark``        every data bit from the mark on checked, also after an
+                            asperity outside the data field (section 2.1)
+``+rounds=<n>``             rounds of ``rate_restart``, and of ``abort_retry`` with
+                            ``+push_lead_ps``
+``+restart_bits=<n>``       SECTOR_BITS of the restart reads of ``rate_restart``, 8,192 by
+                            default
+==========================  ==============================================================
 
 The measurements of the following table run outside ``make ci``.
 
@@ -853,7 +982,7 @@ it also runs no_desc, rst_chan, offset_plus, offset_minus, ta, events_ta,
 ends_held, ends_held_timeout and rst_format. No other case of section 4 is
 run on a build other than the default.
 
-The error, reset and event cases (the rows of section 4.1, the edge, drain
+The error, reset and event cases (those then listed in section 4.1, the edge, drain
 and events cases, overflow_64, overflow_40k, the rg_drop variants and
 fifo_full, 31 cases) were run once by hand on the 4-lane build with
 ``make test-top LANES=4 TB_ONLY="..."``, on the RTL before the 16-clock
@@ -1041,79 +1170,89 @@ the best match were missed, and an open mark that is the best match was
 found. The cases are
 described in the following table.
 
-===================  ===============================================================
-Case                 Scenario and check
-===================  ===============================================================
-lock_plus,           100 reads of 4,096 bits, 256-bit preamble, ω_nom 1.0012, medium
-lock_minus           at ±1,000 ppm, 23.6 dB: at least 99 reads locked
-jitter_zero,         30 such reads at 0 and ±1,000 ppm: jitter below 0.03 T
+=====================  ===============================================================
+Case                   Scenario and check
+=====================  ===============================================================
+lock_plus,             100 reads of 4,096 bits, 256-bit preamble, ω_nom 1.0012, medium
+lock_minus             at ±1,000 ppm, 23.6 dB: at least 99 reads locked
+jitter_zero,           30 such reads at 0 and ±1,000 ppm: jitter below 0.03 T
 jitter_plus,
 jitter_minus
-slip_plus,           40 reads at ±1,000 ppm and 30 dB whose random data carries a
-slip_minus           pair of 18-bit runs every 128 bits: no slip, every bit right
-slip_plus_236,       the same 40 reads at 23.6 dB, bit errors counted and every
-slip_minus_236       mark either found or missed: no slip
-slip_minus_236_rand  32 reads at -1,000 ppm and 23.6 dB of random data without
-                     forced runs, bit errors counted and every mark either found
-                     or missed, on a seed that slipped before the detector lane
-                     mask: no slip
-slip_plus_236_rand   the same with 24 reads at +1,000 ppm on another such seed
-maxrun_plus,         two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
-maxrun_minus         only: every read locked, no slip, every bit right
-ber_225, ber_230,    one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
-ber_235, ber_235b,   to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
-ber_235c, ber_240,   and STATUS.SYNC_ERRS equal to the distance that the specified
-ber_240b,            search finds on the decisions probed at the framer's input.
-ber_240c, ber_245,   The cases with a letter are further seeds of their point
+slip_plus,             40 reads at ±1,000 ppm and 30 dB whose random data carries a
+slip_minus             pair of 18-bit runs every 128 bits: no slip, every bit right
+slip_plus_236,         the same 40 reads at 23.6 dB, bit errors counted and every
+slip_minus_236         mark either found or missed: no slip
+slip_minus_236_rand    32 reads at -1,000 ppm and 23.6 dB of random data without
+                       forced runs, bit errors counted and every mark either found
+                       or missed, on a seed that slipped before the detector lane
+                       mask: no slip
+slip_plus_236_rand     the same with 24 reads at +1,000 ppm on another such seed
+maxrun_plus,           two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
+maxrun_minus           only: every read locked, no slip, every bit right
+ber_225, ber_230,      one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
+ber_235, ber_235b,     to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
+ber_235c, ber_240,     and STATUS.SYNC_ERRS equal to the distance that the specified
+ber_240b,              search finds on the decisions probed at the framer's input.
+ber_240c, ber_245,     The cases with a letter are further seeds of their point
 ber_245b,
 ber_245c, ber_250,
 ber_255
-ber                  the RTL curve against the floating-point model (below)
-llr_236              one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
-                     SYNC_TOL 2, bit errors counted, sector dump written
-llr                  the LLR magnitudes of llr_236 against the written bits, with
-                     the limits of the interface datasheet, section 10.7 (below)
-ta_preamble_236,     20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
-ta_preamble_300      at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
-                     160, inside the DFT span: no slip, and every mark either
-                     found with its sector right or missed with SYNC_TIMEOUT
-maxrun_plus_236_1    200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
-to _4,               errors counted, every mark found or missed, the data field
-maxrun_minus_236_1   made of alternating 16-bit runs: no slip
-to _4                (``make test-maxrun``)
-maxrun_plus_300_1    the same reads at 30 dB (``make test-maxrun-300``)
+ber                    the RTL curve against the floating-point model (below)
+llr_236                one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
+                       SYNC_TOL 2, bit errors counted, sector dump written
+llr                    the LLR magnitudes of llr_236 against the written bits, with
+                       the limits of the interface datasheet, section 10.7 (below)
+ta_preamble_236,       20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
+ta_preamble_300        at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
+                       160, inside the DFT span: no slip, and every mark either
+                       found with its sector right or missed with SYNC_TIMEOUT
+maxrun_plus_236_1      200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
+to _4,                 errors counted, every mark found or missed, the data field
+maxrun_minus_236_1     made of alternating 16-bit runs: no slip
+to _4                  (``make test-maxrun``)
+maxrun_plus_300_1      the same reads at 30 dB (``make test-maxrun-300``)
 to _4,
 maxrun_minus_300_1
 to _4
-lock_plus_p4,        the lock cases on the 4-lane build, in the long set for their
-lock_minus_p4        simulation time
-throughput_p4        64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
-                     on the 4-lane build with TA_THRESH 24 (below)
-dibit_30db_p4        eight 32,768-bit sectors at 30 dB on the 4-lane build, no bit
-                     error. It swapped a pair of bits before the reset ACQ_TA was
-                     lowered, and the rounding behind that swap is still open
-ta_erase_p4          case ta_erase on the 4-lane build, whose tail clears ``ta``
-                     for 17 words, LLRs erased on every sure run of ``ta`` words
-zps_tap_neg_p4,      the cases zps_tap_neg, zps_split_lms, ta_data_loops and
-zps_split_lms_p4,    rate_restart on the 4-lane build. ta_data_loops_p4 sets
-ta_data_loops_p4,    TA_ASSERT to 8, so that the words that set ``ta`` span 32
-rate_restart_p4      bits as at P = 8 (below)
-zps_split_lms_p4b,   two further seeds of zps_split_lms_p4, no bit error. At the
-zps_split_lms_p4c    former reset AGC_TARGET of 512 they had 8 and 3 data bits
-                     wrong
-agc_ramp_up,         one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
-agc_ramp_down,       across the data field, or a 0.5 dB step at its middle: no bit
-agc_step             error, every adapted tap within 12 LSB of its value at the end
-                     of the preamble, phase drift at most 0.04 T, and for the step
-                     the two gain bounds of the interface datasheet
-agc_phase_0 to       a two-sector read at 30 dB at the sampling phases 0 to 7/8
-agc_phase_7          of a sample, every bit intact
-agc_phase            the gain that the preamble loop settles to in each
-                     agc_phase case, within 2 % of the mean over the eight
-agc_level_236,       one 40,960-bit sector at 23.6 and 30 dB: the level scale of y
-agc_level_300        against the target levels of the written bits, from data bit
-                     8,192 on, within ±2 % of 1.0
-===================  ===============================================================
+lock_plus_p4,          the lock cases on the 4-lane build, in the long set for their
+lock_minus_p4          simulation time
+throughput_p4          64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
+                       on the 4-lane build with TA_THRESH 24 (below)
+dibit_30db_p4          eight 32,768-bit sectors at 30 dB on the 4-lane build, no bit
+                       error. It swapped a pair of bits before the reset ACQ_TA was
+                       lowered, and the rounding behind that swap is still open
+ta_erase_p4            case ta_erase on the 4-lane build, whose tail clears ``ta``
+                       for 17 words, LLRs erased on every sure run of ``ta`` words,
+                       marked xfail with 7 bit errors in the tail after ``ta`` has
+                       cleared, the last of them 13 bits past the span of the
+                       interface datasheet, section 10.2
+zps_tap_neg_p4,        the cases zps_tap_neg, zps_split_lms, ta_data_loops and
+zps_split_lms_p4,      rate_restart on the 4-lane build. ta_data_loops_p4 sets
+ta_data_loops_p4,      TA_ASSERT to 8, so that the words that set ``ta`` span 32
+rate_restart_p4        bits as at P = 8 (below)
+zps_split_lms_p4b,     two further seeds of zps_split_lms_p4, no bit error. At the
+zps_split_lms_p4c      former reset AGC_TARGET of 512 they had 8 and 3 data bits
+                       wrong
+zps_no_clean_run_p4,   zps_no_clean_run on the 4-lane build on three seeds, the mark
+zps_no_clean_run_p4b,  found and every data bit intact from the mark on
+zps_no_clean_run_p4c
+ta_unflagged_pos_p4,   the ta_unflagged cases on the 4-lane build, with their
+ta_unflagged_pos_p4b,  asperities from data bits 800, 1,100, 950 and 1,100 in
+ta_unflagged_neg_p4,   turn: no ``ta``, and every data bit outside the asperity's
+ta_unflagged_6w_p4     span intact
+agc_ramp_up,           one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
+agc_ramp_down,         across the data field, or a 0.5 dB step at its middle: no bit
+agc_step               error, every adapted tap within 12 LSB of its value at the end
+                       of the preamble, phase drift at most 0.04 T, and for the step
+                       the two gain bounds of the interface datasheet
+agc_phase_0 to         a two-sector read at 30 dB at the sampling phases 0 to 7/8
+agc_phase_7            of a sample, every bit intact
+agc_phase              the gain that the preamble loop settles to in each
+                       agc_phase case, within 2 % of the mean over the eight
+agc_level_236,         one 40,960-bit sector at 23.6 and 30 dB: the level scale of y
+agc_level_300          against the target levels of the written bits, from data bit
+                       8,192 on, within ±2 % of 1.0
+=====================  ===============================================================
 
 The interface datasheet states no run-length limit for the data. The
 maximum-run cases use 18 bits, the longest run found in one 4,096-bit field
@@ -1130,10 +1269,11 @@ from their twins only in the noise level. The targets list every slipped
 read in ``build/targets/maxrun_236_slips.txt`` or ``maxrun_300_slips.txt``
 and fail on any slip, whether its case is marked xfail or not.
 
-The scoreboard gives bit signs no check from the first word of an asperity
-to at least 320 words after its last ``ta`` word. For an asperity in the preamble
-that leaves about the first 2,500 bits of each 4,096-bit data field of the
-ta_preamble cases unchecked, while slips are taken over the whole field.
+For an asperity in the preamble the scoreboard gives bit signs no check from
+its first word to at least 320 words after its last ``ta`` word (section
+2.1). In the ta_preamble cases that leaves about the first 2,500 bits of
+each 4,096-bit data field unchecked, while slips are taken over the whole
+field.
 
 At P = 4 the four words of TA_ASSERT span only 16 bits. A run of that length
 in random data brings the word mean close to the reset TA_THRESH of 16 LSB,
