@@ -106,10 +106,10 @@ Every sector that is opened leaves the port with exactly SECTOR_BITS/P beats,
 whatever happens to its data. SECTOR_BITS is the value captured for the
 sector's own read (section 6.5), also when ``presetn_ni`` alone lets later
 reads take other values while its sectors wait. Sectors leave in order. There
-is no ``tkeep``. The output buffer counts the sectors refused behind one
-stored sector in 16 bits, so a stall of the port may refuse at most 65,535 of
-them in a row (84 ms of sectors of 4,096 bits at P = 8 and 400 MHz), and an
-assertion flags a longer one.
+is no ``tkeep``. The output buffer counts the sectors refused whole behind
+one sector of the same length in 16 bits, so a stall of the port may refuse
+at most 65,535 of them in a row (84 ms of sectors of 4,096 bits at P = 8 and
+400 MHz), and an assertion flags a longer one.
 
 3.2 APB4
 --------
@@ -292,8 +292,8 @@ rule of section 4.3 holds for each descriptor that it keeps. DESC_LEVEL then
 falls by one per clk cycle.
 
 CTRL.ABORT is taken while the channel is busy (STATUS.BUSY, section 6.2) or
-a descriptor waits in the FIFO, and otherwise has no effect. ``presetn_ni``
-alone aborts only while the channel is busy.
+a descriptor pushed before the ABORT write waits in the FIFO, and otherwise
+has no effect. ``presetn_ni`` alone aborts only while the channel is busy.
 
 Every error case of a read is handled as in the following table.
 
@@ -658,8 +658,9 @@ Every crossing between ``clk`` and ``pclk`` goes through one of the following.
 * Descriptors: ``rfl_cdc_fifo``, Gray-coded pointers.
 * Commands ABORT, FIR_RELOAD and CNT_CLEAR: a toggle per command, two flops.
   The ABORT toggle also carries the FIFO write position at the write, held
-  until the channel echoes the toggle. Every ABORT write gives a command,
-  and one written during the FIFO's combined reset is dropped.
+  until the channel echoes the toggle. Every ABORT write is covered by a
+  command that carries its write position or a later one, and one written
+  during the FIFO's combined reset is dropped.
 * CTRL.ENABLE: a level through two flops.
 * Status, counters, events, the finished-read count and the adapted taps: a
   free-running toggle handshake that copies a ``clk`` snapshot into pclk
