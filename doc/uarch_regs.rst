@@ -204,24 +204,25 @@ request, so it is stable whenever ``clk`` samples it.
 An ABORT write while a request is in flight is held as a waiting request
 with its own mark. A later write replaces that mark with its newer
 position, which covers the earlier write as well. The waiting request is
-sent once the echo arrives, so back-to-back ABORT writes give at least one
-command each and never lose one. An ABORT write during the ``pclk`` side's
-combined reset is dropped, and a waiting request is cleared by that reset,
-because the reset has emptied the FIFO and either reset the channel or
-raised the presetn abort.
+sent once the echo arrives, so every ABORT write is covered by a command
+whose mark lies at or after its own, and none is lost. An ABORT write
+during the ``pclk`` side's combined reset is dropped, and a waiting request
+is cleared by that reset, because the reset has emptied the FIFO and either
+reset the channel or raised the presetn abort.
 
 In the cycle of ``abort_cmd_o`` the FIFO skips to the mark. Its read side
 drops every descriptor before the mark and already shows the one at the
 mark, so the channel judges a gate rise in that cycle against it.
 ``abort_count_o`` gives the distance from the read position to the mark,
-which is the number of descriptors dropped. A distance above the FIFO depth
-means that the read side has already popped past the mark, and it drops
-nothing and gives a count of 0. The read side cannot pop a full FIFO depth
-of descriptors pushed after the write before the command arrives, because
-those pushes and pops take longer than the crossing. A descriptor pushed
-before the write whose pointer has not reached the read side yet, because
-its synchronizer resolved a clock later than that of the toggle, is dropped
-when it arrives.
+which is the number of descriptors dropped. Both positions are counted with
+four bits more than the FIFO pointer (8 bits at the default depth), because
+a flush of the channel can carry the read head past a mark still in flight,
+and on the pointer's own width a head eight entries past the mark would
+read as eight ahead of it. A negative distance or one above the FIFO depth
+means that the read side has already passed the mark, and it drops nothing
+and gives a count of 0. A descriptor pushed before the write whose pointer
+has not reached the read side yet, because its synchronizer resolved a
+clock later than that of the toggle, is dropped when it arrives.
 
 In a cycle of ``desc_flush_i``, which the sequencer asserts for the aborts
 that the channel raises, the read side drops every descriptor that it sees
