@@ -45,9 +45,10 @@ DR-3   A preamble AGC on the sum of magnitudes       missed       Power estimate
 DR-4   The loop latency by the stage rule is 18      lesser       Budget set to 18 clocks, gains and jitter     make unit-timing, 16 clocks measured
        clocks, not the 14 assumed for the gains                   analysis use the measured figure
 DR-5   A long stall in a 64-sector read filled the   data loss    A sector refused from its first beat takes    make test-top (overflow, overflow_64,
-       sector queue with refused sectors and the                  no queue entry, only a run count, and a full  overflow_64_long, overflow_32k,
-       next sector was lost                                       queue refuses like a full RAM                 overflow_40k), make unit-outbuf, make
-                                                                                                                formal-outbuf
+       sector queue with refused sectors and the                  only a run count behind the newest entry      overflow_64_long, overflow_32k,
+       next sector was lost                                       when it has that entry's length, or a spill   overflow_40k), make unit-outbuf, make
+                                                                  entry at a length change (CR-59, CR-68), and  formal-outbuf
+                                                                  a full queue refuses like a full RAM
 DR-6   A format change after a read's last framed    data         Lock from the push of a read's first          make test-top (format)
        bit padded the draining sectors to the new    corruption   descriptor until its last sector has left,
        length, and a write could meet the capture                 and each queued sector keeps its own length
@@ -273,9 +274,10 @@ CR-41  throughput_p4 (64 sectors of 32,768 bits at   data         The four-lane 
 CR-33  The output buffer's tready reached            lesser       The read end fires from the registered count  make formal-outbuf, make unit-outbuf, make
        read_end_o and the sector statistics without               of sent sectors, one clock after the tlast    test-top (36 cases of read ends and
        a register (+59.2 ps at WC in its layout)                  handshake, and the statistics are registered  backpressure); layout not rerun
-CR-34  rd_gate_i reached the descriptor FIFO's read  lesser       The pop is registered, and a rise or an       make test-top (36 cases), three
-       pointer in the register block through the                  abort in the clock after a pop is judged one  assertions; no directed case
-       sequencer's pop within one clock                           clock later
+CR-34  rd_gate_i reached the descriptor FIFO's read  lesser       The pop is registered, one clock after the    make test-top (36 cases), three
+       pointer in the register block through the                  rise. A skip or flush of an abort in the      assertions; no directed case
+       sequencer's pop within one clock                           clock of the pop counts the popped
+                                                                  descriptor among those that it drops (CR-67)
 CR-35  Unit layouts took their port delays from the  lesser       A virtual port clock per unit with the        make pnr UNIT=rfl_framer and
        clock at the port, so hold repair added                    unit's tree latency as source latency, from   UNIT=rfl_sequencer (0 and 2 hold buffers);
        2,136 buffers at the output buffer's inputs                a table in the constraints                    the other units have no table entry yet
@@ -400,7 +402,7 @@ CR-60  rate_restart: after a RATE_ERR abort the      data loss    At a rise the 
        overflowed it again and gave no sector                                                                   (rate_restart_p4)
 CR-61  abort_retry: a restart descriptor pushed up   data loss    The ABORT write carries the FIFO write        make unit-seq-abort (pclk 631 to 9,700 ps,
        to three clk cycles after a CTRL.ABORT write               position across with its toggle, held until   j 0 to 12), make test-top (abort_retry,
-       crossed the FIFO as fast as the abort and                  the channel echoes it, and the flush pops     abort_retry_slow)
+       crossed the FIFO as fast as the abort and                  the channel echoes it, and the FIFO drops     abort_retry_slow)
        was flushed with it, so its fragment found                 exactly the descriptors pushed before it
        no descriptor
 CR-62  rst_pulse: after a presetn_ni pulse of two    lesser       The assertion is disabled during the write    make test-top (rst_pulse), make
@@ -421,16 +423,16 @@ CR-64  zps_split_lms_p4b: at the reset registers     data         AGC_TARGET res
        the data-field gain, both DC loops took the                the testbench loads the AGC_TARGET that its   before), make test-top (regs, rst_apb)
        gain error as DC on data of nonzero mean,                  gain was trained for
        and y moved by -6 LSB: 8 bits wrong at P = 4
-CR-65  zps_no_clean_run: two asperities of 30 LSB   data         A window without a clean run of six takes a   make test-top (zps_no_clean_run, _b, _c),
+CR-65  zps_no_clean_run: two asperities of 30 LSB    data         A window without a clean run of six takes a   make test-top (zps_no_clean_run, _b, _c),
        and 48 bits at preamble bits 70 and 170 left  corruption   phase-only jump from its last clean           make test-targets (zps_no_clean_run_p4,
        no clean run of six sub-windows, the loop                  sub-window, extrapolated at OMEGA_NOM, and    _p4b, _p4c), make unit-timing; at
        closed at its old phase with the acquisition               the gear starts one step in; with no clean    ±1,000 ppm such reads still slip (model,
-       shifts and settled at a false frequency, and               sub-window at all the loop keeps the          known issue)
-       a third to a half of the data bits were                    tracking shifts
+       shifts and settled at a false frequency, and               run of two the jump is zero and the loop      known issue)
+       a third to a half of the data bits were                    keeps the tracking shifts
        wrong with no flag
-CR-66  ta_unflagged: a clipping asperity of ±34     data         The data-field DC error is limited to a word  make test-top (four ta_unflagged cases),
+CR-66  ta_unflagged: a clipping asperity of ±34      data         The data-field DC error is limited to a word  make test-top (four ta_unflagged cases),
        LSB one word too short to raise ta moved the  corruption   mean of e of 8 Y LSB and the gain error to    make test-targets (four ta_unflagged cases
-       data-field DC and gain loops into a false                  8P(|G0| + |G1| + |G2|)                        at P = 4)
+       data-field DC and gain loops into a false                  8P(\|G0\| + \|G1\| + \|G2\|)                  at P = 4)
        lock, and a quarter of the bits were wrong
        to the end of the read
 CR-67  abort_rise: a restart descriptor pushed 4     data         Every abort drops its descriptors in its own  make unit-seq-abort (pclk 631 to 9,700 ps),
@@ -444,7 +446,8 @@ CR-68  rst_format_three: a third SECTOR_BITS change  protocol     The sector que
 CR-69  trunc_runs: ten reads each ending inside a    flag lost    A refused sector's TRUNCATED flag is kept in  make unit-outbuf, make formal-outbuf,
        refused sector overran the eight groups of                 its read's end record, and a rise that would  make test-top (trunc_runs, reads_open)
        truncated tags, and one sector left without                open more than reads_waiting (16) reads
-       TRUNCATED                                                  raises NO_DESC and keeps its descriptor
+       TRUNCATED                                                  raises NO_DESC and, with no read active,
+                                                                  keeps its descriptor (DR-23)
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
