@@ -259,7 +259,7 @@ last beat enters the buffer with a backlog below two sectors, or when at
 most two sectors, itself included, can be in the buffer since the stall
 began. The same holds when at most eight sectors, which together fit in
 2 x 40,960 bits, can be in the buffer since the stall began, because the
-sector queue has eight entries. It is expected
+sector queue holds eight stored sectors. It is expected
 to leave with OVERFLOW when its first beat enters after more beats than the
 largest buffer holds, while the stall still lasts. It is also expected to
 leave as zero beats with OVERFLOW when eight sectors whose first bits
@@ -449,8 +449,8 @@ compared, and the run log gives the count.
 4. Test cases
 =============
 
-The cases are listed in ``dv/tests/cases/top.cases`` with their seeds and
-plusargs. They are described in the following table.
+The cases are listed with their seeds and plusargs in the top-level case
+list. They are described in the following table.
 
 ====================  ==============================================================
 Case                  Scenario and checks
@@ -567,7 +567,8 @@ overflow_64           64 sectors of 4,096 bits with ``tready`` low for 12 sector
                       lost beats, each OVERFLOW event counted once
 overflow_64_long      the same with 12,000 clocks of stall from sector 30
 overflow_32k          eight 32,768-bit sectors with ``tready`` low for five
-                      sector times, the case of DR-5
+                      sector times, the stall of the first review of the
+                      Riffle-RDC Design Review Log (section 1.1)
 overflow_40k          four 40,960-bit sectors with ``tready`` low for three sector
                       times, so the RAM fills before the sector queue
 rg_drop_mark          fragment 1 carries one word of data after its mark, then
@@ -849,7 +850,7 @@ to the compile time of the default build (102 s of processor time against
 6. Running
 ==========
 
-``make test-top`` builds the testbench in ``build/tb/`` and runs every case.
+``make test-top`` builds the testbench and runs every case.
 The plusargs of the case list are given in the following table.
 
 ==========================  ==============================================================
@@ -997,12 +998,12 @@ be predicted.
 7. Mutants
 ==========
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
-one RTL line each, drawn by ``dv/mutants/draw.sh`` from a fixed list of
-operators. None of them is ever applied to the product. ``make mutants``
-copies the tree once per row, replaces the row's line with its new text and
-runs the row's test on the copy. It runs alongside the other targets of
-``make ci``. The columns of the table are given below.
+The mutant table holds 30 deliberate test bugs, one RTL line each, drawn by
+a script from a fixed list of operators. None of them is ever applied to the
+product. ``make mutants`` copies the tree once per row, replaces the row's
+line with its new text and runs the row's test on the copy. It runs
+alongside the other targets of ``make ci``. The columns of the table are
+given below.
 
 ==========  ==================================================================
 Column      Content
@@ -1154,7 +1155,7 @@ fails when more reads slipped.
 8.2 Cases
 ---------
 
-The cases are listed in ``dv/tests/cases/targets.cases``, with a column that
+The cases are listed in the target case list, with a column that
 puts each in the short set (``make test-targets``, part of ``make test``) or
 the long set (``make test-targets-long``), and a column for the lane count of
 the build. The kind ``reads`` plays one-sector reads back to back, each with
@@ -1265,9 +1266,9 @@ read of a case comes from the case seed and the waveform of a case is one
 file with one noise seed. The reads are therefore other draws of the same
 format, and only the slip rate and the preset error can be compared with the
 model. A case at 30 dB has the seed of one at 23.6 dB, so its reads differ
-from their twins only in the noise level. The targets list every slipped
-read in ``build/targets/maxrun_236_slips.txt`` or ``maxrun_300_slips.txt``
-and fail on any slip, whether its case is marked xfail or not.
+from their twins only in the noise level. The targets write every slipped
+read to a list in their build folder and fail on any slip, whether its case
+is marked xfail or not.
 
 For an asperity in the preamble the scoreboard gives bit signs no check from
 its first word to at least 320 words after its last ``ta`` word (section
@@ -1281,17 +1282,17 @@ where the model cannot tell whether ``ta`` is set, and 64 sectors of random
 data always hold such runs. throughput_p4 therefore sets TA_THRESH to 24,
 and ta_data_loops_p4 sets TA_ASSERT to 8.
 
-The BER check (``dv/py/ber_check.py``) replays the ADC waveform of each BER
-case through the floating-point chain of ``replay.py``: the timing loop of
-the acquisition model, the FIR and gain at their least-squares optimum over
-the data field with the held taps in their trained ratio, and the trained
-PDNP tables. It counts errors over the data bits of the case's sector dump,
-pools the cases of one SNR, interpolates both curves on log BER at 1e-3 and
-allows the RTL at most 0.25 dB more SNR. The same chain with fixed trained
-taps and the ideal-timing chain of ``floatmodel.py`` are printed and not
-checked. A read that slips still counts its errors, and a missing dump or a
-dump that disagrees with the run log fails the check. An LLR of 0 on a data
-bit is an erasure and counts as an error.
+The BER check replays the ADC waveform of each BER case through the
+floating-point chain of ``replay.py``: the timing loop of the acquisition
+model, the FIR and gain at their least-squares optimum over the data field
+with the held taps in their trained ratio, and the trained PDNP tables. It
+counts errors over the data bits of the case's sector dump, pools the cases
+of one SNR, interpolates both curves on log BER at 1e-3 and allows the RTL
+at most 0.25 dB more SNR. The same chain with fixed trained taps and the
+ideal-timing chain of ``floatmodel.py`` are printed and not checked. A read
+that slips still counts its errors, and a missing dump or a dump that
+disagrees with the run log fails the check. An LLR of 0 on a data bit is an
+erasure and counts as an error.
 
 Thirteen reads give a wide spread, so the gap at the point estimate alone
 could pass on a lucky draw. The check therefore also draws the sectors of
@@ -1303,11 +1304,11 @@ cross 1e-3 counts as beyond the limit. The target is judged met or missed
 from ``make ber-loss`` (section 9), and the ber line is marked xfail for as
 long as that target misses it.
 
-The LLR check (``dv/py/llr_check.py``) reads the sector dump and the run log
-of llr_236. It prints the histogram of the LLR magnitudes and, for every
-magnitude, the measured error count against the count that the magnitude
-implies. A run that did not pass, a dump that disagrees with the run log, or
-a run without a single bin of 20 expected errors fails the check.
+The LLR check reads the sector dump and the run log of llr_236. It prints
+the histogram of the LLR magnitudes and, for every magnitude, the measured
+error count against the count that the magnitude implies. A run that did not
+pass, a dump that disagrees with the run log, or a run without a single bin
+of 20 expected errors fails the check.
 
 The adapted taps are read over APB from FIR_ADAPT 64 clocks apart, from
 the end of the preamble to the end of the data field (``+tap_watch``).
@@ -1322,9 +1323,8 @@ one the loop left. Bits are placed in words by the waveform generator's
 sampling rule. With ``+check_gain_step`` the run checks the two step bounds,
 and it logs the gain around the step. A ramp case logs the gain at five
 points of the data field and its largest distance from the start gain moved
-by the inverse of the ramp, which has no bound. The agc_phase check
-(``dv/py/agc_phase_check.py``) reads the settled gain from the eight logs
-and fails when a log lacks it.
+by the inverse of the ramp, which has no bound. The agc_phase check reads the
+settled gain from the eight logs and fails when a log lacks it.
 
 The plusargs that the target cases add to those of section 6 are given in
 the following table.
@@ -1537,7 +1537,7 @@ minutes. The target fails when the gap at the point estimate exceeds 0.25 dB.
 9.1 Cases
 ---------
 
-The cases are listed in ``dv/tests/cases/ber_loss.cases``. Twelve of them
+The cases are listed in the loss-table case list. Twelve of them
 repeat the seeds of the BER cases of the target set that deliver data, so
 they run on the same waveforms, and 24 more reads of 12 sectors are added
 at 23.5, 24.0 and 24.5 dB. Every read is one fragment of 40,960-bit sectors
@@ -1558,7 +1558,7 @@ SNR     Reads  Sectors  Bits        Cases
 ======  =====  =======  ==========  ==========================================
 
 ber_240b has no twin here, because it did not deliver its data when the
-list was made (design review log, CR-22).
+list was made (Riffle-RDC Design Review Log, section 1.3).
 
 9.2 Rows of the loss table
 --------------------------
@@ -1787,4 +1787,4 @@ nats. With the limit of 31 lifted in the SOVA model, the path-metric
 difference had a median of 447 and a first percentile of 90, at 0.036 to
 0.046 nat per unit from 8 to 255. The limit lay in the width of the
 reliability and not in LLR_SCALE, which led to the 7-bit reliability and
-REL_SHIFT (design review log, DR-18 and DR-22).
+REL_SHIFT (Riffle-RDC Design Review Log, section 1.4).
