@@ -139,8 +139,8 @@ a read end.
 
 Every read end takes a record of its own. A record belongs to a read that is
 still open, since it is released in the clock its end is reported, and a
-read has one end. The sequencer keeps at most ``reads_waiting`` reads open
-(interface datasheet, section 4.3), so a free record is always found.
+read has one end, so the bound on open reads of section 5.4 leaves a free
+record for every end.
 
 4.3 Truncated run sectors
 -------------------------
@@ -209,10 +209,10 @@ own length, however often this is repeated.
 The queue and the records are sized from the bound on open reads, so that no
 record is ever joined to another or dropped. A read is open from the
 acceptance of its first fragment until its end is reported, and the
-sequencer keeps at most ``reads_waiting`` (R) reads open. Every entry and
-record is held for an open read, because its sectors leave before its end is
-reported. The sizes are given in the following table, with Q for
-``sector_queue_depth``.
+sequencer keeps at most ``reads_waiting`` (R) reads open (interface
+datasheet, section 4.3). Every entry and record is held for an open read,
+because its sectors leave before its end is reported. The sizes are given in
+the following table, with Q for ``sector_queue_depth``.
 
 =========================  ===========  ===============================================
 Storage                    Size         Reason
@@ -308,9 +308,11 @@ layout are given in section 4.3 of Riffle-RDC Synthesis and Layout.
 
 ``make synth`` counted 12,235 ASAP7 cells for the unit at the default build
 on the previous RTL, plus the nine macros, 52.9 % over its budget of 8,000
-cells. The present RTL has not been through ``make synth``. Its storage is
-sized from ``reads_waiting`` (section 5.4), and it differs from the previous
-RTL as follows.
+cells. The growth came from the parts that keep every read end and the
+TRUNCATED flag of every run sector through long stalls, and from the spill
+entries of the sector queue. The present RTL has not been through
+``make synth``. Its storage is sized from ``reads_waiting`` (section 5.4),
+and it differs from the previous RTL as follows.
 
 * The read-end records are sixteen instead of eight. Each holds a tag and two
   flags instead of a tag and two 8-bit counts of ends.
