@@ -813,10 +813,12 @@ Riffle-RDC Top-Level Test Plan.
 7. Area
 =======
 
-The timing unit synthesizes to 103,995 cells (``make synth``), 61.5 % over
-its budget of 64,406 cells, the count of the first complete synthesis. The
-growth comes from parts that were each added to remove a failure seen in
-simulation:
+The timing unit synthesized to 103,995 cells in the last run of
+``make synth``, 61.5 % over its budget of 64,406 cells, the count of the
+first complete synthesis. That run was made before the phase-only and zero
+jumps of section 3.8 were added, and the present RTL has not been through
+``make synth``. The growth comes from parts that were each added to remove
+a failure seen in simulation:
 
 * the zero-phase start's least-squares solve (``rfl_tim_lsq``, 21,964
   cells), with its constant tables, chunk products, 32-bit sums and the
@@ -836,8 +838,8 @@ simulation:
   cover the longer solve.
 
 The cells of each submodule are given in the following table, from the
-hierarchy report of the previous run of ``make synth``, which was made before
-the last two changes of the timing unit's RTL. The present run reports the
+hierarchy report of an earlier run of ``make synth``, which was made before
+two further changes of the timing unit's RTL. The last run reports the
 unit's total only.
 
 =========================  ========
