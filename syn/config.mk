@@ -61,9 +61,12 @@ endif
 # packs them into one row with 4 um gaps, which the 2 um row halo leaves
 # without rows, and the buffers on the long RAM pin wires then land in a gap
 # and cannot be legalized (DPL-0036). A 5 um halo keeps 6 um of rows in every
-# gap, and the core is sized to the row of RAMs with their halos.
+# gap, and the core is sized to the row of RAMs with their halos. Repair to
+# 40 ps of hold margin, because the routed tree at the BC corner left an
+# output 25 ps short of the hold that the repair had met on its estimate.
 ifeq ($(RFL_UNIT),rfl_outbuf)
 export MACRO_PLACE_HALO     = 5 5
 export CORE_UTILIZATION     = 50
 export CORE_ASPECT_RATIO    = 0.65
+export HOLD_SLACK_MARGIN    = 40
 endif
