@@ -59,7 +59,8 @@ take_slot() {
 # whose recipes failed, so a failure outside the test target and its own
 # runs (target-name) is a build error. A kill needs the testbench to report
 # it: an assertion, a check or its cycle watchdog, all of which end in
-# %Error, %Fatal or a FAIL line. The test binary leaves out the line
+# %Error, %Fatal or a FAIL line, where an expected failure (XFAIL) is no
+# kill. The test binary leaves out the line
 # coverage of make coverage, which checks nothing. Copies run at a lower
 # priority, so that the proofs and their time-outs are not starved when
 # make ci runs everything at once.
@@ -76,7 +77,7 @@ run_test() {
   for target in $(grep -o '\*\*\* \[[^]]*\] Error' "$log" | sed 's/.*: \(.*\)\] Error/\1/'); do
     case $target in "$name" | "$name"-*) ;; *) echo no-build; return ;; esac
   done
-  if grep -q -E '^%(Error|Fatal)|FAIL' "$log"; then echo killed; else echo crashed; fi
+  if grep -q -E '^%(Error|Fatal)|(^|[^X])FAIL' "$log"; then echo killed; else echo crashed; fi
 }
 
 # Equivalence of the mutated module with the original one, for a row whose
