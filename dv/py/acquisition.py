@@ -45,6 +45,15 @@ TA_THRESH      = 16
 TA_ASSERT      = 4
 TA_RELEASE     = 4
 
+# ta comes on the word after the TA_ASSERT-th word over the threshold, and an
+# asperity's first word can stay under it, so a sub-window is dirty when ta is
+# set on one of its words or on one of this many words after it.
+TA_LOOKAHEAD   = TA_ASSERT + 1
+
+# A window that is not fitted is measured again from the word after the
+# look-ahead of its last sub-window, up to SYNC_WIN_START.
+SYNC_WIN_START = 256
+
 # The word sum enters the phase path with its LSB at 2^-KP_POINT sample and
 # the frequency integrator at 2^-KI_POINT sample per bit, ahead of the shifts.
 KP_POINT       = 10
@@ -106,6 +115,7 @@ class Setup:
     dft_start: int = 16
     dft_end: int = 256
     window: int = 16
+    sync_start: int = SYNC_WIN_START
     kp_acq: int = 5
     ki_acq: int = 6
     kp_trk: int = 7
@@ -305,8 +315,18 @@ def dirty_windows(flags, setup):
         first = (setup.dft_start + j * setup.window) // LANES
         last = (setup.dft_start + (j + 1) * setup.window - 1) // LANES
         lo = max(first - setup.ta_settle, 0)
-        dirty[j] = np.any(flags[lo:last + TA_ASSERT + 1])
+        dirty[j] = np.any(flags[lo:last + TA_LOOKAHEAD + 1])
     return dirty
+
+
+def second_window(setup):
+    """Setup of the second window of a fragment whose first window is not fitted, or None."""
+    subs = (setup.dft_end - setup.dft_start) // setup.window
+    start = setup.dft_start + subs * setup.window + TA_LOOKAHEAD * LANES
+    count = min(subs, (setup.sync_start - start) // setup.window) if setup.sync_start > start else 0
+    if count < 2:
+        return None
+    return replace(setup, dft_start=start, dft_end=start + count * setup.window)
 
 
 def estimate(values, positions, setup, dirty=None, nominal=None, take="clean"):
@@ -460,6 +480,8 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
     levels = channel.levels
     slots = level_slots(channel)
     jump_clock = setup.jump_clock()
+    window = setup
+    second = False
     first_clock = FRONTEND_DELAY + setup.delay
     if ta is None:
         ta = np.zeros(words, dtype=bool)
@@ -502,40 +524,54 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
 
         # zero-phase start
         if clock == jump_clock:
-            if setup.site == "input":
-                lo = rise * LANES + setup.dft_start
-                hi = rise * LANES + setup.dft_end
+            win = window
+            if win.site == "input":
+                lo = rise * LANES + win.dft_start
+                hi = rise * LANES + win.dft_end
                 values = x[lo:hi]
                 where = np.arange(lo, hi, dtype=np.float64)
             else:
                 values = dft_values
                 where = dft_positions
-            seen_ta = bool(np.any(ta[setup.dft_start // LANES:setup.dft_end // LANES]))
+            seen_ta = bool(np.any(ta[win.dft_start // LANES:win.dft_end // LANES]))
             count = len(values) // setup.window * setup.window
             samples = np.clip(np.floor(np.asarray(values[:count]) + 0.5), -128, 127)
-            snr = snr_measure(samples)
-            factor = snr_factor(setup, snr) if setup.snr_norm and not seen_ta else 0
-            if codes is not None:
-                codes["snr"] = snr
-                codes["factor"] = factor
-                codes["blocks"] = []
-                codes["skipped"] = seen_ta
+            if not second:
+                snr = snr_measure(samples)
+                factor = snr_factor(setup, snr) if setup.snr_norm and not seen_ta else 0
+                if codes is not None:
+                    codes["snr"] = snr
+                    codes["factor"] = factor
+                    codes["blocks"] = []
+                    codes["skipped"] = seen_ta
             dirty = None
-            if setup.site == "input":
-                dirty = dirty_windows(ta, setup)
+            if win.site == "input":
+                dirty = dirty_windows(ta, win)
                 if setup.ta_min_run == 0:
                     # no fit at all once ta is set on a word of the span
                     dirty = np.full(len(dirty), seen_ta)
-            fit = estimate(values, where, setup, dirty)
+            fit = estimate(values, where, win, dirty)
             phase_only = False
-            if fit is None and setup.zero_jump != "none":
+
+            # a window that is not fitted is measured again, once, with the loop still open
+            again = second_window(setup) if fit is None and not second else None
+            if again is not None:
+                second = True
+                window = again
+                jump_clock = again.jump_clock()
+                continue_open = True
+            else:
+                continue_open = False
+            if not continue_open and fit is None and setup.zero_jump != "none":
                 nominal = None if setup.zero_jump == "fit" else np.pi / 2 / omega_nom
                 fit = estimate(values, where, replace(setup, ta_min_run=2), dirty, nominal,
                                setup.zero_jump)
                 phase_only = fit is not None
 
             # with no clean run the loop closes at omega_nom from where it is
-            if fit is None:
+            if continue_open:
+                pass
+            elif fit is None:
                 jump = 0.0
                 zero = True
                 first_step = setup.zero_step
@@ -550,12 +586,14 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 first_step = setup.short_step if phase_only else 0
                 if setup.preset_error is not None:
                     step = omega * (1 + setup.preset_error * 1e-6)
-            preset = step
-            closed = True
-            first_after_jump = len(positions)
-            if codes is not None:
-                codes["zero"] = zero
-                codes["first_step"] = first_step
+            if not continue_open:
+                preset = step
+                closed = True
+                first_after_jump = len(positions)
+                if codes is not None:
+                    codes["zero"] = zero
+                    codes["first_step"] = first_step
+                    codes["second"] = second
 
         # loop corrections due in this clock
         if clock in pending:
@@ -936,6 +974,8 @@ def main(argv):
     parser.add_argument("--dft", default=f"{Setup.dft_start},{Setup.dft_end}",
                         help="ACQ_DFT_START,ACQ_DFT_END in bits")
     parser.add_argument("--window", type=int, default=Setup.window, help="sub-window in samples")
+    parser.add_argument("--sync-start", type=int, default=Setup.sync_start,
+                        help="SYNC_WIN_START in bits, the end of a second window")
     parser.add_argument("--gains", default=f"{Setup.kp_acq},{Setup.ki_acq},{Setup.kp_trk},"
                         f"{Setup.ki_trk}", help="KP_ACQ,KI_ACQ,KP_TRK,KI_TRK")
     parser.add_argument("--track", type=int, default=Setup.track, help="ACQ_GEAR in bits")
@@ -1026,7 +1066,7 @@ def main(argv):
     start, end = numbers(args.dft, int)
     kp_acq, ki_acq, kp_trk, ki_trk = numbers(args.gains, int)
     setup = Setup(site=args.site, delay=args.delay, dft_start=start, dft_end=end,
-                  window=args.window, kp_acq=kp_acq, ki_acq=ki_acq, kp_trk=kp_trk,
+                  window=args.window, sync_start=args.sync_start, kp_acq=kp_acq, ki_acq=ki_acq, kp_trk=kp_trk,
                   ki_trk=ki_trk, track=args.track, trim=args.trim, cordic=args.cordic,
                   blank=args.blank, preamble=args.preamble, latency=args.latency,
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
