@@ -827,8 +827,10 @@ the Riffle-RDC Timing Recovery Unit note).
 8.9 Short Clean Runs
 --------------------
 
-A window with a dirty sub-window and no clean run of 6 gets no preset, and
-the loop closes at ω_nom. With a clean run of 2 to 5 the jump is phase-only.
+A window with a dirty sub-window and no clean run of 6 is measured again in
+a second window where the preamble leaves room for one before SYNC_WIN_START
+(section 8.10). Otherwise it gets no preset, and the loop closes at ω_nom.
+With a clean run of 2 to 5 the jump is phase-only.
 The phase of the last clean sub-window is carried to the jump at ω_nom, and
 the gear starts at step 1 (KP 5, KI 7 at reset) instead of the acquisition
 shifts. With no clean run of 2 the jump is zero and every word takes the
@@ -850,7 +852,8 @@ starts every read near the bit instant, so the acquisition gear can pull
 the frequency. The last clean phase lies nearest the jump, so a frequency
 offset moves it least.
 
-The following table compares the jumps and gears on a 520-bit preamble,
+The following table compares the jumps and gears, with the look-ahead of
+four words that the dirty marks then used, on a 520-bit preamble,
 8,192 data bits and two square asperities of 30 LSB and 48 bits at preamble
 bits 70 and 170 on the partial-response channel of the target. This leaves
 clean runs of 3, 2 and 2 sub-windows in the reset window, the last two at
@@ -904,6 +907,68 @@ for 32 to 128 words settled the median read only by bit 1,150 to 1,280. The
 full fit with its preset through the same clean set (``--ta-min-run 3``)
 gave a preset error of 480 to 850 ppm RMS, so the shortest fitted run stays
 at 6.
+
+8.10 Second Window
+------------------
+
+A first window that is not fitted leaves the loop open, and the unit
+measures a second window of K2 sub-windows from the sixth word after the
+first one's last word up to SYNC_WIN_START. The second window is judged and
+jumped as a first one would be. The sub-window look-ahead is five words,
+one more than TA_ASSERT, because ``ta`` comes on the word after the
+TA_ASSERT-th word over the threshold, and an asperity that starts in the
+last samples of a word leaves that word under it. With four words such a
+sub-window counted clean, and with asperities at preamble bits 110 and 170
+its phase entered the fit and gave presets 1,100 to 2,800 ppm off.
+
+The following table compares the second window with the first window alone
+on the preamble of section 8.9 (520 bits, 8,192 data bits, the
+partial-response channel). Square asperities of 30 LSB and 48 bits sit at
+preamble bits 70 and 170, or at 30, 110 and 190, which leaves the first
+window no clean run of two. With SYNC_WIN_START at 400 the second window
+holds 6 sub-windows at P = 8 and 7 at P = 4 and is clean in both layouts,
+and in the layout with asperities at 110 and 170, so the three give the same
+reads. The first window alone is the model at the reset SYNC_WIN_START of
+256, which leaves no room for a second window. The runs were
+``acquisition.py --pr-channel --preamble 520 --data-bits 8192
+--ta-preamble B,48,30,square ... --lanes P --snr S --sync-start 400`` (or
+without ``--sync-start``) with ω_nom 1.0012, 48 reads at 0 ppm and 24 at
+each offset. Each cell gives the slipped reads, then the median and the
+largest bit from the preamble start after which the phase error stays
+within ±0.10 T (8,728 is the end of the data field).
+
+===  ======  ========  ====================  ====================  ====================
+P    SNR     Offset    Second window         First window          First window
+     (dB)    (ppm)                           70 and 170            30, 110 and 190
+===  ======  ========  ====================  ====================  ====================
+8    30.0    0         0 / 520 / 1,215       0 / 520 / 1,246       0 / 520 / 4,035
+8    30.0    +500      0 / 520 / 1,190       1 / 1,058 / 4,050     4 / 1,913 / 2,803
+8    30.0    -500      0 / 520 / 1,159       0 / 1,055 / 1,511     1 / 1,526 / 2,934
+8    30.0    +1,000    0 / 520 / 1,134       6 / 1,465 / 8,728     24 / 8,728 / 8,728
+8    30.0    -1,000    0 / 520 / 1,088       3 / 1,296 / 8,728     24 / 8,728 / 8,728
+8    23.6    0         0 / 520 / 1,406       0 / 564 / 1,278       1 / 531 / 3,172
+8    23.6    +500      0 / 926 / 1,214       0 / 1,026 / 1,286     4 / 2,236 / 5,894
+8    23.6    -500      0 / 520 / 1,240       0 / 1,039 / 1,319     1 / 1,726 / 4,453
+8    23.6    +1,000    0 / 520 / 1,158       2 / 1,349 / 8,716     24 / 8,728 / 8,728
+8    23.6    -1,000    0 / 520 / 1,176       4 / 1,255 / 8,728     24 / 8,728 / 8,728
+4    30.0    0         0 / 520 / 520         0 / 520 / 520         0 / 520 / 1,298
+4    30.0    +500      0 / 520 / 520         0 / 520 / 520         3 / 1,700 / 2,739
+4    30.0    -500      0 / 520 / 520         0 / 520 / 520         2 / 1,307 / 2,726
+4    30.0    +1,000    0 / 520 / 520         0 / 520 / 960         24 / 8,724 / 8,725
+4    30.0    -1,000    0 / 520 / 520         0 / 520 / 2,279       22 / 8,556 / 8,728
+4    23.6    0         0 / 520 / 600         0 / 520 / 607         0 / 532 / 1,346
+4    23.6    +500      0 / 520 / 520         0 / 520 / 615         2 / 1,819 / 2,935
+4    23.6    -500      0 / 520 / 620         0 / 520 / 594         1 / 1,562 / 2,822
+4    23.6    +1,000    0 / 520 / 520         0 / 520 / 803         24 / 8,725 / 8,726
+4    23.6    -1,000    0 / 520 / 520         0 / 520 / 2,407       24 / 8,728 / 8,728
+===  ======  ========  ====================  ====================  ====================
+
+The second window slips no read of the 576 in the table. Its preset from 6
+sub-windows is 108 to 167 ppm RMS off at 30 dB and 223 to 318 ppm at
+23.6 dB. The first window alone slips 16 of 288 reads in the layout with a
+phase-only jump, all at P = 8, and every read at ±1,000 ppm with the zero
+jump, which also hangs near ±T/2 at 0 ppm. A preamble too short for a second
+window therefore keeps those slips.
 
 9. Loop Normalization
 =====================

@@ -281,7 +281,16 @@ discard state. Descriptors removed by the flush raise no DISCARD and are not
 counted in CNT_DISCARD.
 
 For CTRL.ABORT the flush removes the descriptors whose DESC_PUSH completed
-before the ABORT write. For an abort that the channel raises (NO_DESC in a
+before the ABORT write. The channel takes a CTRL.ABORT three to four clk
+cycles after the access phase of the ABORT write ends. An ABORT whose access
+phase ended at least four clk cycles before the clk edge that first samples
+the gate high is taken before that rise, and one whose access phase ended
+less than three cycles before it is taken after it. A rise judged before
+the abort pops a waiting descriptor as if no ABORT had been written, and the
+abort then ends the read that this descriptor started, with no NO_DESC.
+Until the abort is taken the FIFO still holds the descriptors that it will
+flush, so a DESC_PUSH to a full FIFO in that time is refused (PSLVERR). For
+an abort that the channel raises (NO_DESC in a
 read, SYNC_TIMEOUT, RG_DROP and RATE_ERR) it removes the descriptors that the
 channel sees in the clock of the abort. These include every descriptor whose
 DESC_PUSH access phase ended at least four clk cycles before the clk edge
@@ -840,11 +849,16 @@ one asperity can give more than one event, and its LLRs are erased only on
 the words that carry ``ta``.
 
 An asperity that ends before its ``ta`` has lasted TA_MAX words, or that
-raises no ``ta`` at all, can leave wrong data bits from C + 3 bits before the
-word that holds its first sample to 256 words after its last word with
-``ta``, or after its own last word when it raised none. The span starts
-before the asperity because the decision of a bit takes in the samples up to
-C bits after it through the FIR and two more through the target. No data bit
+raises no ``ta`` at all, can leave wrong data bits from bit b0 to 256 words
+after its last word with ``ta``, or after its own last word when it raised
+none. Bit b0 lies C + 3 bits before the first bit of the word that holds the
+asperity's first sample, because the decision of a bit takes in the samples
+up to C bits after it through the FIR and two more through the target. When
+the written bits up to b0 end in an alternating run (every bit differs from
+the one before it), the span starts instead at the first bit of that run.
+The target has a null at half the bit rate, so it gives an alternating run
+and the same run shifted by one bit the same output, and the detector can
+decide such a run shifted when the asperity hides its end. No data bit
 outside that span is wrong, except where the asperity's own tail goes on
 below TA_THRESH after ``ta`` clears. Such a tail can leave wrong bits past
 the span while it lasts. This is the span that the testbench leaves unchecked
@@ -1015,19 +1029,34 @@ lies on the line fitted through the φ_i, moved by the target and FIR phases
 at 1/(4T) and by ZPS_TRIM.
 
 A sub-window is dirty when ``ta`` is set on one of its words or on one of
-the four words after it, because the frontend flags an asperity only after
-TA_ASSERT words over its threshold. With a dirty sub-window in the window,
-the line is fitted through every clean sub-window, each clean φ_i unwrapped
-from the clean one before it, and extrapolated to the last word of the
-window. The jump keeps its clock. A window with a dirty sub-window and no
-clean run of at least 6 sub-windows is not preset and the loop closes at
-ω_nom. With a clean run of 2 to 5 it gets a phase-only jump. The phase
-φ_c of the last clean sub-window c is carried to the last word of the
-window at ω_nom, over 16(K - 1 - c) + 9 - P samples, and the jump keeps its
-clock. With no clean run of 2 the jump is zero. The gear after either jump
-is given in section 4.3. A wholly clean window is fitted at any K from 2. The
-four words match the reset TA_ASSERT. A larger TA_ASSERT leaves the first
-words of an asperity in the fit.
+the five words after it. The frontend sets ``ta`` on the word after the
+TA_ASSERT-th word over its threshold, and the first word of an asperity can
+stay under the threshold, so the five words match the reset TA_ASSERT of 4.
+A larger TA_ASSERT leaves the first words of an asperity in the fit. With a
+dirty sub-window in the window, the line is fitted through every clean
+sub-window, each clean φ_i unwrapped from the clean one before it, and
+extrapolated to the last word of the window. The jump keeps its clock.
+
+A window with a dirty sub-window and no clean run of at least 6
+sub-windows is not fitted. It is then measured again, once per fragment, in
+a second window that starts with the sixth word after the last word of the
+first, that is 16K + 5P bits after ACQ_DFT_START. The second window holds
+K2 = min(K, floor((SYNC_WIN_START - ACQ_DFT_START - 16K - 5P)/16)) whole
+sub-windows, with SYNC_WIN_START counted from the gate rise as the ACQ_DFT
+bounds are, and K2 = 0 when that difference is not positive. With K2 of 2
+or more the first window gives no preset and no jump, the loop stays open,
+and the second window is marked, fitted and jumped exactly as a first
+window of K2 sub-windows would be, with its jump at the same latency after
+its own last word. The SNR measure of section 10.8 keeps the first window.
+With K2 below 2 the first window is used as it is.
+
+A window that is used and not fitted gets no preset and the loop closes at
+ω_nom. With a clean run of 2 to 5 it gets a phase-only jump. The phase φ_c
+of the last clean sub-window c is carried to the last word of the window at
+ω_nom, over 16(K - 1 - c) + 9 - P samples (K2 in place of K for a second
+window), and the jump keeps its clock. With no clean run of 2 the jump is
+zero. The gear after either jump is given in section 4.3. A wholly clean
+window is fitted at any K from 2.
 
 K below 6, or ACQ_DFT_START below 16 bits, is outside the range for which
 the figures of this datasheet hold.

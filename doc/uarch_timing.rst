@@ -341,10 +341,11 @@ left out (ρ·(τ - 1/2), the second order of ω - 1 and the instant count over
 the last two cycles) stay below 2·abs(ω - 1) UI.
 
 An asperity corrupts the phase of every sub-window it touches. The frontend
-sets ``ta`` only after TA_ASSERT words over its threshold, so a sub-window
-is dirty when ``ta`` is set on one of its words or on one of the four words
-after it (the reset TA_ASSERT). Words are still watched for four words past
-the window. The dirty marks of a sub-window are complete six clocks before
+sets ``ta`` on the word after the TA_ASSERT-th word over its threshold, and
+an asperity that starts late in a word can leave that word under the
+threshold, so a sub-window is dirty when ``ta`` is set on one of its words
+or on one of the five words after it (``TaLookahead``, the reset TA_ASSERT
+plus one). Words are still watched for five words past the window. The dirty marks of a sub-window are complete six clocks before
 its phase reaches the sums, provided ``valid_i`` stays high, and an
 assertion checks that no mark arrives late. A dirty phase is left out of
 the sums, and the next clean phase is unwrapped from the clean one before
@@ -360,6 +361,20 @@ least. Below a run of 2 the jump is zero. ``rfl_tim_zps`` pulses
 model found no gain from also marking the words after ``ta`` falls, so they
 are not marked.
 
+A window that is not fitted is measured once more before either of those
+jumps is taken. The marks of the last sub-window are complete at the sixth
+word after the window, and in that word the unit decides from the marks
+alone whether the window holds a clean run of six or none at all. If it
+holds neither and the second window of the interface datasheet (section
+10.6) has two sub-windows or more before SYNC_WIN_START, the solve of the
+first window is dropped and that word starts the second window, with the
+counters, marks, sums and moments cleared as at a first start. Phases of the
+first window still in the CORDIC are dropped by their tag. The second
+window is solved like a first one, and its jump comes at the same latency
+after its own last word, which the delay line into the interpolator covers
+as it does for the first. A first window that is used as it is, because the
+second would be too short, keeps the rules above.
+
 With a dirty sub-window in the window, one line is fitted through every
 clean sub-window. With y = K - 1 - i counted back from the last sub-window,
 A the sum of the clean phases and B the sum of A over every sub-window
@@ -371,7 +386,7 @@ the centre phase is ``u_c = A / n``, and the centre lies
 8S + 1 - P for a whole window.
 
 n, Σy, Σy² and that numerator E depend on the dirty marks alone. Each
-sub-window adds to them four words after its end, once its marks are
+sub-window adds to them five words after its end, once its marks are
 complete, so they are final at clock 8, seven clocks before the fit reads
 its scales. A pipeline of five clocks beside the solve forms the two scales
 in that time, as listed in the following table.
