@@ -401,7 +401,10 @@ class rfl_tb_scoreboard;
   // An asperity that starts in the data field may leave wrong bits from
   // C + 3 bits before the word that holds its first sample to 256 words
   // after its last word with ta, or after its own last word when it raised
-  // no ta. The ports do not show ta word by word, so its last word is taken
+  // no ta. The start moves back to the first bit of an alternating run of
+  // written bits that ends there, because the target's null at half the bit
+  // rate lets the detector shift such a run by one bit. The ports do not
+  // show ta word by word, so its last word is taken
   // from the detection rule on the waveform's word means, at every threshold
   // of the model's margin: one word past the last flagged word, which for a
   // square asperity is its last word over the threshold plus TA_RELEASE.
@@ -445,7 +448,7 @@ class rfl_tb_scoreboard;
       if (ta_last >= 0) while (ta_last + 1 < any.size() && any[ta_last+1]) ta_last++;
       end_word = ta_last >= 0 ? ta_last + 1 : last_word;
 
-      span_lo[k].push_back(bit_after(place, first_word, k0) - field - (cursor + 3));
+      span_lo[k].push_back(run_start(f, bit_after(place, first_word, k0) - (cursor + 3)) - field);
       span_hi[k].push_back(bit_after(place, end_word + TaRecoveryWords + 1, k0) - 1 - field);
       rfl_tb_log::info($sformatf(
                        "fragment %0d asperity %0d: words %0d to %0d, last ta word %0d, data bits %0d to %0d unchecked",
@@ -458,6 +461,16 @@ class rfl_tb_scoreboard;
                        span_hi[k][$]
                        ));
     end
+  endfunction
+
+  // First bit of the alternating run of written bits that ends at a bit,
+  // counted from the first preamble bit
+  static function int run_start(rfl_tb_frag f, int index);
+    int total;
+    total = int'(f.preamble_bits + f.sync_len) + f.bits.size();
+    if (index <= 0 || index >= total) return index;
+    while (index > 0 && f.medium_bit(index - 1) != f.medium_bit(index)) index--;
+    return index;
   endfunction
 
   // Words that may carry ta at some threshold of the model's margin
