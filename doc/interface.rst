@@ -862,12 +862,16 @@ decide such a run shifted when the asperity hides its end. No data bit
 outside that span is wrong, except where the asperity's own tail goes on
 below TA_THRESH after ``ta`` clears. Such a tail can leave wrong bits past
 the span while it lasts. This is the span that the testbench leaves unchecked
-in the data-field asperity cases of ``make test-top`` (ta, ta_data_loops and
-the four ta_unflagged cases) and ``make test-targets`` (ta_data_loops_p4,
-ta_erase_p4 and the four ta_unflagged cases at P = 4), and every one of them
-passes except ta_erase_p4. In that case a pulse of 60 LSB with a 1,024-bit
-decay leaves 7 bits wrong in its tail, the last of them 13 bits past the
-span. An asperity that outlasts TA_MAX has no stated span. After the forced
+in the data-field asperity cases of ``make test-top`` (ta, ta_data_loops,
+the four ta_unflagged cases, the two ta_alt_run cases and ta_late_flag) and
+``make test-targets`` (ta_data_loops_p4, ta_erase_p4 and the same cases at
+P = 4), and every one of them passes except ta_erase_p4, ta_late_flag and
+ta_late_flag_p4. In ta_erase_p4 a pulse of 60 LSB with a 1,024-bit decay
+leaves 7 bits wrong in its tail, the last of them 13 bits past the span. In
+the two late-flag cases, asperities of -24 LSB and 24 to 39 words at
+TA_ASSERT 8 leave 1,233 and 2,179 wrong bits up to 513 and 1,512 words past
+the span's end, which breaks the rule above and is an open defect. An
+asperity that outlasts TA_MAX has no stated span. After the forced
 release the DC estimate is wrong when the asperity ends, ``ta`` can rise
 again for another TA_MAX words, and data bits can stay wrong to the end of
 the read.
