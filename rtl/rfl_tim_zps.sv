@@ -20,6 +20,7 @@ module rfl_tim_zps
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [BitCountWidth-1:0]                  dft_start_i,
     input  logic        [BitCountWidth-1:0]                  dft_end_i,
+    input  logic        [BitCountWidth-1:0]                  sync_win_start_i,
     input  logic signed [  TargetWidth-1:0]                  g0_i,
     input  logic signed [  TargetWidth-1:0]                  g1_i,
     input  logic signed [  TargetWidth-1:0]                  g2_i,
@@ -37,6 +38,7 @@ module rfl_tim_zps
     output logic signed [   OmegaWidth-2:0]                  jump_o,
     output logic                                             zero_o,
     output logic                                             short_o,
+    output logic                                             dft_fire_o,
     output logic                                             dft_valid_o,
     output logic                                             dft_start_o,
     output logic signed [  SampleWidth+3:0]                  dft_i_o,
@@ -56,7 +58,7 @@ module rfl_tim_zps
   localparam int unsigned FracWidth = OmegaWidth - 2;
   localparam int unsigned PhaseWidth = 16;
   localparam int unsigned CordicIn = 14;
-  localparam int unsigned TagWidth = 3;
+  localparam int unsigned TagWidth = 4;
   localparam int unsigned DftWidth = SampleWidth + $clog2(SubSamples);
   localparam int unsigned StepWidth = 5;
   localparam int unsigned SumWidth = 26;
@@ -66,10 +68,15 @@ module rfl_tim_zps
   localparam int unsigned ExtentWidth = 16;
   localparam int unsigned IndexWidth = $clog2(MaxSubs * SubWords + 32);
 
-  // The frontend flags an asperity only after TA_ASSERT words over its
-  // threshold, so the words before a ta word are dirty too. The reset
-  // TA_ASSERT is taken, because the window must be known before ta is.
-  localparam int unsigned TaLookahead = 4;
+  // The frontend sets ta on the word after the TA_ASSERT-th word over its
+  // threshold, so the five words before a ta word are dirty too. The reset
+  // TA_ASSERT of 4 is taken, because the window must be known before ta is.
+  localparam int unsigned TaLookahead = 5;
+
+  // The retry window starts on the word that completes the marks of the
+  // first window, RetryGap bits after its end
+  localparam int unsigned RetryGap = TaLookahead * Cfg.lanes;
+  localparam int unsigned OriginWidth = BitCountWidth + 1;
 
   // Shortest clean run of sub-windows that is fitted
   localparam int unsigned MinRun = 6;
@@ -121,25 +128,55 @@ module rfl_tim_zps
     end
   end
 
+  // Retry window: as many whole sub-windows as fit between its first bit
+  // and SYNC_WIN_START, at most those of the first window
+  logic [OriginWidth-1:0] retry_origin_q;
+  logic [  OriginWidth:0] retry_room;
+  logic [OriginWidth-1:0] retry_avail;
+  logic [   SubWidth-1:0] retry_subs_q;
+
+  always_comb begin
+    retry_room  = {2'b00, sync_win_start_i} - {1'b0, retry_origin_q};
+    retry_avail = retry_room[OriginWidth-1:0] >> $clog2(SubSamples);
+    if (retry_room[OriginWidth]) retry_avail = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_origin_q <= '0;
+      retry_subs_q   <= '0;
+    end else begin
+      retry_origin_q <= OriginWidth'(dft_start_i) + OriginWidth'({subs_q, 4'b0000})
+                        + OriginWidth'(RetryGap);
+      retry_subs_q <= retry_avail >= OriginWidth'(subs_q) ? subs_q : SubWidth'(retry_avail);
+    end
+  end
+
   // ===========================================================================
   // Measurement control
   // ===========================================================================
 
   zps_state_e                          state_q;
   logic                                done_q;
+  logic                                retry_q;
   logic       [$clog2(SubWords+1)-1:0] word_q;
   logic       [          SubWidth-1:0] sub_q;
   logic       [         StepWidth-1:0] step_q;
   logic                                start;
+  logic                                retry_start;
+  logic                                window_start;
   logic                                in_window;
   logic                                sub_last_word;
   logic                                window_last_word;
+  logic       [          SubWidth-1:0] window_subs;
   logic       [          SubWidth-1:0] sub_count;
 
-  assign sub_count = subs_q - 1'b1;
+  assign window_subs = retry_q ? retry_subs_q : subs_q;
+  assign sub_count = window_subs - 1'b1;
   assign start            = valid_i && side_i.rg && side_i.dft && !done_q && !side_i.rise
                             && state_q == ZpsIdle && subs_q >= SubWidth'(2);
-  assign in_window = valid_i && (start || state_q == ZpsMeasure);
+  assign window_start = start || retry_start;
+  assign in_window = valid_i && (window_start || state_q == ZpsMeasure);
   assign sub_last_word = word_q == ($clog2(SubWords + 1))'(SubWords - 1);
   assign window_last_word = sub_last_word && sub_q == sub_count;
 
@@ -147,12 +184,14 @@ module rfl_tim_zps
     if (!rst_ni) begin
       state_q <= ZpsIdle;
       done_q  <= 1'b0;
+      retry_q <= 1'b0;
       word_q  <= '0;
       sub_q   <= '0;
       step_q  <= '0;
     end else if (valid_i && (side_i.rise || !side_i.rg)) begin
       state_q <= ZpsIdle;
       done_q  <= 1'b0;
+      retry_q <= 1'b0;
       word_q  <= '0;
       sub_q   <= '0;
       step_q  <= '0;
@@ -167,7 +206,8 @@ module rfl_tim_zps
         end
         ZpsMeasure: begin
           if (valid_i) begin
-            if (!side_i.dft) begin
+            // The retry window may run past ACQ_DFT_END
+            if (!side_i.dft && !retry_q) begin
               state_q <= ZpsIdle;
               done_q  <= 1'b1;
             end else begin
@@ -190,6 +230,12 @@ module rfl_tim_zps
             state_q <= ZpsIdle;
             done_q  <= 1'b1;
           end
+          if (retry_start) begin
+            state_q <= ZpsMeasure;
+            retry_q <= 1'b1;
+            word_q  <= ($clog2(SubWords + 1))'(SubWords > 1 ? 1 : 0);
+            sub_q   <= '0;
+          end
         end
         default: state_q <= ZpsIdle;
       endcase
@@ -204,20 +250,17 @@ module rfl_tim_zps
   // before it. Words keep being counted after the window, so that ta rising
   // just past its end still marks the last sub-windows.
   logic [IndexWidth-1:0] index_q;
-  logic [IndexWidth-1:0] index;
   logic [   MaxSubs-1:0] dirty_q;
   logic [   MaxSubs-1:0] marks;
 
-  assign index = start ? '0 : index_q;
-
   always_comb begin
     marks = '0;
-    if (in_window || (state_q == ZpsSolve && valid_i)) begin
-      if (side_i.ta) begin
-        for (int k = 0; k <= TaLookahead; k++) begin
-          if (32'(index) >= k && ((32'(index) - k) >> LogSubWords) < MaxSubs) begin
-            marks[(32'(index)-k)>>LogSubWords] = 1'b1;
-          end
+    if (window_start) begin
+      marks[0] = side_i.ta;
+    end else if (valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve) && side_i.ta) begin
+      for (int k = 0; k <= TaLookahead; k++) begin
+        if (32'(index_q) >= k && ((32'(index_q) - k) >> LogSubWords) < MaxSubs) begin
+          marks[(32'(index_q)-k)>>LogSubWords] = 1'b1;
         end
       end
     end
@@ -227,7 +270,7 @@ module rfl_tim_zps
     if (!rst_ni) begin
       index_q <= '0;
       dirty_q <= '0;
-    end else if (start) begin
+    end else if (window_start) begin
       index_q <= IndexWidth'(1);
       dirty_q <= marks;
     end else if (valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve)) begin
@@ -247,6 +290,7 @@ module rfl_tim_zps
   logic acc_first_q;
   logic acc_last_q;
   logic acc_lead_q;
+  logic acc_retry_q;
   dft_t sum_i_q;
   dft_t sum_q_q;
   logic sub_valid_q;
@@ -269,9 +313,9 @@ module rfl_tim_zps
     word_q_q <= acc_q;
   end
 
-  // Word sums of the window for the SNR measurement
-  assign dft_valid_o = acc_en_q;
-  assign dft_start_o = acc_first_q && acc_lead_q;
+  // Word sums of the first window for the SNR measurement
+  assign dft_valid_o = acc_en_q && !acc_retry_q;
+  assign dft_start_o = acc_first_q && acc_lead_q && !acc_retry_q;
   assign dft_i_o     = word_i_q;
   assign dft_q_o     = word_q_q;
 
@@ -288,13 +332,15 @@ module rfl_tim_zps
       acc_first_q <= 1'b0;
       acc_last_q  <= 1'b0;
       acc_lead_q  <= 1'b0;
+      acc_retry_q <= 1'b0;
       sub_valid_q <= 1'b0;
       sub_lead_q  <= 1'b0;
     end else begin
-      acc_en_q    <= in_window && side_i.dft;
-      acc_first_q <= start || word_q == '0;
-      acc_last_q  <= start ? SubWords == 1 : sub_last_word;
-      acc_lead_q  <= start || sub_q == '0;
+      acc_en_q    <= in_window && (side_i.dft || retry_start || retry_q);
+      acc_first_q <= window_start || word_q == '0;
+      acc_last_q  <= window_start ? SubWords == 1 : sub_last_word;
+      acc_lead_q  <= window_start || sub_q == '0;
+      acc_retry_q <= retry_start || retry_q;
       sub_valid_q <= acc_en_q && acc_last_q;
       sub_lead_q  <= acc_lead_q;
     end
@@ -352,15 +398,15 @@ module rfl_tim_zps
     cordic_y     = cordic_t'(sum_q_q) <<< 1;
     if (sub_valid_q) begin
       cordic_valid = 1'b1;
-      cordic_tag   = {TagSub, sub_lead_q};
+      cordic_tag   = {retry_q, TagSub, sub_lead_q};
     end else if (state_q == ZpsSolve && step_q == StepWidth'(StepTarget)) begin
       cordic_valid = 1'b1;
-      cordic_tag   = {TagTarget, 1'b0};
+      cordic_tag   = {retry_q, TagTarget, 1'b0};
       cordic_x     = target_re;
       cordic_y     = target_im;
     end else if (state_q == ZpsSolve && step_q == StepWidth'(StepEq)) begin
       cordic_valid = 1'b1;
-      cordic_tag   = {TagEq, 1'b0};
+      cordic_tag   = {retry_q, TagEq, 1'b0};
       cordic_x     = eq_re_q;
       cordic_y     = eq_im_q;
     end
@@ -391,8 +437,11 @@ module rfl_tim_zps
   // the sum of the clean phases so far and ramp_q the sum of sum_q before
   // each sub-window, so that the first moment needs no multiply per
   // sub-window. The longest clean run is tracked for the shortest-run rule,
-  // and unwrap_q ends on the phase of the last clean sub-window.
+  // and unwrap_q ends on the phase of the last clean sub-window. Phases of
+  // the first window still in the CORDIC when the retry window opens are
+  // dropped by their tag, and one that arrives as it opens is dropped too.
   phase_t                psi;
+  logic                  phase_valid;
   phase_t                psi_last_q;
   int                    unwrap_q;
   logic                  unwrap_valid_q;
@@ -410,11 +459,13 @@ module rfl_tim_zps
   logic   [SubWidth-1:0] clean_last_q;
   phase_t                target_angle_q;
 
-  assign psi         = {angle[PhaseWidth-3:0], 2'b00};
+  assign phase_valid = angle_valid && angle_tag[2:1] == TagSub && angle_tag[3] == retry_q
+                       && !window_start;
+  assign psi = {angle[PhaseWidth-3:0], 2'b00};
   assign arrive_next = angle_tag[0] ? '0 : arrive_q + 1'b1;
-  assign clean_next  = !dirty_q[arrive_next[SubWidth-2:0]];
-  assign clean       = !dirty_q[arrive_q[SubWidth-2:0]];
-  assign sum_add     = clean ? sum_t'(unwrap_q) : '0;
+  assign clean_next = !dirty_q[arrive_next[SubWidth-2:0]];
+  assign clean = !dirty_q[arrive_q[SubWidth-2:0]];
+  assign sum_add = clean ? sum_t'(unwrap_q) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -426,12 +477,12 @@ module rfl_tim_zps
       best_last_q    <= '0;
       clean_last_q   <= '0;
     end else begin
-      unwrap_valid_q <= angle_valid && angle_tag[2:1] == TagSub;
-      if (angle_valid && angle_tag[2:1] == TagSub) begin
+      unwrap_valid_q <= phase_valid;
+      if (phase_valid) begin
         arrive_q <= arrive_next;
         seen_q   <= (seen_q && !angle_tag[0]) || clean_next;
       end
-      if (start) begin
+      if (window_start) begin
         run_len_q    <= '0;
         best_len_q   <= '0;
         clean_last_q <= '0;
@@ -447,7 +498,7 @@ module rfl_tim_zps
   end
 
   always_ff @(posedge clk_i) begin
-    if (angle_valid && angle_tag[2:1] == TagSub && clean_next) begin
+    if (phase_valid && clean_next) begin
       psi_last_q <= psi;
       if (angle_tag[0] || !seen_q) begin
         unwrap_q <= int'($signed(psi));
@@ -474,6 +525,8 @@ module rfl_tim_zps
   // last sub-window, and the last one starts the scales of the fit.
   logic        [   SubWidth-1:0] last_sub_q;
   logic        [ 2*SubWidth-1:0] last_square_q;
+  logic        [   SubWidth-1:0] retry_last_sub_q;
+  logic        [ 2*SubWidth-1:0] retry_last_square_q;
   logic        [   SubWidth-1:0] final_q;
   logic        [   SubWidth-1:0] back_q;
   logic        [SecondWidth-1:0] back_square_q;
@@ -484,29 +537,34 @@ module rfl_tim_zps
   logic                          set_start_q;
   logic                          finalize;
 
-  assign finalize = valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve) && final_q < subs_q
-                    && 32'(index) == ((32'(final_q) + 1) << LogSubWords) + TaLookahead;
+  assign finalize = valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve)
+                    && final_q < window_subs
+                    && 32'(index_q) == ((32'(final_q) + 1) << LogSubWords) + TaLookahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_sub_q    <= '0;
-      last_square_q <= '0;
-      final_q       <= '0;
-      back_q        <= '0;
-      back_square_q <= '0;
-      count_q       <= '0;
-      first_q       <= '0;
-      second_q      <= '0;
-      extent_q      <= '0;
-      set_start_q   <= 1'b0;
+      last_sub_q          <= '0;
+      last_square_q       <= '0;
+      retry_last_sub_q    <= '0;
+      retry_last_square_q <= '0;
+      final_q             <= '0;
+      back_q              <= '0;
+      back_square_q       <= '0;
+      count_q             <= '0;
+      first_q             <= '0;
+      second_q            <= '0;
+      extent_q            <= '0;
+      set_start_q         <= 1'b0;
     end else begin
-      last_sub_q    <= sub_count;
-      last_square_q <= last_sub_q * last_sub_q;
-      set_start_q   <= finalize && final_q == sub_count;
-      if (start) begin
+      last_sub_q          <= subs_q - 1'b1;
+      last_square_q       <= last_sub_q * last_sub_q;
+      retry_last_sub_q    <= retry_subs_q - 1'b1;
+      retry_last_square_q <= retry_last_sub_q * retry_last_sub_q;
+      set_start_q         <= finalize && final_q == sub_count && !retry_start;
+      if (window_start) begin
         final_q       <= '0;
-        back_q        <= last_sub_q;
-        back_square_q <= SecondWidth'(last_square_q);
+        back_q        <= retry_start ? retry_last_sub_q : last_sub_q;
+        back_square_q <= SecondWidth'(retry_start ? retry_last_square_q : last_square_q);
         count_q       <= '0;
         first_q       <= '0;
         second_q      <= '0;
@@ -522,6 +580,39 @@ module rfl_tim_zps
           extent_q <= extent_q + ExtentWidth'({back_q, 4'b0000}) + ExtentWidth'(9 - int'(Lanes));
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Retry decision
+  // ===========================================================================
+
+  // The clean runs are followed in the order the sub-windows finalize, so
+  // the fit rule is known at the last one, ahead of the phases. A first
+  // window that would not be fitted is dropped for the retry window, which
+  // then starts on that same word.
+  logic [SubWidth-1:0] final_run_q;
+  logic                final_fit_q;
+  logic                final_clean;
+  logic [SubWidth-1:0] final_run;
+  logic                final_fit;
+
+  assign final_clean = !dirty_q[final_q[SubWidth-2:0]];
+  assign final_run = final_clean ? final_run_q + 1'b1 : '0;
+  assign final_fit = final_fit_q || final_run >= SubWidth'(MinRun) || final_run == window_subs;
+  assign retry_start = finalize && final_q == sub_count && !retry_q && !final_fit
+                       && retry_subs_q >= SubWidth'(2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_run_q <= '0;
+      final_fit_q <= 1'b0;
+    end else if (window_start) begin
+      final_run_q <= '0;
+      final_fit_q <= 1'b0;
+    end else if (finalize) begin
+      final_run_q <= final_run;
+      final_fit_q <= final_fit;
     end
   end
 
@@ -547,8 +638,8 @@ module rfl_tim_zps
 
   assign solve_start = state_q == ZpsSolve && step_q == StepWidth'(StepSolve);
   assign gap = sub_count - best_last_q;
-  assign general = count_q != subs_q;
-  assign short_run = best_len_q != subs_q && best_len_q < SubWidth'(MinRun);
+  assign general = count_q != window_subs;
+  assign short_run = best_len_q != window_subs && best_len_q < SubWidth'(MinRun);
   assign nominal = short_run && best_len_q >= SubWidth'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -607,6 +698,7 @@ module rfl_tim_zps
     if (!rst_ni) begin
       fire_q         <= 1'b0;
       preset_valid_o <= 1'b0;
+      dft_fire_o     <= 1'b0;
       jump_valid_o   <= 1'b0;
       jump_o         <= '0;
       zero_o         <= 1'b0;
@@ -614,6 +706,8 @@ module rfl_tim_zps
     end else begin
       fire_q <= state_q == ZpsSolve && step_q == StepWidth'(StepSum);
       preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q;
+      // SNR code strobe, first window only
+      dft_fire_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q && !retry_q;
       jump_valid_o <= fire_q;
       zero_o <= fire_q && zero_q;
       short_o <= fire_q && reject_q && !zero_q;
@@ -641,7 +735,7 @@ module rfl_tim_zps
 
   // Every sub-window has added to the moments when the fit starts
   property p_moments_final;
-    @(posedge clk_i) disable iff (!rst_ni) solve_start |-> final_q == subs_q;
+    @(posedge clk_i) disable iff (!rst_ni) solve_start |-> final_q == window_subs;
   endproperty
   a_moments_final :
   assert property (p_moments_final);
@@ -688,7 +782,7 @@ module rfl_tim_zps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       summed_q <= '0;
-    end else if (start) begin
+    end else if (window_start) begin
       summed_q <= '0;
     end else if (unwrap_valid_q) begin
       summed_q[arrive_q[SubWidth-2:0]] <= 1'b1;
@@ -696,10 +790,28 @@ module rfl_tim_zps
   end
 
   property p_marks_in_time;
-    @(posedge clk_i) disable iff (!rst_ni) !start |-> (marks & summed_q) == '0;
+    @(posedge clk_i) disable iff (!rst_ni) !window_start |-> (marks & summed_q) == '0;
   endproperty
   a_marks_in_time :
   assert property (p_marks_in_time);
+
+  // At most one retry per fragment, from a first window that is not fitted,
+  // and the retry window ends at or before SYNC_WIN_START
+  property p_retry_once;
+    @(posedge clk_i) disable iff (!rst_ni)
+    retry_start |-> !retry_q && state_q == ZpsSolve && !final_fit
+                 && retry_subs_q >= SubWidth'(2) && retry_subs_q <= subs_q
+                 && 32'(retry_origin_q) + (32'(retry_subs_q) << 4) <= 32'(sync_win_start_i);
+  endproperty
+  a_retry_once :
+  assert property (p_retry_once);
+
+  // The fit rule of the finalize order agrees with the one of the solve
+  property p_retry_rule;
+    @(posedge clk_i) disable iff (!rst_ni) solve_start |-> final_fit_q == !short_run;
+  endproperty
+  a_retry_rule :
+  assert property (p_retry_rule);
 `endif
 
 endmodule

@@ -119,6 +119,7 @@ module rfl_timing
   logic                          zps_short;
   logic        [ OmegaWidth-1:0] nco_phase;
   logic        [ OmegaWidth-1:0] omega;
+  logic                          dft_fire;
   logic                          dft_valid;
   logic                          dft_start;
   logic signed [SampleWidth+3:0] dft_i;
@@ -127,37 +128,41 @@ module rfl_timing
   rfl_tim_zps #(
       .Cfg(Cfg)
   ) u_zps (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .valid_i       (in_valid_q),
-      .data_i        (in_data_q),
-      .side_i        (in_side_q),
-      .dft_start_i   (cfg_i.acq_dft_start),
-      .dft_end_i     (cfg_i.acq_dft_end),
-      .g0_i          (cfg_i.g0),
-      .g1_i          (cfg_i.g1),
-      .g2_i          (cfg_i.g2),
-      .trim_i        (cfg_i.zps_trim),
-      .omega_nom_i   (cfg_i.omega_nom),
-      .omega_i       (omega),
-      .taps_i        (taps_i),
-      .nco_phase_i   (nco_phase),
-      .preset_valid_o(zps_preset),
-      .preset_freq_o (zps_freq),
-      .jump_valid_o  (zps_jump_valid),
-      .jump_o        (zps_jump),
-      .zero_o        (zps_zero),
-      .short_o       (zps_short),
-      .dft_valid_o   (dft_valid),
-      .dft_start_o   (dft_start),
-      .dft_i_o       (dft_i),
-      .dft_q_o       (dft_q)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (in_valid_q),
+      .data_i          (in_data_q),
+      .side_i          (in_side_q),
+      .dft_start_i     (cfg_i.acq_dft_start),
+      .dft_end_i       (cfg_i.acq_dft_end),
+      .sync_win_start_i(cfg_i.sync_win_start),
+      .g0_i            (cfg_i.g0),
+      .g1_i            (cfg_i.g1),
+      .g2_i            (cfg_i.g2),
+      .trim_i          (cfg_i.zps_trim),
+      .omega_nom_i     (cfg_i.omega_nom),
+      .omega_i         (omega),
+      .taps_i          (taps_i),
+      .nco_phase_i     (nco_phase),
+      .preset_valid_o  (zps_preset),
+      .preset_freq_o   (zps_freq),
+      .jump_valid_o    (zps_jump_valid),
+      .jump_o          (zps_jump),
+      .zero_o          (zps_zero),
+      .short_o         (zps_short),
+      .dft_fire_o      (dft_fire),
+      .dft_valid_o     (dft_valid),
+      .dft_start_o     (dft_start),
+      .dft_i_o         (dft_i),
+      .dft_q_o         (dft_q)
   );
 
   // ===========================================================================
   // Preamble SNR
   // ===========================================================================
 
+  // The code is taken at a preset of the first window only. A retry window
+  // follows a first window that saw ta, so its fragment keeps code 0.
   logic signed [7:0] snr_code;
   logic              norm_frag;
 
@@ -173,7 +178,7 @@ module rfl_timing
       .dft_start_i(dft_start),
       .dft_i_i    (dft_i),
       .dft_q_i    (dft_q),
-      .fire_i     (zps_preset),
+      .fire_i     (dft_fire),
       .thresh_i   (cfg_i.snr_thresh),
       .gain_i     (cfg_i.snr_gain),
       .read_frag_i(norm_frag),
