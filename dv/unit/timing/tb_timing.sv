@@ -42,9 +42,12 @@ module tb_timing;
   localparam real ProbeStep = 1.0 / 256.0;
 
   // Zero-phase start under ta: words before a ta word that are dirty (the
-  // reset TA_ASSERT) and the shortest clean run that is fitted
-  localparam int TaLookahead = 4;
+  // reset TA_ASSERT plus the word ta is set on), the shortest clean run that
+  // is fitted, and the clocks from the cycle the last word of the window is
+  // fed to the cycle the NCO applies the jump
+  localparam int TaLookahead = 5;
   localparam int ZpsMinRun = 6;
+  localparam int ZpsJumpLag = 20;
 
   // FIR response angle out of the CORDIC: its tag and the tolerance in
   // 2^-16 turn (about twice the residual of 11 iterations)
@@ -313,6 +316,7 @@ module tb_timing;
   real    max_err_after = 0.0;
   real    jump_err = 1.0;
   real    preset_ppm = 1.0e6;
+  int     presets = 0;
   int     hold_from = -1;
   int     checked = 0;
   int     mismatches = 0;
@@ -322,11 +326,14 @@ module tb_timing;
   real    preset_offset = 0.0;
   int     ta_from_bit = 0;
   int     ta_bits = 0;
+  int     jump_words                   [$];
   int     zps_run_seen = -1;
   int     zps_last_seen = -1;
   bit     zps_reject_seen = 0;
   bit     zps_reject_case = 0;
   bit     zps_short_case = 0;
+  int     zps_retry_case = -1;
+  bit     zps_coarse_case = 0;
   longint zps_jump_seen = 0;
   longint zps_rho_seen = 0;
   int     tie_period = 0;
@@ -727,6 +734,7 @@ module tb_timing;
         if (u_dut.u_nco.step_jump_q) begin
           if (jump_cycles.size() == 1) slips_first = slips;
           jump_cycles.push_back(cycle);
+          jump_words.push_back(nco_words);
           jump_err  = worst;
           hold_from = cycle + settle_cycles;
         end
@@ -770,6 +778,7 @@ module tb_timing;
       if (u_dut.u_zps.jump_valid_o) zps_jump_seen = longint'(u_dut.u_zps.jump_o);
       if (u_dut.u_zps.angle_valid && u_dut.u_zps.angle_tag[2:1] == ZpsTagEq) fir_angle_check();
       if (u_dut.u_loop.preset_i) begin
+        presets++;
         preset_ppm = ((real'(cfg.omega_nom) + real'(u_dut.u_loop.preset_freq_i)) / real'(One)
                       / omega_now - 1.0) * 1.0e6;
       end
@@ -974,6 +983,7 @@ module tb_timing;
     out_words.delete();
     bits.delete();
     jump_cycles.delete();
+    jump_words.delete();
     omega_changes.delete();
     pd_ref_cycle.delete();
     pd_ref_value.delete();
@@ -1018,6 +1028,7 @@ module tb_timing;
     max_err_after    = 0.0;
     jump_err         = 1.0;
     preset_ppm       = 1.0e6;
+    presets          = 0;
     slips            = 0;
     last_bit_known   = 0;
     max_err_pull     = 0.0;
@@ -1161,6 +1172,10 @@ module tb_timing;
     real fit_slope;
     real fit_spread;
     real preset_limit = PresetTolerance;
+    int  window_first;
+    int  window_subs;
+    bit  window_retry;
+    int  window_last;
     reset_dut();
     cfg.omega_nom = OmegaWidth'(One);
     offset_now    = offset;
@@ -1222,8 +1237,41 @@ module tb_timing;
     // precisely than the whole window, with Sxx the sum of their squared
     // distances from their mean, so the preset tolerance grows by that factor
     $display("zps FIR angle: %0d against %0.1f (2^-16 turn)", fir_angle_seen, fir_angle_want);
-    if (fir_angle_checks != 1)
-      fail($sformatf("%0d FIR angles checked, expected 1", fir_angle_checks));
+
+    // The jump lands on the last word of the solved window, ZpsJumpLag
+    // clocks after that word is fed. A first window dropped for the retry
+    // has had its target and FIR angles taken already.
+    zps_window(rise_word, window_first, window_subs, window_retry);
+    window_last = window_first + window_subs * 16 / int'(Lanes) - 1;
+    $display("zps window: %0d sub-windows from word %0d, retry %0d, jump on word %p at cycle %p",
+             window_subs, window_first, window_retry, jump_words, jump_cycles);
+    if (zps_retry_case >= 0 && int'(window_retry) != zps_retry_case) begin
+      fail($sformatf(
+           "retry window %0d in the reference, the case needs %0d", window_retry, zps_retry_case));
+    end
+    if (fir_angle_checks != 1 + int'(window_retry)) begin
+      fail($sformatf(
+           "%0d FIR angles checked, expected %0d", fir_angle_checks, 1 + int'(window_retry)));
+    end
+    if (jump_cycles.size() != 1) begin
+      fail($sformatf("%0d jumps, expected 1", jump_cycles.size()));
+    end else if (jump_words[0] != window_last || jump_cycles[0] != window_last + 1 + ZpsJumpLag) begin
+      fail($sformatf(
+           "jump on word %0d at cycle %0d, expected word %0d at cycle %0d",
+           jump_words[0],
+           jump_cycles[0],
+           window_last,
+           window_last + 1 + ZpsJumpLag
+           ));
+    end
+
+    // A retry window of 2 sub-windows is fitted, but its preset is outside
+    // the figures, so only the choice of window and the jump time are judged
+    if (zps_coarse_case) begin
+      if (presets != 1) fail($sformatf("%0d frequency presets, expected 1", presets));
+      zps_run_check(rise_word);
+      return;
+    end
 
     zps_run_reference(rise_word, run_subs, run_best, run_last);
     zps_fit_reference(rise_word, fit_slope, fit_spread);
@@ -1244,7 +1292,7 @@ module tb_timing;
       $display(
           "zps phase-only jump: last clean sub-window %0d, %0d samples, error %f T against %f T, %0d sums at step 1",
           last_clean, distance, jump_err, residual, gear_short_words);
-      if (preset_ppm != 1.0e6) fail("frequency preset with a short clean run");
+      if (presets != 0) fail("frequency preset with a short clean run");
       if (zps_jump_seen == 0) fail("zero jump with a clean run of 2");
       if (jump_err > residual + JumpTolerance || jump_err < residual - JumpTolerance) begin
         fail($sformatf(
@@ -1258,22 +1306,22 @@ module tb_timing;
     // No clean run of 2: no preset, a zero jump and the tracking shifts, the
     // loop is not judged
     if (zps_reject_case) begin
-      if (preset_ppm != 1.0e6) fail("frequency preset with no clean run");
+      if (presets != 0) fail("frequency preset with no clean run");
       if (zps_jump_seen != 0) fail($sformatf("jump of %0d with no clean run", zps_jump_seen));
       $display("zps zero jump: %0d word sums checked at the tracking shifts", gear_zero_words);
       if (gear_zero_words == 0) fail("no word sum checked after the zero jump");
       zps_run_check(rise_word);
       return;
     end
+    if (presets != 1) fail($sformatf("%0d frequency presets, expected 1", presets));
     if (preset_offset == 0.0 && (preset_ppm > preset_limit || preset_ppm < -preset_limit)) begin
       fail($sformatf("frequency preset %0.1f ppm off", preset_ppm));
     end
-    zps_slope_check(fit_slope);
+    zps_slope_check(fit_slope, window_subs);
     if (slips != 0) fail($sformatf("%0d slips after the jump", slips));
     if (max_err_pull > PullTolerance) begin
       fail($sformatf("phase error %f T while pulling in", max_err_pull));
     end
-    if (jump_cycles.size() != 1) fail($sformatf("%0d jumps, expected 1", jump_cycles.size()));
     if (jump_err > JumpTolerance) fail($sformatf("phase error %f T after the jump", jump_err));
     if (hold_xfail != "") begin
       if (max_err_after > HoldTolerance) begin
@@ -1324,24 +1372,23 @@ module tb_timing;
     zps_run_check(rise_word);
   endtask
 
-  // Longest run of sub-windows with no ta on their words or on the
-  // TaLookahead words after them, the later one of two equal runs
-  function automatic void zps_run_reference(int rise_word, output int subs, output int best,
-                                            output int last);
+  // Sub-window j of a window is dirty with ta on one of its words or on one
+  // of the TaLookahead words after it
+  function automatic bit zps_dirty(int first_word, int j);
     int words = 16 / int'(Lanes);
-    int first_word = rise_word + int'(cfg.acq_dft_start) / int'(Lanes);
+    for (int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++) begin
+      if (word_side[w].ta) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Longest clean run of a window, the later one of two equal runs
+  function automatic void zps_runs(int first_word, int subs, output int best, output int last);
     int length = 0;
-    subs = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
     best = 0;
     last = -1;
-    if (subs > 32) subs = 32;
     for (int j = 0; j < subs; j++) begin
-      bit dirty = 0;
-      for (
-          int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++
-      ) begin
-        if (word_side[w].ta) dirty = 1;
-      end
+      bit dirty = zps_dirty(first_word, j);
       length = dirty ? 0 : length + 1;
       if (!dirty && length >= best) begin
         best = length;
@@ -1350,21 +1397,47 @@ module tb_timing;
     end
   endfunction
 
+  // Window that is solved: the first one from ACQ_DFT_START, or the retry
+  // window 16K + 5P bits after it when the first one is not fitted and at
+  // least two sub-windows fit from there to SYNC_WIN_START
+  function automatic void zps_window(int rise_word, output int first_word, output int subs,
+                                     output bit retry);
+    int origin;
+    int retry_subs;
+    int best;
+    int last;
+    first_word = rise_word + int'(cfg.acq_dft_start) / int'(Lanes);
+    subs = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    if (subs > 32) subs = 32;
+    retry = 0;
+    zps_runs(first_word, subs, best, last);
+    origin = int'(cfg.acq_dft_start) + 16 * subs + TaLookahead * int'(Lanes);
+    retry_subs = int'(cfg.sync_win_start) > origin ? (int'(cfg.sync_win_start) - origin) / 16 : 0;
+    if (retry_subs > subs) retry_subs = subs;
+    if (best != subs && best < ZpsMinRun && retry_subs >= 2) begin
+      first_word = rise_word + origin / int'(Lanes);
+      subs       = retry_subs;
+      retry      = 1;
+    end
+  endfunction
+
+  function automatic void zps_run_reference(int rise_word, output int subs, output int best,
+                                            output int last);
+    int first_word;
+    bit retry;
+    zps_window(rise_word, first_word, subs, retry);
+    zps_runs(first_word, subs, best, last);
+  endfunction
+
   // Last clean sub-window of the window, -1 for none
   function automatic int zps_last_clean(int rise_word);
-    int words = 16 / int'(Lanes);
-    int first_word = rise_word + int'(cfg.acq_dft_start) / int'(Lanes);
-    int subs = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    int first_word;
+    int subs;
+    bit retry;
     int last = -1;
-    if (subs > 32) subs = 32;
+    zps_window(rise_word, first_word, subs, retry);
     for (int j = 0; j < subs; j++) begin
-      bit dirty = 0;
-      for (
-          int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++
-      ) begin
-        if (word_side[w].ta) dirty = 1;
-      end
-      if (!dirty) last = j;
+      if (!zps_dirty(first_word, j)) last = j;
     end
     return last;
   endfunction
@@ -1376,8 +1449,9 @@ module tb_timing;
   function automatic void zps_fit_reference(int rise_word, output real slope, output real spread);
     int  lanes = int'(Lanes);
     int  words = 16 / lanes;
-    int  first_word = rise_word + int'(cfg.acq_dft_start) / lanes;
-    int  subs = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    int  first_word;
+    int  subs;
+    bit  retry;
     int  count = 0;
     real last = 0.0;
     real phase;
@@ -1385,18 +1459,12 @@ module tb_timing;
     real sum_xx = 0.0;
     real sum_p = 0.0;
     real sum_xp = 0.0;
-    if (subs > 32) subs = 32;
+    zps_window(rise_word, first_word, subs, retry);
     for (int j = 0; j < subs; j++) begin
-      bit  dirty = 0;
       real dft_i = 0.0;
       real dft_q = 0.0;
       real psi;
-      for (
-          int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++
-      ) begin
-        if (word_side[w].ta) dirty = 1;
-      end
-      if (dirty) continue;
+      if (zps_dirty(first_word, j)) continue;
       for (int n = 0; n < 16; n++) begin
         int  base = (first_word + j * words) * lanes;
         real x = real'(samples[base+n]);
@@ -1427,10 +1495,14 @@ module tb_timing;
   endfunction
 
   // Fitted slope against the reference: 2^-9 of it for the scale tables and
-  // reciprocal, and 64 LSB (4 ppm) for the CORDIC
-  task automatic zps_slope_check(real slope);
+  // reciprocal, and 64 LSB (4 ppm) for the CORDIC in a window of 15 or more
+  // sub-windows. The CORDIC part grows as the window's spread falls below
+  // that of 15.
+  task automatic zps_slope_check(real slope, int subs);
     real error = real'(zps_rho_seen) - slope;
-    real limit = (slope < 0.0 ? -slope : slope) / 512.0 + 64.0;
+    real spread = real'(subs) * real'(subs * subs - 1) / 12.0;
+    real cordic = subs >= 15 ? 64.0 : 64.0 * $sqrt(280.0 / spread);
+    real limit = (slope < 0.0 ? -slope : slope) / 512.0 + cordic;
     $display("zps slope: %0d against %0.1f (2^-24 UI per sample)", zps_rho_seen, slope);
     if (error > limit || error < -limit) begin
       fail($sformatf("fitted slope %0d, reference %0.1f", zps_rho_seen, slope));
@@ -1707,10 +1779,14 @@ module tb_timing;
   // Main
   // ===========================================================================
 
+  rfl_run_cfg_t reset_cfg;
+  int           retry_origin;
+
   initial begin
     build_basis();
     if ($value$plusargs("pd_mask=%d", pd_mask)) $display("PD_MASK %0d", pd_mask);
     cfg = rfl_reg_pkg::run_cfg_reset(Cfg.fir_taps);
+    reset_cfg = cfg;
     reset_taps = cfg.fir_tap;
     cfg.pd_mask_en = pd_mask;
 
@@ -1820,7 +1896,7 @@ module tb_timing;
 
     // ta over most of the window leaves runs of at most 2 sub-windows, the
     // last one at the end of the window, then ta from bit 112 to past the
-    // end leaves one run of 4 or 5 sub-windows, 11 or 10 before the end
+    // end leaves one run of 3 or 4 sub-windows, 12 or 11 before the end
     ta_from_bit    = 64;
     ta_bits        = 160;
     zps_short_case = 1;
@@ -1837,7 +1913,44 @@ module tb_timing;
     zps_reject_case = 1;
     test_zps(0.3, 1.001, 320, 1600, 0);
     zps_reject_case = 0;
-    ta_bits         = 0;
+
+    // Retry window. ta over the first 184 bits leaves clean runs of at most
+    // 3 sub-windows and over 240 bits none, and SYNC_WIN_START at 700 leaves
+    // room for a retry window as long as the first one. At 400, as in the
+    // top-level setup with a 520-bit preamble, 48 bits of ta from bit 128
+    // leave runs of 4 or 5 on either side and room for 6 or 7 sub-windows.
+    retry_origin = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    retry_origin = int'(cfg.acq_dft_start) + 16 * retry_origin + TaLookahead * int'(Lanes);
+
+    cfg.sync_win_end = 16'd1000;
+    cfg.sync_win_start = 16'd700;
+    zps_retry_case = 1;
+    ta_from_bit = 16;
+    ta_bits = 184;
+    test_zps(0.5, 1.001, 640, 1600, 0);
+    ta_bits = 240;
+    test_zps(0.45, 0.999, 640, 1600, 0);
+    cfg.sync_win_start = 16'd400;
+    ta_from_bit        = 128;
+    ta_bits            = 48;
+    test_zps(0.5, 1.0, 520, 1600, 0);
+    test_zps(0.3, 1.001, 520, 1600, 0);
+
+    // Room for exactly 2 sub-windows is a retry, room for 1 leaves the first
+    // window to be solved as before, here with its phase-only jump
+    cfg.sync_win_start = BitCountWidth'(retry_origin + 32);
+    zps_coarse_case    = 1;
+    test_zps(0.6, 0.999, 520, 1600, 0);
+    zps_coarse_case    = 0;
+    cfg.sync_win_start = BitCountWidth'(retry_origin + 31);
+    zps_retry_case     = 0;
+    zps_short_case     = 1;
+    test_zps(0.5, 1.001, 520, 1600, 0);
+    zps_short_case     = 0;
+    zps_retry_case     = -1;
+    cfg.sync_win_start = reset_cfg.sync_win_start;
+    cfg.sync_win_end   = reset_cfg.sync_win_end;
+    ta_bits            = 0;
 
     // Restart after a rate error
     test_rate_restart(0.995, 0.9995, 4000);
