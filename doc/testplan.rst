@@ -696,10 +696,17 @@ zps_no_clean_run,     one 8,192-bit sector on the PR channel with a 520-bit
 zps_no_clean_run_b,   preamble, SYNC_WINDOW from 400 to 700 bits and square
 zps_no_clean_run_c    asperities of 30 LSB and 48 bits from preamble bits 70 and
                       170. They leave the zero-phase window no clean run of six
-                      sub-windows, so the loop closes at ω_nom without a frequency
-                      preset and must acquire on the 302 clean bits after them
-                      (interface datasheet, section 10.6). The mark found and
-                      every data bit intact from the mark on
+                      sub-windows, so a second window is measured from bit 296
+                      up to SYNC_WIN_START (interface datasheet, section 10.6).
+                      The mark found and every data bit intact from the mark on
+zps_partial_word,     the same with asperities from preamble bits 110 and 170, whose
+zps_partial_word_b    first samples fall in the last word of a sub-window and leave
+                      it under TA_THRESH, the sampling phase at 0.75 T in the
+                      second case. The five-word look-ahead marks that sub-window
+zps_no_clean_pair,    the same with asperities from bits 30, 110 and 190 (48 bits)
+zps_no_clean_pair_b   or 20, 100 and 180 (40 bits), which leave no clean run of
+                      two, and the sampling phase at 0.5 T, where the detector
+                      has no slope
 ta_unflagged_pos,     one 16,384-bit sector on the PR channel with a largest
 ta_unflagged_pos_b,   signal level of 13.6 LSB, which puts the gain near 2.35,
 ta_unflagged_neg,     TA_ASSERT 8 and a square asperity of 34 LSB that clips the
@@ -709,6 +716,14 @@ ta_unflagged_6w       ADC for 7 whole words from the first word boundary at or
                       1,700 in ta_unflagged_6w. No ``ta``, TA flag or TA event,
                       and every data bit outside the asperity's span intact
                       (section 2.1)
+ta_alt_run,           five 8,192-bit sectors with square asperities of 24 LSB
+ta_alt_run_b          right after an alternating run of written bits, which the
+                      detector decides shifted by one bit. Every data bit outside
+                      the span intact, the span starting at the first bit of the
+                      run (interface datasheet, section 10.2)
+ta_late_flag          five 8,192-bit sectors with asperities of -24 LSB and 24 to
+                      39 words at TA_ASSERT 8, every data bit outside the spans
+                      intact. Expected failure with its reason in the cases file
 abort_rise,           five, eight and three rounds with ``pclk`` at 631 ps, each
 abort_rise_four,      with one ``first`` descriptor waiting (four in
 abort_rise_short      abort_rise_four) and no read active, CTRL.ABORT and a
@@ -1241,6 +1256,13 @@ ta_unflagged_pos_p4,   the ta_unflagged cases on the 4-lane build, with their
 ta_unflagged_pos_p4b,  asperities from data bits 800, 1,100, 950 and 1,100 in
 ta_unflagged_neg_p4,   turn: no ``ta``, and every data bit outside the asperity's
 ta_unflagged_6w_p4     span intact
+zps_partial_word_p4,   zps_partial_word and zps_no_clean_pair on the 4-lane build,
+zps_no_clean_pair_p4,  with the second asperity from bit 190 in the first and the
+zps_no_clean_pair_p4b  phase at 0.52 T in the last, every data bit intact from the
+                       mark on
+ta_alt_run_p4,         ta_alt_run and ta_late_flag on the 4-lane build, with
+ta_alt_run_p4b,        asperities of 34 and -24 LSB behind alternating runs, and
+ta_late_flag_p4        ta_late_flag_p4 marked xfail with its reason
 agc_ramp_up,           one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,         across the data field, or a 0.5 dB step at its middle: no bit
 agc_step               error, every adapted tap within 12 LSB of its value at the end
