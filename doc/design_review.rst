@@ -448,6 +448,37 @@ CR-69  trunc_runs: ten reads each ending inside a    flag lost    A refused sect
        truncated tags, and one sector left without                open more than reads_waiting (16) reads
        TRUNCATED                                                  raises NO_DESC and, with no read active,
                                                                   keeps its descriptor (DR-23)
+CR-70  zps_partial_word: asperities from preamble    data         The look-ahead is five words, one more than   make test-top (zps_partial_word, _b), make
+       bits 110 and 170, the first one starting in   corruption   the reset TA_ASSERT                           test-targets (zps_partial_word_p4), make
+       the last samples of a sub-window, whose last                                                             unit-timing
+       word stayed under TA_THRESH. ta came on the
+       fifth word after it, the four-word
+       look-ahead counted the sub-window clean, and
+       the fit took its phase: presets 1,100 to
+       2,800 ppm off, and every read slipped
+CR-71  zps_no_clean_pair: asperities from bits 30,   data         A window that is not fitted is measured       make test-top (zps_no_clean_pair, _b),
+       110 and 190 left no clean run of two, and     corruption   again in a second window up to                make test-targets (zps_no_clean_pair_p4,
+       the zero jump from a sampling phase of 0.5 T               SYNC_WIN_START and solved and jumped as a     _p4b), make unit-timing; where no second
+       hung near ±T/2 with the tracking shifts, so                first one                                     window fits the slips remain (known issue)
+       the read was lost, also with a 1,200-bit
+       preamble
+CR-72  A CTRL.ABORT written less than about 3.25     protocol     None in the RTL: the datasheet gives the      a probe of 1,065 cases outside the make
+       clk cycles before a gate rise with a first                 take-up of CTRL.ABORT, three to four clk      targets; make test-top (abort_rise cases)
+       descriptor waiting: the rise popped that                   cycles, and the refused push to a full FIFO   from 4.1 cycles
+       descriptor and the abort then ended its read               before it
+       with no NO_DESC. With eight waiting, the
+       restart push was refused until the abort was
+       taken
+CR-73  ta_alt_run: an asperity right after an        lesser       None in the RTL: the span of the datasheet    make test-top (ta_alt_run, _b), make
+       alternating run of written bits, which the                 starts at the first bit of such a run, and    test-targets (ta_alt_run_p4, _p4b)
+       target cannot tell from its one-bit shift.                 the scoreboard leaves it unchecked
+       The run was decided shifted, with wrong bits
+       up to 13 bits before the asperity against 8
+       (C + 3)
+CR-74  ta_late_flag: asperities of -24 LSB and 24    data         None yet: an open defect whose cause was not  make test-top (ta_late_flag, xfail), make
+       to 39 words at TA_ASSERT 8 left 1,233 and     corruption   traced, listed among the known issues         test-targets (ta_late_flag_p4, xfail)
+       2,179 wrong bits up to 1,512 words past the
+       span's end
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
