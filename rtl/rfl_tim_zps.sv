@@ -601,7 +601,7 @@ module rfl_tim_zps
   assign final_run = final_clean ? final_run_q + 1'b1 : '0;
   assign final_fit = final_fit_q || final_run >= SubWidth'(MinRun) || final_run == window_subs;
   assign retry_start = finalize && final_q == sub_count && !retry_q && !final_fit
-                       && retry_subs_q >= SubWidth'(2);
+                       && retry_subs_q >= SubWidth'(MinRun);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -800,7 +800,7 @@ module rfl_tim_zps
   property p_retry_once;
     @(posedge clk_i) disable iff (!rst_ni)
     retry_start |-> !retry_q && state_q == ZpsSolve && !final_fit
-                 && retry_subs_q >= SubWidth'(2) && retry_subs_q <= subs_q
+                 && retry_subs_q >= SubWidth'(MinRun) && retry_subs_q <= subs_q
                  && 32'(retry_origin_q) + (32'(retry_subs_q) << 4) <= 32'(sync_win_start_i);
   endproperty
   a_retry_once :

@@ -324,7 +324,7 @@ def second_window(setup):
     subs = (setup.dft_end - setup.dft_start) // setup.window
     start = setup.dft_start + subs * setup.window + TA_LOOKAHEAD * LANES
     count = min(subs, (setup.sync_start - start) // setup.window) if setup.sync_start > start else 0
-    if count < 2:
+    if count < max(setup.ta_min_run, 2):
         return None
     return replace(setup, dft_start=start, dft_end=start + count * setup.window)
 

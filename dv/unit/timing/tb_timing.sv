@@ -333,7 +333,6 @@ module tb_timing;
   bit     zps_reject_case = 0;
   bit     zps_short_case = 0;
   int     zps_retry_case = -1;
-  bit     zps_coarse_case = 0;
   longint zps_jump_seen = 0;
   longint zps_rho_seen = 0;
   int     tie_period = 0;
@@ -1265,14 +1264,6 @@ module tb_timing;
            ));
     end
 
-    // A retry window of 2 sub-windows is fitted, but its preset is outside
-    // the figures, so only the choice of window and the jump time are judged
-    if (zps_coarse_case) begin
-      if (presets != 1) fail($sformatf("%0d frequency presets, expected 1", presets));
-      zps_run_check(rise_word);
-      return;
-    end
-
     zps_run_reference(rise_word, run_subs, run_best, run_last);
     zps_fit_reference(rise_word, fit_slope, fit_spread);
     if (run_best >= 2 && fit_spread > 0.0) begin
@@ -1414,7 +1405,7 @@ module tb_timing;
     origin = int'(cfg.acq_dft_start) + 16 * subs + TaLookahead * int'(Lanes);
     retry_subs = int'(cfg.sync_win_start) > origin ? (int'(cfg.sync_win_start) - origin) / 16 : 0;
     if (retry_subs > subs) retry_subs = subs;
-    if (best != subs && best < ZpsMinRun && retry_subs >= 2) begin
+    if (best != subs && best < ZpsMinRun && retry_subs >= ZpsMinRun) begin
       first_word = rise_word + origin / int'(Lanes);
       subs       = retry_subs;
       retry      = 1;
@@ -1936,13 +1927,11 @@ module tb_timing;
     test_zps(0.5, 1.0, 520, 1600, 0);
     test_zps(0.3, 1.001, 520, 1600, 0);
 
-    // Room for exactly 2 sub-windows is a retry, room for 1 leaves the first
+    // Room for exactly 6 sub-windows is a retry, room for 5 leaves the first
     // window to be solved as before, here with its phase-only jump
-    cfg.sync_win_start = BitCountWidth'(retry_origin + 32);
-    zps_coarse_case    = 1;
+    cfg.sync_win_start = BitCountWidth'(retry_origin + 96);
     test_zps(0.6, 0.999, 520, 1600, 0);
-    zps_coarse_case    = 0;
-    cfg.sync_win_start = BitCountWidth'(retry_origin + 31);
+    cfg.sync_win_start = BitCountWidth'(retry_origin + 95);
     zps_retry_case     = 0;
     zps_short_case     = 1;
     test_zps(0.5, 1.001, 520, 1600, 0);
