@@ -691,6 +691,20 @@ module rfl_tim_zps
   // Fire
   // ===========================================================================
 
+  // A first window with ta on one of its words gives no SNR code, also when it
+  // is fitted, because the asperity's energy is in the measure
+  logic window_ta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_ta_q <= 1'b0;
+    end else if (start) begin
+      window_ta_q <= side_i.ta;
+    end else if (in_window && !retry_q && side_i.ta) begin
+      window_ta_q <= 1'b1;
+    end
+  end
+
   // The jump uses the live NCO phase two cycles before it applies
   assign error_at_jump = nco_phase_i[FracWidth-1:0] + offset;
 
@@ -707,7 +721,8 @@ module rfl_tim_zps
       fire_q <= state_q == ZpsSolve && step_q == StepWidth'(StepSum);
       preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q;
       // SNR code strobe, first window only
-      dft_fire_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q && !retry_q;
+      dft_fire_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q && !retry_q
+                    && !window_ta_q;
       jump_valid_o <= fire_q;
       zero_o <= fire_q && zero_q;
       short_o <= fire_q && reject_q && !zero_q;
