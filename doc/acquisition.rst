@@ -6,7 +6,7 @@ Riffle-RDC Timing Acquisition Note
 ============
 
 Timing acquisition measures the phase and frequency of the 2T preamble once,
-applies both to the NCO in a single clock and then closes the Mueller-Muller
+or twice when an asperity spoils the first window (section 8.10), applies both to the NCO in a single clock and then closes the Mueller-Muller
 loop. The floating-point model ``dv/py/acquisition.py`` runs the schedule
 below clock by clock at P = 8. Every figure in this note names the make
 target or the model command that produced it. The commands are run from
@@ -718,7 +718,7 @@ over its threshold. The model adds the asperity of the channel model to the
 readback and sets ``ta`` on the words that the frontend detector would flag
 (threshold 16 LSB, TA_ASSERT and TA_RELEASE of 4 words, no DC correction).
 A sub-window is dirty when ``ta`` is set on one of its words or on one of
-the four words after it. The line is then fitted through every clean
+the five words after it (section 8.10). The line is then fitted through every clean
 sub-window, each clean phase unwrapped from the clean one before it, and
 extrapolated to the jump. The longest run of clean sub-windows only decides
 whether there is a fit. Below the shortest run the preset is left out, as it
@@ -913,8 +913,8 @@ at 6.
 
 A first window that is not fitted leaves the loop open, and the unit
 measures a second window of K2 sub-windows from the sixth word after the
-first one's last word up to SYNC_WIN_START. The second window is judged and
-jumped as a first one would be. The sub-window look-ahead is five words,
+first one's last word up to SYNC_WIN_START, where K2 is at least 6. The
+second window is judged and jumped as a first one would be. The sub-window look-ahead is five words,
 one more than TA_ASSERT, because ``ta`` comes on the word after the
 TA_ASSERT-th word over the threshold, and an asperity that starts in the
 last samples of a word leaves that word under it. With four words such a
@@ -969,6 +969,20 @@ sub-windows is 108 to 167 ppm RMS off at 30 dB and 223 to 318 ppm at
 phase-only jump, all at P = 8, and every read at ±1,000 ppm with the zero
 jump, which also hangs near ±T/2 at 0 ppm. A preamble too short for a second
 window therefore keeps those slips.
+
+A second window of fewer than 6 sub-windows is not measured. The following
+runs took the layout of 70 and 170 at 23.6 dB with 24 reads at each of 0
+and ±1,000 ppm, a second window of any size from 2 sub-windows on, and
+``--sync-start`` set as given. Fitted in full, 2 sub-windows (328 at P = 8,
+308 at P = 4) gave presets 1,761 to 2,500 ppm RMS off and slipped 17 to 20
+of the 72 reads, against 6 of 72 for the first window alone, and 3
+sub-windows gave 981 to 1,161 ppm and 2 slips. The second window must also
+end before the sync mark. With a 384-bit preamble and SYNC_WIN_START at 392
+its last sub-window took in the first 8 bits of the mark, and 18 of 72 reads
+slipped. An asperity inside the second window can leave it no clean run of
+two. With a third asperity at preamble bit 330 and ``--sync-start 400`` it
+took the zero jump and slipped 19 of 72 reads at P = 8, against 6 for the
+first window alone, and none at P = 4.
 
 9. Loop Normalization
 =====================

@@ -301,6 +301,9 @@ Unit (``UNIT``)     Clock    Early (ps)  Late (ps)  Source
 ``rfl_sequencer``   ``clk``  83          202        routed tree, 82.5 ps (BC) to 201.9 ps
                                                     (WC), first run of ``make pnr
                                                     UNIT=rfl_sequencer``
+``rfl_outbuf``      ``clk``  164         408        routed tree, 163.9 ps (BC) to 407.5 ps
+                                                    (WC), a run of ``make pnr
+                                                    UNIT=rfl_outbuf`` without the entry
 ==================  =======  ==========  =========  ==========================================
 
 The runs check each side of a path between two units against the budget that
@@ -419,19 +422,19 @@ out with a 5 um halo, 50 % core utilization and an aspect ratio of 0.65,
 which leaves 6 um of rows in every 10 um gap and sizes the core (312 um by
 202 um) to the row of RAMs.
 
-The clock tree of the output buffer reaches its flops about 320 ps after the
-clock port at the WC corner. In its last layout the earliest input arrival of
-125 ps was referred to the ideal edge, and hold repair added 2,136 buffers on
-input paths. Its worst setup path ran from ``tready`` through the unit to
-``read_end_o`` without a register, and it crossed 19 of those hold buffers
-(about 490 ps) on its way. The read end and the sector statistics are now
-decoded from registers. The layout of the present RTL, still without a
-latency entry, passes with +18.5 ps of setup slack at WC, and hold repair
-added 1,877 buffers. Its worst setup path runs from ``ob_ctl_i`` to
-``trunc_last_q`` of the truncated-sector groups through 42 of those buffers
-(1,178.9 ps), so hold repair on the input paths, not the logic, sets the
-slack. Its tree reaches its sinks from 163.9 ps (BC) to 407.5 ps (WC), the
-figures for its entry in section 4.2.
+The output buffer is laid out with the latency entry of section 4.2, taken
+from the tree of an earlier run, and hold repair works to a 40 ps margin.
+Every net is routed, with no DRC violation, and every check passes at the
+WC corner, but the hold check at the BC corner fails by 22.4 ps at the output
+``axis_req_o[46]``. That output comes straight from a flop. At BC its data
+leaves the port 260.6 ps after the clock, against the 283 ps that the entry
+requires (the late figure of 408 ps less the 125 ps earliest hold), because
+the unit's own tree reaches its sinks from 178.2 ps (BC) to 378.4 ps (WC)
+and the late figure is that of the WC corner. With no margin, a first run
+of the same RTL failed the same check by 25.4 ps at ``stat_o[2]``. The miss is listed among the known
+issues of the README. Detailed routing took 24 minutes and peaked at
+15.0 GB on four threads, and a run beside two other layouts and the test
+runs was stopped by the kernel for memory in detailed routing.
 
 4.4 Units not laid out
 ----------------------

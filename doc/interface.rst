@@ -236,7 +236,8 @@ in PAD until ``rg`` falls. Sector boundaries fall every SECTOR_BITS data bits
 of the read. A read ends after the data of its ``last`` fragment.
 
 SYNC_WIN_START and SYNC_WIN_END count from the first bit of the interpolated
-word that carries ``rise``, taken at the framer input. The first written
+word that carries ``rise``, taken at the framer input. SYNC_WIN_START also
+bounds the second window of the zero-phase start (section 10.6). The first written
 preamble bit falls at bit d of this count, where d changes from fragment to
 fragment with the place of the rise word in the interpolant stream (section
 10.4). With a preamble of L bits the mark's last bit is found at bit
@@ -1047,12 +1048,18 @@ a second window that starts with the sixth word after the last word of the
 first, that is 16K + 5P bits after ACQ_DFT_START. The second window holds
 K2 = min(K, floor((SYNC_WIN_START - ACQ_DFT_START - 16K - 5P)/16)) whole
 sub-windows, with SYNC_WIN_START counted from the gate rise as the ACQ_DFT
-bounds are, and K2 = 0 when that difference is not positive. With K2 of 2
+bounds are, and K2 = 0 when that difference is not positive. With K2 of 6
 or more the first window gives no preset and no jump, the loop stays open,
 and the second window is marked, fitted and jumped exactly as a first
 window of K2 sub-windows would be, with its jump at the same latency after
 its own last word. The SNR measure of section 10.8 keeps the first window.
-With K2 below 2 the first window is used as it is.
+With K2 below 6 the first window is used as it is. The second window must
+hold preamble only, so where one can be measured SYNC_WIN_START must not
+exceed the preamble length less P bits. An asperity inside the second
+window can leave it no clean run of two, and it then gets a zero jump even
+where the first window alone would have had a phase-only jump. A word
+without ``rg`` ends either window with no jump, and a ``rise`` starts the
+zero-phase start again.
 
 A window that is used and not fitted gets no preset and the loop closes at
 ω_nom. With a clean run of 2 to 5 it gets a phase-only jump. The phase φ_c
@@ -1145,8 +1152,8 @@ snr = min(max(L(tone) - L(noise), 0), 255), or 255 when noise is 0 or
 less. Its unit is 1/16 octave of power ratio (0.188 dB). The code is
 TIM_SNR_GAIN[i] for the highest i with snr ≥ TIM_SNR_THRESH[i], and 0 when
 snr is below every threshold. The thresholds must ascend. The code is 0 for
-a fragment whose window saw ``ta`` and for one where the zero-phase start
-does not run. It applies from the jump to the next ``rise``.
+a fragment whose first window saw ``ta`` on one of its words or is not
+fitted, and for one where the zero-phase start does not run. It applies from the jump to the next ``rise``.
 
 The pattern code is formed from the slicer decisions ŷ at the phase
 detector. A decision has the 3-bit slot {s, m}, where s is 1 when ŷ is

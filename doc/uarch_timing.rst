@@ -366,7 +366,7 @@ jumps is taken. The marks of the last sub-window are complete at the sixth
 word after the window, and in that word the unit decides from the marks
 alone whether the window holds a clean run of six or none at all. If it
 holds neither and the second window of the interface datasheet (section
-10.6) has two sub-windows or more before SYNC_WIN_START, the solve of the
+10.6) has six sub-windows or more before SYNC_WIN_START, the solve of the
 first window is dropped and that word starts the second window, with the
 counters, marks, sums and moments cleared as at a first start. Phases of the
 first window still in the CORDIC are dropped by their tag. The second
@@ -498,8 +498,9 @@ Clock  Step
 
 No product is wider than 10 by 10 bits. The code is held in one of two
 slots chosen by a fragment parity. The parity on the input side flips at
-each ``rise`` and clears the new slot, and a fire without ``ta`` in the
-window writes it. ``rfl_tim_norm`` keeps its own parity, which flips with
+each ``rise`` and clears the new slot, and the fire of a fitted first window
+with no ``ta`` on its words writes it. A fragment that measures a second
+window keeps the code 0. ``rfl_tim_norm`` keeps its own parity, which flips with
 the ``rise`` word at the detector's second stage. The last words of a
 fragment still in the loop therefore keep their code while the next
 fragment is measured.
