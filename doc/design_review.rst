@@ -544,6 +544,36 @@ DR-25  A stall of 65,536 refused sectors behind one  data         None: the data
                                                                   flags a longer run
 =====  ============================================  ===========  ============================================  ==========================================
 
+1.6 Review of the second zero-phase window
+------------------------------------------
+
+A reading of the datasheet and the acquisition note after CR-70 and CR-71,
+which worked register settings at their limits, asperities inside and
+around the second window and the normalization through the new rule in the
+floating-point model, gave the following cases.
+
+=====  ============================================  ===========  ============================================  ==========================================
+Id     Failing case                                  Severity     Fix                                           Covered by
+=====  ============================================  ===========  ============================================  ==========================================
+DR-26  SYNC_WIN_START 328 at P = 8 (308 at P = 4)    data         A second window is measured only when it      make unit-timing (room for 6 and for 5
+       with the reset window and asperities at       corruption   holds at least 6 sub-windows, and otherwise   sub-windows); the acquisition model
+       preamble bits 70 and 170: a clean second                   the first window is used as it is
+       window of 2 sub-windows was fitted in full,
+       with presets 1,761 to 2,500 ppm RMS off, and
+       17 to 20 of 72 model reads slipped at 23.6
+       dB
+DR-27  A 384-bit preamble with SYNC_WIN_START at     data         The datasheet requires SYNC_WIN_START no      no test, documents only
+       392, legal by the mark window rule: the       corruption   later than the preamble length less P bits
+       second window took in the first 8 bits of                  where a second window can be measured
+       the sync mark, and 18 of 72 model reads
+       slipped
+DR-28  A third asperity at preamble bit 330 inside   data         None: the datasheet states the case. Keeping  no test; known issue
+       the second window left it no clean run of     corruption   the first window's last clean phase as a
+       two, so it took the zero jump where the                    fallback still slipped 17 and 16 of 24 reads
+       first window alone had a phase-only one: 19                at -1,000 ppm in the model
+       of 72 model reads slipped against 6 at P = 8
+=====  ============================================  ===========  ============================================  ==========================================
+
 2. Checked and found to hold
 ============================
 
@@ -565,3 +595,13 @@ while the released pointer catches up; the configuration lock's count of
 flushed first descriptors across a descriptor FIFO reset; the 8-bit read
 counts against the limit of 16; and the frontend's two data-field limits
 against the datasheet's wording.
+
+The review of section 1.6 found the following to hold: the second window's
+start 16K + 5P bits after ACQ_DFT_START (bit 296 at P = 8 and 276 at P = 4
+with the reset window) and its size against the model, K2 = 0 at the reset
+SYNC_WIN_START, the decision at the sixth word after the first window ahead
+of that window's fire and jump, the second jump 20 clocks after the window's
+last word as for the first, the gear when the second window ends as late as
+bit 528, asperities across the boundary between the windows, across the end
+of the second window and just after it, the preset limit, the timing probe's
+lane rule, the lock detector and the pattern blocks after the jump.
