@@ -1271,6 +1271,11 @@ module tb_timing;
           $sqrt(real'(run_subs) * real'(run_subs * run_subs - 1) / 12.0 / fit_spread);
     end
 
+    // The CORDIC's phase error moves the slope in inverse proportion to the
+    // root of the spread, so a window of fewer than 15 sub-windows, such as
+    // a second window, gets the slope check's allowance as well
+    if (run_subs < 15 && fit_spread > 0.0) preset_limit = preset_limit * $sqrt(280.0 / fit_spread);
+
     // Clean run of 2 to 5: no preset, and a jump on the last clean phase
     // carried to the jump at omega_nom. Its residual is the slope error over
     // that distance, taken from the reference slope of the clean set.
