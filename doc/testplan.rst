@@ -834,28 +834,32 @@ x_split_stalled       split by stalled
 ====================  ==================================================================
 
 ``make coverage`` is part of ``make ci``. On the present RTL it reached
-96.6 % of the RTL lines (776 of 803) and 95.5 % of the branches (892 of
-934), and every bin of these points was hit. The per-file figures below come
-from an earlier run inside ``make ci``, on the RTL before the loop
-normalization and the soft output, which reached 96.5 % of the lines (629 of
-652) and 95.8 % of the branches (669 of 698) with 50 property lines
-excluded. The table lists the files below 100 % in that run.
+96.7 % of the RTL lines (803 of 830) and 95.7 % of the branches (915 of
+956), with 82 property lines excluded, and every bin of these points was
+hit. The following table lists the files below 100 % in that run.
 
 =====================  ===============  ===============
 RTL file               Lines            Branches
 =====================  ===============  ===============
-rfl_equalizer.sv       68 of 74         63 of 68
-rfl_frontend.sv        59 of 63         60 of 62
+rfl_eq_fir_lane.sv     6 of 7           3 of 4
+rfl_eq_lms.sv          17 of 19         14 of 14
+rfl_eq_slicer.sv       22 of 23         30 of 34
+rfl_eq_trim.sv         17 of 19         14 of 14
+rfl_frontend.sv        76 of 80         76 of 78
 rfl_ob_data.sv         9 of 9           25 of 26
-rfl_outbuf.sv          17 of 17         55 of 56
-rfl_regs_file.sv       135 of 139       40 of 40
-rfl_sequencer.sv       16 of 17         34 of 34
-rfl_sova_acs.sv        12 of 12         22 of 24
+rfl_regs.sv            16 of 16         23 of 24
+rfl_regs_cfg.sv        105 of 106       8 of 8
+rfl_sova_acs.sv        15 of 15         24 of 26
 rfl_sova_side_fifo.sv  3 of 3           8 of 10
 rfl_tim_horner.sv      11 of 11         4 of 6
 rfl_tim_loop.sv        6 of 6           6 of 8
-rfl_tim_pd.sv          20 of 20         23 of 24
-rfl_tim_zps.sv         34 of 42         59 of 70
+rfl_tim_lsq.sv         25 of 38         58 of 68
+rfl_tim_norm.sv        9 of 9           6 of 8
+rfl_tim_pattern.sv     24 of 26         22 of 24
+rfl_tim_pd.sv          32 of 32         35 of 36
+rfl_tim_repack.sv      17 of 17         19 of 20
+rfl_tim_zps.sv         48 of 49         96 of 102
+rfl_timing.sv          14 of 14         34 of 36
 =====================  ===============  ===============
 
 The report itself takes seconds. The line and branch points add about 5 %
