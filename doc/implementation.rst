@@ -149,8 +149,8 @@ each unit against its area budget to ``cells.txt`` and the timing to
 ``sta.log``, both in its build folder. It fails when a unit is missing from
 the netlist, when a setup slack at the slow corner, a clock-gate check, a
 crossing bound or a reset release check (section 2.3) is negative, or when a
-section of the report is missing. The run of the present RTL took 78
-minutes on four threads while layouts and simulations shared the machine.
+section of the report is missing. The run of the present RTL took 32
+minutes on one thread while layouts and simulations shared the machine.
 
 The figures are listed in the following table. Slacks are at the slow corner
 unless the row names the fast one.
@@ -158,25 +158,25 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          601,481
+cells, whole block                          614,446
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +771.3 ps, equalizer FIR lane product register
-worst setup slack, fast corner              +1,370.3 ps, output buffer ``sent_seq_q``
-recursions: NCO, loop filter, ACS, LMS,     +1,330.5, +1,288.1, +1,308.6, +1,393.4 and
-output buffer pointers                      +1,847.3 ps
+worst setup slack                           +381.8 ps, sequencer ``side_o``
+worst setup slack, fast corner              +1,358.8 ps, output buffer ``sent_seq_q``
+recursions: NCO, loop filter, ACS, LMS,     +1,361.2, +1,267.4, +1,278.1, +1,418.7 and
+output buffer pointers                      +1,880.4 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
 clock gate enable, setup                    +2,132.3 ps, +2,335.6 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
-worst crossing, ``clk`` to ``pclk``         +2,322.8 ps against the 2,500 ps bound, into the
+worst crossing, ``clk`` to ``pclk``         +2,333.4 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,661.4 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,648.1 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 reset release to unit ports, ``rst_ni``     +528.8 ps against 750 ps, +648.4 ps at the
                                             fast corner, 36 port buffers, worst at the LMS
 reset release to unit ports,                +1,406.7 ps against 1,500 ps, +1,458.2 ps at
 ``presetn_ni``                              the fast corner, register block
-reset loads outside the units, recovery     +1,445.5 ps, +2,042.6 ps at the fast corner,
+reset loads outside the units, recovery     +1,439.4 ps, +2,040.0 ps at the fast corner,
                                             timing shell ``gear_track_q``
 reset loads outside the units, removal      +217.9 ps, +98.2 ps at the fast corner, SOVA
                                             ``valid_o``
@@ -196,22 +196,22 @@ both corners are given below, with the worst endpoint at the slow corner.
 ===============  ========  ========  =======  ========  ========  ==================================
 Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
 ===============  ========  ========  =======  ========  ========  ==================================
-frontend         16,184    17,508    +8.2 %   +1,334.1  +1,743.7  ``dc_acc_q``
-timing           64,406    103,995   +61.5 %  +782.9    +1,685.8  least-squares solve
-                                                                  ``preset_freq_o``
-equalizer        75,287    80,045    +6.3 %   +771.3    +1,690.2  FIR lane product register
-SOVA             343,925   361,041   +5.0 %   +825.7    +1,735.3  branch metric ``error_q`` of an
+frontend         16,184    17,780    +9.9 %   +1,351.6  +1,743.7  ``agc_level_square_q``
+timing           64,406    104,478   +62.2 %  +657.5    +1,625.0  least-squares solve
+                                                                  ``moment_hi_q``
+equalizer        75,287    82,056    +9.0 %   +769.9    +1,686.6  FIR lane product register
+SOVA             343,925   366,633   +6.6 %   +840.9    +1,741.4  branch metric ``error_q`` of an
                                                                   engine
-framer           4,300     4,282     -0.4 %   +884.6    +1,718.8  ``beats_left_q``
-output buffer    8,000     12,235    +52.9 %  +958.2    +1,370.3  ``sent_seq_q``
-registers        11,500    13,404    +16.6 %  +1,964.6  +2,247.9  counters ``counters_o``
-sequencer        5,700     7,144     +25.3 %  +1,117.8  +1,444.2  ``side_o``
-top level                  1,827
-ports                                         +1,610.8  +1,686.2  ``axis_req_o``
-total            530,646   601,481   +13.3 %
+framer           4,300     4,209     -2.1 %   +596.5    +1,585.2  ``beats_left_q``
+output buffer    8,000     15,726    +96.6 %  +930.6    +1,358.8  ``sent_seq_q``
+registers        11,500    15,454    +34.4 %  +658.6    +1,611.2  ``flushed_reads_q``
+sequencer        5,700     7,310     +28.2 %  +381.8    +1,440.4  ``side_o``
+top level                  800
+ports                                         +1,599.0  +1,680.3  ``axis_req_o``
+total            530,646   614,446   +15.8 %
 ===============  ========  ========  =======  ========  ========  ==================================
 
-Four units are more than 10 % over their budgets, and the block 13.3 %
+Four units are more than 10 % over their budgets, and the block 15.8 %
 over its own. The reasons are in section 7 of the Riffle-RDC Timing
 Recovery Unit note, section 9 of the Riffle-RDC Output Buffer
 Microarchitecture, section 9 of the Riffle-RDC Register Block and Clock
@@ -329,21 +329,22 @@ unit's own synthesis in the run, macros not counted, and the utilization is
 the core utilization after layout, macros included. Slacks are the worst of
 each check, in ps, and the last column gives the buffers that hold repair
 added. Every unit in the table has every net routed and no router DRC
-violation, and passes.
+violation, and every unit passes except the output buffer, which fails its
+hold check at the BC corner (below).
 
 ===========================  =======  =====  ========  =======  ========  =======  ========
 Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Hold buf
 ===========================  =======  =====  ========  =======  ========  =======  ========
-``rfl_frontend``             17,135   42 %   +625.5    +26.3    +1,248.4  +27.6    764
+``rfl_frontend``             17,701   42 %   +657.8    +38.8    +1,277.4  +30.0    795
 ``rfl_sova_engine``          28,188   43 %   +681.0    +56.0    +855.1    +5.6     2,225
 ``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     0
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    0
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    321
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
-``rfl_outbuf``               12,869   51 %   +18.5     +84.8    +988.5    +15.6    1,877
-``rfl_sequencer``            7,168    26 %   +471.0    +54.9    +696.2    +35.4    3
+``rfl_outbuf``               15,205   51 %   +250.8    +67.6    +965.0    -22.4    726
+``rfl_sequencer``            7,152    27 %   +449.2    +41.5    +685.8    +35.5    0
 ``rfl_tim_zps``              28,272   41 %   +302.7    +42.6    +1,119.3  +28.6    353
-``rfl_tim_lsq``              21,345   40 %   +325.1    +29.1    +1,114.3  +42.1    24
+``rfl_tim_lsq``              22,625   40 %   +380.1    +40.4    +1,144.0  +45.1    31
 ``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    196
 ``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356
 ``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    2

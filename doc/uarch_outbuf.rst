@@ -293,54 +293,34 @@ output. The TRUNCATED flag of a run sector passes two tag compares and the
 record multiplexer on its way to the port register, the same depth as the
 check for pending read ends.
 
-The slack figures below were measured on the previous RTL, which had eight
-read-end records, two spill entries and a separate FIFO of truncated-sector
-groups. The unit must be synthesized and laid out again for the present RTL.
-Before placement the unit had +958.2 ps of setup slack at the slow corner
-and +1,370.3 ps at the fast corner, both at ``sent_seq_q`` (``make synth``).
-In the layout (``make pnr UNIT=rfl_outbuf``) the worst setup path at the WC
-corner, +18.5 ps, ran from ``ob_ctl_i`` to the truncated-sector groups, and
-most of its delay was hold buffers on the input path. The figures of the
-layout are given in section 4.3 of Riffle-RDC Synthesis and Layout.
+Before placement the unit has +930.6 ps of setup slack at the slow corner
+and +1,358.8 ps at the fast corner, both at ``sent_seq_q`` (``make synth``).
+Its layout (``make pnr UNIT=rfl_outbuf``) has +250.8 ps of setup slack at
+the WC corner and fails the hold check at the BC corner by 22.4 ps at an
+output that comes straight from a flop, under the port latency of its own
+tree. The figures of the layout are given in section 4.3 of Riffle-RDC
+Synthesis and Layout.
 
 9. Area
 =======
 
-``make synth`` counted 12,235 ASAP7 cells for the unit at the default build
-on the previous RTL, plus the nine macros, 52.9 % over its budget of 8,000
-cells. The growth came from the parts that keep every read end and the
-TRUNCATED flag of every run sector through long stalls, and from the spill
-entries of the sector queue. The present RTL has not been through
-``make synth``. Its storage is sized from ``reads_waiting`` (section 5.4),
-and it differs from the previous RTL as follows.
+``make synth`` counts 15,726 ASAP7 cells for the unit at the default build,
+plus the nine macros, 96.6 % over its budget of 8,000 cells. The growth came
+from the parts that keep every read end and the TRUNCATED flag of every run
+sector through long stalls, and from the spill entries of the sector queue,
+all sized from ``reads_waiting`` (section 5.4). The flops that hold these
+parts at the default build (P = 8, queue depth 8, 16 reads waiting),
+pointers and fill counts left out, are given in the following table,
+counted from the declarations.
 
-* The read-end records are sixteen instead of eight. Each holds a tag and two
-  flags instead of a tag and two 8-bit counts of ends.
-* The separate FIFO of eight groups of truncated run sectors is gone, since
-  the records hold that flag.
-* The sector queue has fifteen spill entries instead of two.
-* The tag grew from 21 to 22 bits, because the queue index now takes
-  5 bits.
-
-The flops that hold these parts at the default build (P = 8, queue depth 8,
-16 reads waiting), pointers and fill counts left out, are given in the
-following table, counted from the declarations.
-
-=====================================  ========  ========
-Part                                   Previous  Present
-=====================================  ========  ========
-read-end records                       296       384
-groups of truncated run sectors        336       0
-sector queue entries, 45 bits each     450       1,035
-write, issue and sent tags             63        66
-total                                  1,145     1,485
-=====================================  ========  ========
-
-A Yosys mapping of the unit alone onto the ASAP7 cells (``synth`` and
-``abc``, without the flow's options) gives 10,483 cells and 1,623 flops with
-reset for the present RTL, against 9,652 cells and 1,287 flops for the
-previous one. Scaled by the same ratio, ``make synth`` would count about
-13,300 cells for the unit.
+=====================================  ========
+Part                                   Flops
+=====================================  ========
+read-end records, 16                   384
+sector queue entries, 23 of 45 bits    1,035
+write, issue and sent tags             66
+total                                  1,485
+=====================================  ========
 
 10. Verification
 ================

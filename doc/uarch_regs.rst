@@ -260,15 +260,15 @@ from STATUS and BRANCH_M, whose fields it checks on their own.
 9. Area
 =======
 
-The register block is more than 10 % over its budget in ``make synth``
-(Riffle-RDC Synthesis and Layout, section 3). The growth is the
-configuration registers added after that budget was set: the loop
-normalization (TIM_NORM, TIM_SNR_THRESH, TIM_SNR_GAIN and the eight
-TIM_SLOPE words), LLR_SCALE and ACQ_GEAR, each held in flops with load
-enables, which cost a multiplexer per bit on ASAP7, and the wider read
-multiplexer. The block's count is that of ``rfl_regs_file`` with
-``rfl_regs_cfg``, ``rfl_regs_snapshot`` and ``rfl_regs_counters``, whose
-cells in the same netlist are given in section 5.2 of that note. The
-hierarchical synthesis dissolves the rest of ``rfl_regs`` (the descriptor
-FIFO, its synchronizers and the command toggles) into the top level, where
-``make synth`` counts it.
+The register block synthesizes to 15,454 cells in ``make synth``, 34.4 %
+over its budget of 11,500 (Riffle-RDC Synthesis and Layout, section 3):
+8,217 in ``rfl_regs_cfg``, 2,931 in ``rfl_regs_snapshot``, 2,096 in the
+descriptor FIFO ``rfl_cdc_fifo``, 1,115 in ``rfl_regs_file`` and 1,095 in
+``rfl_regs_counters``. The growth is the configuration registers added
+after that budget was set: the loop normalization (TIM_NORM, TIM_SNR_THRESH,
+TIM_SNR_GAIN and the eight TIM_SLOPE words), LLR_SCALE and ACQ_GEAR, each
+held in flops with load enables, which cost a multiplexer per bit on ASAP7,
+and the wider read multiplexer. The descriptor FIFO grew by the flush that
+drops an abort's descriptors in one clock, with its Gray pointer stepping,
+and the abort mark compared on positions four bits wider than the FIFO
+pointer.

@@ -829,22 +829,20 @@ Riffle-RDC Top-Level Test Plan.
 7. Area
 =======
 
-The timing unit synthesized to 103,995 cells in the last run of
-``make synth``, 61.5 % over its budget of 64,406 cells, the count of the
-first complete synthesis. That run was made before the phase-only and zero
-jumps of section 3.8 were added, and the present RTL has not been through
-``make synth``. The growth comes from parts that were each added to remove
-a failure seen in simulation:
+The timing unit synthesizes to 104,478 cells in ``make synth``, 62.2 % over
+its budget of 64,406 cells, the count of the first complete synthesis. The
+growth comes from parts that were each added to remove a failure seen in
+simulation:
 
-* the zero-phase start's least-squares solve (``rfl_tim_lsq``, 21,964
+* the zero-phase start's least-squares solve (``rfl_tim_lsq``, 22,437
   cells), with its constant tables, chunk products, 32-bit sums and the
   fit through every clean sub-window after an asperity, whose reciprocal
   table and clean-set products take most of the cells added last. The solve
   removed the preset error that slipped reads at 30 dB, and the clean-set
   fit the slips after an asperity in the preamble,
-* the loop normalization, that is the SNR code (``rfl_tim_snr``, 7,041
+* the loop normalization, that is the SNR code (``rfl_tim_snr``, 6,887
   cells, mostly the squares and chunk products of its measure), the pattern
-  code (``rfl_tim_pattern``, 5,570 cells, the eight 64-entry table reads)
+  code (``rfl_tim_pattern``, 5,471 cells, the eight 64-entry table reads)
   and the scaled word sum and lane mask of the phase detector, which
   removed the maximum-run slips,
 * the phase detector's tie rule (four level magnitudes, and in each lane two
@@ -853,27 +851,25 @@ a failure seen in simulation:
 * the delay line into the interpolator, which grew from 11 to 16 words to
   cover the longer solve.
 
-The cells of each submodule are given in the following table, from the
-hierarchy report of an earlier run of ``make synth``, which was made before
-two further changes of the timing unit's RTL. The last run reports the
-unit's total only.
+The cells of each submodule in the same run are given in the following
+table.
 
 =========================  ========
 Submodule                  Cells
 =========================  ========
-Farrow (``u_horner``)      23,300
-least-squares solve        21,964
-phase detector             14,742
-sub-filters                8,911
-SNR code                   7,041
-NCO                        5,612
-pattern code               5,570
-CORDIC                     5,409
-zero-phase start           4,896
-repacker                   2,646
-unit top level             2,627
-loop filter                2,081
-total                      104,799
+Farrow (``u_horner``)      22,450
+least-squares solve        22,437
+phase detector             14,892
+sub-filters                9,069
+SNR code                   6,887
+pattern code               5,471
+zero-phase start           5,468
+NCO                        5,390
+CORDIC                     5,251
+unit top level             2,550
+repacker                   2,509
+loop filter                2,104
+total                      104,478
 =========================  ========
 
 The normalization's code register and gain fold sit in the unit top level.

@@ -12,9 +12,10 @@ fragment.
 The block is not yet released as 1.0, and its ID register reads version 01.
 A release needs no known data corruption. No read slips in the maximum-run,
 random-data and preamble-asperity cases at the BER operating point any more,
-but at 30 dB a read can still swap two adjacent bits with LLRs of ±1, and a
-random soak on the other parameter builds found further bit errors (see the
-known issues).
+but at 30 dB a read can still swap two adjacent bits with LLRs of ±1, long
+asperities just over the TA threshold can leave wrong bits past their
+stated span, and a random soak on the other parameter builds found further
+bit errors (see the known issues).
 
 ```
               clk domain                                                        
@@ -160,10 +161,18 @@ reaches BER 1e-3 with ideal timing.
 | DC offset of 14 LSB from the gate rise, TA_THRESH 8, TA_MAX 4, ACQ_TA 0, DC_CTRL.MU_PRE 8, ACQ_DFT 96 to 224, three seeds | 0 bit errors, 8,087, 8,087 and 8,071 bits checked | 0 | `make test-top` (dc_offset, dc_offset_b, dc_offset_c) |
 | Zero-phase start with FIR_TAP[C+1] and FIR_TAP[C+2] at -1/256, and split reads whose second fragment starts with the taps the LMS left, clean PR channel at the reset registers, P 8 and 4 | 0 bit errors, every mark found | 0 | `make test-top` (zps_tap_neg, zps_split_lms), `make test-targets` (zps_tap_neg_p4, zps_split_lms_p4, zps_split_lms_p4b, zps_split_lms_p4c) |
 | Square asperities of 34 LSB lasting 10 to 20 words in the data field, P 8, and P 4 with TA_ASSERT 8 | no bit wrong outside the asperity spans, gain after each asperity within 0.2 dB of the gain before it | 0, 0.2 dB | `make test-top` (ta_data_loops), `make test-targets` (ta_data_loops_p4) |
+| Zero-phase window left with no clean run of six sub-windows by two square asperities of +30 LSB and 48 bits at preamble bits 70 and 170, clean PR channel at ω 1, reset registers, P 8 and 4, three seeds each | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_no_clean_run, zps_no_clean_run_b, zps_no_clean_run_c), `make test-targets` (zps_no_clean_run_p4, zps_no_clean_run_p4b, zps_no_clean_run_p4c) |
+| Preamble asperities of +30 LSB and 48 bits at bits 110 and 170, whose first samples fall in the last word of a sub-window, and at 30, 110 and 190 with the sampling phase at 0.5 T, SYNC_WINDOW 400 to 700, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_partial_word, zps_partial_word_b, zps_no_clean_pair, zps_no_clean_pair_b), `make test-targets` (zps_partial_word_p4, zps_no_clean_pair_p4, zps_no_clean_pair_p4b) |
+| Clipping asperities of ±34 LSB lasting 7 and 6 words in the data field, one or two words short of TA_ASSERT 8, so `ta` never rises, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_unflagged_pos, ta_unflagged_pos_b, ta_unflagged_neg, ta_unflagged_6w), `make test-targets` (ta_unflagged_pos_p4, ta_unflagged_pos_p4b, ta_unflagged_neg_p4, ta_unflagged_6w_p4) |
+| Asperities of 24 and 34 LSB right after an alternating run of written bits, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2), which starts at the first bit of the run | 0 | `make test-top` (ta_alt_run, ta_alt_run_b), `make test-targets` (ta_alt_run_p4, ta_alt_run_p4b) |
 | Two restart reads after each of two RATE_ERR aborts at ω 0.995, P 8 and 4 | every restart read intact with READ_DONE | 0 | `make test-top` (rate_restart, rate_restart_b), `make test-targets` (rate_restart_p4) |
 | Ten reads ending under an LDPC stall, and ten SYNC_TIMEOUT reads behind one held sector, P 8 and 4 | every read end reported, the lock open once the last sector has left | no event lost | `make test-top` (ends_held, ends_held_timeout), `make test-builds` at P = 4 |
 | `presetn_ni` alone with the sector queue full, then a read in a new SECTOR_BITS refused whole, P 8 and 4 | its sectors leave with the new length, zero LLRs and OVERFLOW | full length | `make test-top` (rst_format), `make test-builds` at P = 4 |
 | A restart descriptor pushed 0 to 12 pclk cycles after a CTRL.ABORT write, pclk 631 ps, and right after it at 2,503 ps | no read lost, no NO_DESC | no read lost | `make test-top` (abort_retry, abort_retry_slow), `make unit-seq-abort` |
+| CTRL.ABORT and a restart read pushed in the next access, the push ending 4.1 to 10.8 clk cycles before a gate rise with one or four descriptors waiting, pclk 631 ps, and with a gate that falls 1,024 bits after the mark | the restart descriptor serves that rise, and no sector holds another fragment's data | no read lost | `make test-top` (abort_rise, abort_rise_four, abort_rise_short) |
+| Three `presetn_ni` pulses under one stall with the sector queue full, each followed by a restart read in SECTOR_BITS 8,192, 12,288 and 16,384 | every sector leaves with its own read's length, the refused ones with zero LLRs and OVERFLOW | full length | `make test-top` (rst_format_three) |
+| Ten reads of 6,144 bits ending inside their second sector behind a full sector queue, every sector refused | every truncated sector leaves with TRUNCATED and OVERFLOW, CNT_TRUNC counts each | no flag lost | `make test-top` (trunc_runs) |
+| Seventeen one-sector reads under a stall | the seventeenth rise is handled as one without a descriptor (NO_DESC), and its descriptor serves a later fragment once the stall is over | as the interface datasheet states (section 4.3) | `make test-top` (reads_open) |
 | `presetn_ni` alone for two pclk cycles of 631 ps with no clk edge inside | no assertion, the next read intact | no assertion | `make test-top` (rst_pulse) |
 | Sustained throughput, 64 sectors of 32,768 bits in one fragment, LDPC always ready | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-top` (throughput_4kib) |
 | The same at P = 4 | no idle clock inside a sector, at most 1 between sectors, 0 bit errors | at most 1 idle clock between sectors | `make test-targets` (throughput_p4) |
@@ -172,7 +181,7 @@ reaches BER 1e-3 with ideal timing.
 | Bit slips at ±1,000 ppm, 30 dB, 40 reads each with 18-bit runs mixed in, and two 40,960-bit reads of maximum runs | no slip, 0 bit errors | no slip | `make test-targets` (slip_plus, slip_minus, maxrun_plus, maxrun_minus) |
 | Bit slips at ±1,000 ppm, 23.6 dB, 40 reads each with 18-bit runs mixed in | no slip | no slip | `make test-targets` (slip_plus_236, slip_minus_236) |
 | Bit slips in random data at 23.6 dB, two seeds that slipped before the lane mask, 32 reads at -1,000 ppm and 24 at +1,000 ppm | no slip | no slip | `make test-targets` (slip_minus_236_rand, slip_plus_236_rand) |
-| Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 277 and 235 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
+| Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 256 and 249 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
 | Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads | no slip | `make test-maxrun` |
 | The same at 30 dB | no slip in 400 reads | no slip | `make test-maxrun-300` |
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 73 and 66 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
@@ -193,7 +202,7 @@ reaches BER 1e-3 with ideal timing.
 | Farrow interpolator against an independent Lagrange model | bit-exact at ω 1, 1.0012, 1.37 | bit-exact | `make unit-timing` |
 | Timing loop latency, NCO decision to correction | 16 clocks with the loop normalization on or off | 18 | `make unit-timing` |
 | Loop normalization (SNR code per fragment, pattern code per block, scaled word sum and shifts) against an independent reference | bit-exact, 8,341 words at P = 8 and 4,151 at P = 4 | bit-exact | `make unit-timing` |
-| Zero-phase start frequency preset, noiseless preamble | within 20 ppm | none stated | `make unit-timing` |
+| Zero-phase start frequency preset, noiseless preamble | within 20 ppm with 15 sub-windows, within 31.1 ppm in a second window of 6 or 7 | none stated | `make unit-timing` |
 | Phase jump with the loop closed at once, noiseless 2T preamble at ±1,000 ppm, P 8 and 4 | one correction: landing within 0.004 T, at most 0.049 T of movement over the next 32 words | a quarter of the jump | `make unit-timing` |
 | Phase detector word sums against a reference with the slicer tie rule and the lane mask | bit-exact, 11,802 sums at P = 8 and 23,620 at P = 4, and the same with the mask off | bit-exact | `make unit-timing` |
 | SOVA against an independent fixed-point model, P 8 with D 16, 32, 64 and P 4, with the small-reliability and piecewise streams | bit-exact, 240 checks | bit-exact | `make unit-sova-ref` |
@@ -204,23 +213,23 @@ reaches BER 1e-3 with ideal timing.
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 96.6 % (776 of 803) and 95.5 % (892 of 934), all 15 cover points of the test plan hit | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted | 601,481 (SOVA 361,041, timing 103,995, equalizer 80,045, frontend 17,508, registers 13,404, output buffer 12,235, sequencer 7,144, framer 4,282) | the first complete synthesis per unit plus 10 %: timing, output buffer, registers and sequencer over (+61.5, +52.9, +16.6 and +25.3 %), block +13.3 % | `make synth` |
+| RTL line and branch coverage over the top-level cases | 96.7 % (803 of 830) and 95.7 % (915 of 956), all 15 cover points of the test plan hit | 90 % | `make coverage` |
+| ASAP7 cells after synthesis, default build, macros not counted | 614,446 (SOVA 366,633, timing 104,478, equalizer 82,056, frontend 17,780, output buffer 15,726, registers 15,454, sequencer 7,310, framer 4,209) | the first complete synthesis per unit plus 10 %: timing, output buffer, registers and sequencer over (+62.2, +96.6, +34.4 and +28.2 %), block +15.8 % | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
-| Worst setup slack before placement, 2,500 ps | +771.3 ps at the slow corner (equalizer FIR lane), +1,370.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
-| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,330.5, +1,288.1, +1,308.6, +1,393.4 and +1,847.3 ps of slack | 0 or more | `make synth` |
+| Worst setup slack before placement, 2,500 ps | +381.8 ps at the slow corner (sequencer `side_o`), +1,358.8 ps at the fast corner, every unit positive | 0 or more | `make synth` |
+| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,361.2, +1,267.4, +1,278.1, +1,418.7 and +1,880.4 ps of slack | 0 or more | `make synth` |
 | Clock-gate enables (37 ICGx1 cells) | setup +2,132.3 ps (WC), +2,335.6 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
-| Worst clock-domain crossing against its 2,500 ps bound | +1,661.4 ps (pclk to clk), +2,322.8 ps (clk to pclk) | 0 or more | `make synth` |
-| Layout of the frontend (17,135 cells), 42 % utilization | every net routed, 0 DRC violations, setup +625.5 ps (WC), +1,248.4 ps (BC), hold +26.3 ps (WC), +27.6 ps (BC), 764 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
+| Worst clock-domain crossing against its 2,500 ps bound | +1,648.1 ps (pclk to clk), +2,333.4 ps (clk to pclk) | 0 or more | `make synth` |
+| Layout of the frontend (17,701 cells), 42 % utilization | every net routed, 0 DRC violations, setup +657.8 ps (WC), +1,277.4 ps (BC), hold +38.8 ps (WC), +30.0 ps (BC), 795 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Layout of one SOVA engine (28,188 cells), 43 % utilization | every net routed, 0 DRC violations, setup +681.0 ps (WC), +855.1 ps (BC), hold +56.0 ps (WC), +5.6 ps (BC), 2,225 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
-| Layout of the SOVA sideband FIFO (352 cells), 43 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
-| Layout of the SOVA collector (510 cells), 24 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
-| Layout of the SOVA dispatcher (746 cells), 45 % utilization, RTL before the assertion-only reset port of its RAM | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC), 321 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
+| Layout of the SOVA sideband FIFO (352 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
+| Layout of the SOVA collector (510 cells), 24 % utilization | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
+| Layout of the SOVA dispatcher (746 cells), 45 % utilization | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC), 321 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
-| Layout of the output buffer (12,869 cells), 51 % utilization, 9 macros | every net routed, 0 DRC violations, setup +18.5 ps (WC), +988.5 ps (BC), hold +84.8 ps (WC), +15.6 ps (BC), 1,877 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_outbuf` |
-| Layout of the sequencer (7,168 cells), 26 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +471.0 ps (WC), +696.2 ps (BC), hold +54.9 ps (WC), +35.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
+| Layout of the output buffer (15,205 cells), 51 % utilization, 9 macros, port clocks with its tree latency | every net routed, 0 DRC violations, setup +250.8 ps (WC), +965.0 ps (BC), hold +67.6 ps (WC), -22.4 ps (BC), 726 hold buffers | routed, clean, 0 or more: hold missed at BC | `make pnr UNIT=rfl_outbuf` |
+| Layout of the sequencer (7,152 cells), 27 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +449.2 ps (WC), +685.8 ps (BC), hold +41.5 ps (WC), +35.5 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
 | Layout of the zero-phase start (28,272 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +302.7 ps (WC), +1,119.3 ps (BC), hold +42.6 ps (WC), +28.6 ps (BC), 353 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
-| Layout of the least-squares solve (21,345 cells), 40 % utilization | every net routed, 0 DRC violations, setup +325.1 ps (WC), +1,114.3 ps (BC), hold +29.1 ps (WC), +42.1 ps (BC), 24 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
+| Layout of the least-squares solve (22,625 cells), 40 % utilization | every net routed, 0 DRC violations, setup +380.1 ps (WC), +1,144.0 ps (BC), hold +40.4 ps (WC), +45.1 ps (BC), 31 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
 | Layout of the timing sub-filters (8,817 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,195.7 ps (WC), +1,507.2 ps (BC), hold +25.4 ps (WC), +28.4 ps (BC), 196 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_subfilt` |
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
 | Layout of the NCO (5,332 cells), 42 % utilization | every net routed, 0 DRC violations, setup +671.7 ps (WC), +1,249.0 ps (BC), hold +28.1 ps (WC), +32.3 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_nco` |
@@ -291,17 +300,43 @@ same reasons.
   the output buffer counts them in 16 bits. A longer stall wraps the count
   and loses sectors. An assertion flags it, and no case reaches it.
 - A window of the zero-phase start with no clean run of six sub-windows
-  takes a phase-only jump from its last clean sub-window, with no frequency
-  preset. At 0 ppm every such read of the floating-point model acquires,
-  but at ±1,000 ppm 1 to 4 of 24 reads of the two-asperity layout still slip
-  at P = 8 (`make test-acq` does not run this layout; Riffle-RDC Timing
-  Acquisition Note, section 8.9). A window with no clean sub-window at all keeps
-  the tracking shifts and slips at ±1,000 ppm.
+  is measured again in a second window only where one of two sub-windows or
+  more fits before SYNC_WIN_START. Otherwise it keeps the phase-only jump
+  from its last clean sub-window or, with no clean run of two, the zero
+  jump. In the floating-point model the phase-only jump slips 16 of 288
+  reads at P = 8 and ±500 to ±1,000 ppm, and the zero jump slips every read
+  at ±1,000 ppm and hangs near ±T/2 at 0 ppm (Riffle-RDC Timing Acquisition
+  Note, section 8.10). This holds at the reset SYNC_WIN_START of 256 bits,
+  so a read whose preamble asperities leave no clean run of six in the
+  reset window is not protected. No top-level case runs that layout. An
+  asperity inside the second window can leave it no clean run of two, and
+  it then takes the zero jump, which slipped 19 of 72 model reads at 23.6 dB
+  and P = 8 against 6 for the first window alone (Riffle-RDC Design Review
+  Log, DR-28). While the loop stays open for a second window, the
+  decision-directed gain loop runs from ACQ_TRACK on an unlocked preamble;
+  its effect was not measured, and the top-level cases end the second window
+  at bit 400.
+- Asperities of about 24 LSB, just over TA_THRESH 16, lasting 20 to 40
+  words at TA_ASSERT 8 can leave wrong bits far past the span of the
+  interface datasheet (section 10.2), which is an open data-corruption
+  defect. ta_late_flag (`make test-top`, xfail) has 1,233 wrong bits up to
+  513 words past the span's end at P = 8, and ta_late_flag_p4 (`make
+  test-targets`, xfail) 2,179 up to 1,512 words at P = 4. A probe of 540
+  reads outside the make targets found 16 such reads, all at ±24 LSB and
+  TA_ASSERT 8, none at ±34 LSB or at TA_ASSERT 4. The cause was not traced.
 - ta_erase_p4 (`make test-targets`, xfail) has 7 wrong bits in the tail of a
   decaying asperity of 60 LSB, after `ta` has cleared and up to 13 bits past
   the span that the interface datasheet states (section 10.2). Such a tail
   stays below TA_THRESH and is not flagged, and the datasheet gives no bound
   on the bits it leaves wrong. The sector carries the TA flag.
+- The rst_format and reads kinds of the testbench wait 20,000 clocks after
+  the waveform for the port to drain, so a refused backlog of more than
+  about 22,500 beats fails such a case for the testbench's own reason. Their
+  check that the lock opens at the end does not allow for a first
+  descriptor that the open-read limit keeps in the FIFO, and the model
+  cannot judge a spare rise while more than sixteen reads may be open. A
+  probe outside the make targets found these, and no case row reaches
+  them.
 - The testbench's check that the sync mark is unique in its window assumes
   the first preamble bit at window bit -2 or later, but the mark check of
   `make test-targets` sees -3 at P = 8.
@@ -409,28 +444,35 @@ same reasons.
 - The zero-phase start's solve (`rfl_tim_lsq`) splits one product into two
   13 x 6 products, forms n·Σy² as a 6 x 14 product and uses 32-bit adds,
   past the plan's one-stage rule of a 10 x 10 multiply or two 16-bit adds.
-- Area: the block synthesizes to 601,481 cells against 530,646 (+13.3 %),
-  and the timing unit (+61.5 %), the output buffer (+52.9 %), the register
-  block (+16.6 %) and the sequencer (+25.3 %) are more than 10 % over their
+- Area: the block synthesizes to 614,446 cells against 530,646 (+15.8 %),
+  and the timing unit (+62.2 %), the output buffer (+96.6 %), the register
+  block (+34.4 %) and the sequencer (+28.2 %) are more than 10 % over their
   budgets (`make synth`), each with its reason in its note. The timing unit
   grew by the loop normalization, the zero-phase start's clean-set fit and
   the detector's tie rule and lane mask. The output buffer grew by the
-  read-end records with their end counts, the groups of truncated run
-  sectors and the two spill entries of its sector queue. The register block
-  and the sequencer grew by the configuration registers added since the
-  budget was set.
-- Layout: `make pnr` passes for every unit listed in the results. The SOVA's
-  three shared parts were laid out before their RAM wrapper took an
-  assertion-only reset port, which synthesis drops, and the framer, the
-  timing sub-filters, the Horner stages and the NCO in an earlier run, from
-  RTL that has not changed since. The whole block, the equalizer and timing
-  shells, the SOVA wrapper and the four-lane equalizer shell were not laid
-  out, and the whole block is beyond the build machine's memory. Only the framer and the
-  sequencer have their clock-tree latency in the table of port clocks. Hold
-  repair still adds 2,225 buffers at the SOVA engine's inputs and 1,877 at
-  the output buffer's, whose runs with their latency were not made. In the
-  output buffer 42 of them lie on its worst setup path, which keeps only
-  +18.5 ps at WC.
+  sixteen read-end records and the fifteen spill entries of its sector
+  queue, which keep every read end, length and TRUNCATED flag through a
+  stall of up to sixteen waiting reads. The register block grew by the
+  configuration registers added since the budget was set and by the
+  descriptor FIFO's one-clock flush, and the sequencer by its captured
+  configuration.
+- Layout: `make pnr UNIT=rfl_outbuf` fails its hold check at the BC corner
+  by 22.4 ps at `axis_req_o[46]`, an output straight from a flop, so the
+  output buffer is not signed off. Its port clocks carry the latency of its
+  own tree (164 ps early, 408 ps late), and the late figure, that of the WC
+  corner, also sets the output hold requirement at BC, where the unit's tree
+  is only 178 to 237 ps. Hold repair left the path as it was with no margin
+  (-25.4 ps at `stat_o[2]`) and with a 40 ps margin, the two runs made
+  (Riffle-RDC Synthesis and Layout, section 4.3). Every other unit listed in
+  the results passes. The framer, the timing sub-filters, the Horner stages,
+  the NCO and the other units without a note of this release were laid out
+  in earlier runs, from RTL that has not changed since. The whole block, the
+  equalizer and timing shells, the SOVA wrapper and the four-lane equalizer
+  shell were not laid out, and the whole block is beyond the build machine's
+  memory. Only the framer, the sequencer and the output buffer have their
+  clock-tree latency in the table of port clocks. Hold repair still adds
+  2,225 buffers at the SOVA engine's inputs, whose run with its latency was
+  not made.
 - Gate level: `make gls-reset` passes on the netlist of the present RTL. The
   hierarchical synthesis now keeps the equalizer's lanes, slicer, LMS and
   trim as modules but flattens the equalizer's own shell into the top, so
