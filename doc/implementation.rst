@@ -343,7 +343,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
 ``rfl_outbuf``               15,205   51 %   +250.8    +67.6    +965.0    -22.4    726
 ``rfl_sequencer``            7,152    27 %   +449.2    +41.5    +685.8    +35.5    0
-``rfl_tim_zps``              28,272   41 %   +302.7    +42.6    +1,119.3  +28.6    353
+``rfl_tim_zps``              29,766   41 %   +265.3    +55.7    +1,093.9  +25.6    440
 ``rfl_tim_lsq``              22,625   40 %   +380.1    +40.4    +1,144.0  +45.1    31
 ``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    196
 ``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356
@@ -360,25 +360,24 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_eq_slicer``            4,523    43 %   +1,154.9  +15.8    +1,490.1  +26.2    131
 ``rfl_eq_lms``               13,629   42 %   +545.2    +28.5    +791.5    +30.2    121
 ``rfl_eq_trim``              766      45 %   +749.9    +20.5    +894.2    +30.6    1
-``rfl_regs``                 14,034   46 %   +804.7    +38.5    +1,333.8  +25.4    3
+``rfl_regs``                 14,244   46 %   +97.5     +37.2    +723.1    +24.4    3
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
-The frontend, the zero-phase start, the repacker, the phase detector, the
-output buffer, the sequencer and the register block were laid out on the
-present RTL. The SOVA's sideband FIFO, collector and dispatcher were laid out
-before their RAM wrapper took a reset port that only its assertion uses and
-synthesis drops. The SNR code has changed since its layout only in the
-declaration of two signed arrays, and a Yosys equivalence check proves it
-equal to the RTL laid out. Every other unit was laid out from RTL that has
-not changed since. The runs of the present RTL took from 46 minutes
-(sequencer) to 137 minutes (zero-phase start, paused for 16 minutes when
-memory ran short) while up to six layouts, a synthesis and the test runs
-shared the machine. The output buffer needs the most memory of the units in
-the table: its detailed routing peaked at 14.8 GB on six threads and took
-46 minutes. A run beside other layouts was stopped by the kernel for memory
-in detailed routing. The run in the table took up the flow from the global
-routing of a stopped run of the same RTL and configuration, and routed with
-only a test run on two cores beside it.
+The frontend, the output buffer, the sequencer, the register block, the
+zero-phase start, the least-squares solve and the SOVA's sideband FIFO,
+collector and dispatcher were laid out on the present RTL. The repacker and
+the phase detector were laid out on RTL that has not changed since. The SNR
+code has changed since its layout only in the declaration of two signed
+arrays, and a Yosys equivalence check proves it equal to the RTL laid out.
+Every other unit was laid out from RTL that has not changed since. The runs
+of the present RTL took from 32 minutes (sequencer, register block) to 46
+minutes (least-squares solve) of flow steps while up to three layouts, a
+synthesis and the test runs shared the machine, and the register block was
+taken up again from its global routing after a stop to free memory. The
+zero-phase start peaked at 10.0 GB and the output buffer at 15.0 GB, both
+in detailed routing on four threads. The worst setup path of the register
+block at WC, +97.5 ps, ends at the descriptor output ``desc_o`` of the
+FIFO, whose read side now steps over an abort's descriptors in one clock.
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of
@@ -504,15 +503,15 @@ the following table.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             601,481 standard cells and 50 macros, whole block
+cells simulated                             614,446 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             81 s, 6.5 GB
-run                                         130 s, 2.4 GB
+compile, Icarus                             34 s, 6.6 GB
+run                                         54 s, 2.4 GB
 result                                      passes
 ==========================================  ==================================================
 
@@ -541,16 +540,16 @@ netlist of section 3.
 =======================  ==========  ===========================================
 Unit (``GLS_UNITS``)     Cells       Note
 =======================  ==========  ===========================================
-``rfl_frontend``         17,508      the gain probe binds to the shell
+``rfl_frontend``         17,780      the gain probe binds to the shell
 ``rfl_equalizer``        none        the FIR output check binds to the shell,
                                      dissolved into the top in this netlist
-``rfl_framer``           4,282       with ``rfl_framer_sync``
-``rfl_outbuf``           12,235      with ``rfl_ob_data``, 9 fakeram7_2048x39
-``rfl_sequencer``        7,144
-``rfl_regs_file``        9,378       with ``rfl_regs_cfg``
+``rfl_framer``           4,209       with ``rfl_framer_sync``
+``rfl_outbuf``           15,726      with ``rfl_ob_data``, 9 fakeram7_2048x39
+``rfl_sequencer``        7,310
+``rfl_regs_file``        9,332       with ``rfl_regs_cfg``
 ``rfl_regs_counters``    1,095
 ``rfl_regs_snapshot``    2,931
-total                    54,573      without the equalizer
+total                    58,383      without the equalizer
 =======================  ==========  ===========================================
 
 The testbench's FIR output check reads the trim of each input word
@@ -564,8 +563,8 @@ synthesis that renames those flops stops the build rather than the check.
 The timing unit, the SOVA and the top level run as RTL. The timing unit
 stays RTL because the testbench's timing probe binds to its internal
 signals. Synthesis dissolves ``rfl_regs`` into the top level, so its
-descriptor FIFO and synchronizers stay RTL while its three submodules run
-as gates.
+descriptor FIFO (a module of its own in the netlist), synchronizers and
+command toggles stay RTL while its three submodules run as gates.
 
 In Verilator the three sequential cells of the netlist (DFFHQx4,
 DFFASRHQNx1 and ICGx1) take the plain models of
@@ -588,13 +587,13 @@ Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             54,573 standard cells and 9 macros as gates
+cells simulated                             58,383 standard cells and 9 macros as gates
                                             (frontend, framer, output buffer, sequencer,
                                             register file, counters, snapshot), the rest as
                                             RTL
 simulated time                              10,494 ``clk_i`` cycles
-Verilator build                             397 s, 2.5 GB
-case, with planning and waveform            5.4 s, 0.2 GB
+Verilator build                             180 s, 2.4 GB
+case, with planning and waveform            2.0 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
 FIR output check                            7,382 words checked, no lane differs
 result                                      passes

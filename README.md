@@ -126,7 +126,7 @@ The following targets run outside `make ci`.
 | `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 51 minutes on two threads of a shared machine |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
-| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 397 s with seven units |
+| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 180 s with seven units |
 | `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 9 GB and about 20 minutes |
 
 ## Parameter builds
@@ -228,7 +228,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
 | Layout of the output buffer (15,205 cells), 51 % utilization, 9 macros, port clocks with its tree latency | every net routed, 0 DRC violations, setup +250.8 ps (WC), +965.0 ps (BC), hold +67.6 ps (WC), -22.4 ps (BC), 726 hold buffers | routed, clean, 0 or more: hold missed at BC | `make pnr UNIT=rfl_outbuf` |
 | Layout of the sequencer (7,152 cells), 27 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +449.2 ps (WC), +685.8 ps (BC), hold +41.5 ps (WC), +35.5 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
-| Layout of the zero-phase start (28,272 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +302.7 ps (WC), +1,119.3 ps (BC), hold +42.6 ps (WC), +28.6 ps (BC), 353 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
+| Layout of the zero-phase start (29,766 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +265.3 ps (WC), +1,093.9 ps (BC), hold +55.7 ps (WC), +25.6 ps (BC), 440 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
 | Layout of the least-squares solve (22,625 cells), 40 % utilization | every net routed, 0 DRC violations, setup +380.1 ps (WC), +1,144.0 ps (BC), hold +40.4 ps (WC), +45.1 ps (BC), 31 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
 | Layout of the timing sub-filters (8,817 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,195.7 ps (WC), +1,507.2 ps (BC), hold +25.4 ps (WC), +28.4 ps (BC), 196 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_subfilt` |
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
@@ -245,9 +245,9 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the slicer (4,523 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,154.9 ps (WC), +1,490.1 ps (BC), hold +15.8 ps (WC), +26.2 ps (BC), 131 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_slicer` |
 | Layout of the LMS (13,629 cells), 42 % utilization | every net routed, 0 DRC violations, setup +545.2 ps (WC), +791.5 ps (BC), hold +28.5 ps (WC), +30.2 ps (BC), 121 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_lms` |
 | Layout of the DC trim (766 cells), 45 % utilization | every net routed, 0 DRC violations, setup +749.9 ps (WC), +894.2 ps (BC), hold +20.5 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
-| Layout of the register block on pclk and clk (14,034 cells), 46 % utilization | every net routed, 0 DRC violations, setup +804.7 ps (WC), +1,333.8 ps (BC), hold +38.5 ps (WC), +25.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
-| Whole netlist from X in Icarus, 601,481 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
-| main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 54,573 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
+| Layout of the register block on pclk and clk (14,244 cells), 46 % utilization | every net routed, 0 DRC violations, setup +97.5 ps (WC), +723.1 ps (BC), hold +37.2 ps (WC), +24.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
+| Whole netlist from X in Icarus, 614,446 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
+| main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 58,383 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
@@ -479,7 +479,7 @@ same reasons.
   `make gls-test` with its default units and `make gls-top`, whose gate
   shell and FIR check bind to `rfl_equalizer`, stop on this netlist. `make
   gls-test` was run with the other seven units (`GLS_UNITS` set on the
-  command line, 54,573 cells) and passes main_4k. `make gls-top` last passed
+  command line, 58,383 cells) and passes main_4k. `make gls-top` last passed
   on the netlist of the RTL before this release's changes, and two builds of
   it on the present netlist were killed for memory (about 10 GB) while
   layouts ran. Keeping `rfl_equalizer` as a module in synthesis (the flow's
