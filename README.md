@@ -108,10 +108,9 @@ with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
 
 `.ci/run` on a clean clone of the present tree with an empty HOME, pinned
-to two cores (`taskset -c 0,1`) while test runs used other cores, took 67.0
-minutes of wall-clock time (4,017 s), `make ci` passing with 12 expected
-failures. Later commits changed only documents and the reason of one
-expected failure.
+to two cores (`taskset -c 0,1`) while layouts used other cores, took 38.2
+minutes of wall-clock time (2,289 s), `make ci` passing with 15 expected
+failures. Later commits changed only documents.
 
 The following targets run outside `make ci`.
 
