@@ -161,8 +161,8 @@ module rfl_timing
   // Preamble SNR
   // ===========================================================================
 
-  // The code is taken at a preset of the first window only. A retry window
-  // follows a first window that saw ta, so its fragment keeps code 0.
+  // The code is taken at the preset of a first window with no ta on its
+  // words, so a fragment with ta there or with a retry window keeps code 0.
   logic signed [7:0] snr_code;
   logic              norm_frag;
 
