@@ -110,7 +110,7 @@ with line and branch coverage, so `make coverage` reads the case runs of
 `.ci/run` on a clean clone of the present tree with an empty HOME, pinned
 to two cores (`taskset -c 0,1`) while layouts used other cores, took 38.2
 minutes of wall-clock time (2,289 s), `make ci` passing with 15 expected
-failures. Later commits changed only documents.
+failures. Later commits changed only documents and one RTL comment.
 
 The following targets run outside `make ci`.
 
