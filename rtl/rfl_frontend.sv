@@ -10,7 +10,7 @@ module rfl_frontend
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic         [Cfg.lanes-1:0][   AdcWidth-1:0] adc_i,
-    input  rfl_side_t                                     side_i,
+    input  rfl_seq_side_t                                 side_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the frontend fields of the run-time configuration are read here.
     input  rfl_run_cfg_t                                  cfg_i,
@@ -220,7 +220,7 @@ module rfl_frontend
   logic signed [DcSubWidth-1:0] dc_sub;
   diff_t [Lanes-1:0] diff_q;
   logic signed [DcSubWidth-1:0] dc_used_s1_q;
-  rfl_side_t side_s1_q;
+  rfl_seq_side_t side_s1_q;
   logic valid_s1_q;
 
   // The word that starts a read is already corrected with the reloaded estimate of zero.
@@ -251,7 +251,7 @@ module rfl_frontend
   logic signed [GainLowWidth:0] gain_low;
   part_t [Lanes-1:0] part_high_q;
   part_t [Lanes-1:0] part_low_q;
-  rfl_side_t side_s2_q;
+  rfl_seq_side_t side_s2_q;
   logic valid_s2_q;
 
   assign gain_high = $signed({1'b0, gain_acc_q[GainAccWidth-1-:GainHighWidth]});
@@ -492,9 +492,10 @@ module rfl_frontend
   logic ta_active;
   logic ta_over;
   logic ta_next;
+  logic ta_en_q;
   rfl_side_t side_next;
 
-  assign ta_active = valid_o & side_o.rg & side_o.ta_en;
+  assign ta_active = valid_o & side_o.rg & ta_en_q;
 
   // Words corrected before a DC reload are not counted, so the stale words that follow a forced
   // release cannot assert ta again.
@@ -541,8 +542,14 @@ module rfl_frontend
   end
 
   always_comb begin
-    side_next    = side_s2_q;
-    side_next.ta = ta_next & side_s2_q.rg & side_s2_q.ta_en;
+    side_next.rg    = side_s2_q.rg;
+    side_next.rise  = side_s2_q.rise;
+    side_next.first = side_s2_q.first;
+    side_next.pre   = side_s2_q.pre;
+    side_next.dft   = side_s2_q.dft;
+    side_next.lms   = side_s2_q.lms;
+    side_next.ta    = ta_next & side_s2_q.rg & side_s2_q.ta_en;
+    side_next.hold  = side_next.ta;
   end
 
   // ===========================================================================
@@ -618,11 +625,13 @@ module rfl_frontend
       ta_count_q <= '0;
       ta_run_q   <= '0;
       side_o     <= '0;
+      ta_en_q    <= 1'b0;
       ta_event_o <= 1'b0;
     end else begin
       ta_count_q <= ta_count_next;
       ta_run_q   <= ta_run_next;
       side_o     <= side_next;
+      ta_en_q    <= side_s2_q.ta_en;
       ta_event_o <= side_next.ta & ~side_o.ta;
     end
   end
@@ -910,7 +919,7 @@ module rfl_frontend
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |=> valid_o);
 
   a_ta_in_fragment :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) side_o.ta |-> side_o.rg && side_o.ta_en);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_o.ta |-> side_o.rg && ta_en_q);
 
   a_ta_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -131,6 +131,7 @@ package rfl_pkg;
   // Word sideband (travels with every word from the frontend to the framer)
   // ===========================================================================
 
+  // As set by the sequencer
   typedef struct packed {
     logic rg;
     logic rise;
@@ -139,6 +140,18 @@ package rfl_pkg;
     logic dft;
     logic lms;
     logic ta_en;
+  } rfl_seq_side_t;
+
+  // From the frontend on. The loops take no word with hold, which the frontend
+  // sets from an asperity's first word on, ahead of ta.
+  typedef struct packed {
+    logic rg;
+    logic rise;
+    logic first;
+    logic pre;
+    logic dft;
+    logic lms;
+    logic hold;
     logic ta;
   } rfl_side_t;
 

@@ -109,7 +109,7 @@ module rfl_rdc
   // Sequencer
   // ===========================================================================
 
-  rfl_side_t        adc_side;
+  rfl_seq_side_t    adc_side;
   logic             frag_valid;
   rfl_desc_t        frag;
   logic             frag_pop;

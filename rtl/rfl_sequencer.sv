@@ -23,7 +23,7 @@ module rfl_sequencer
     output logic                                  desc_flush_o,
     input  rfl_run_cfg_t                          cfg_regs_i,
     output rfl_run_cfg_t                          cfg_o,
-    output rfl_side_t                             side_o,
+    output rfl_seq_side_t                         side_o,
     output logic                                  frag_valid_o,
     output rfl_desc_t                             frag_o,
     input  logic                                  frag_pop_i,
@@ -229,7 +229,7 @@ module rfl_sequencer
   logic      [BitCountWidth-1:0] acq_track;
   logic      [BitCountWidth-1:0] acq_lms;
   logic      [BitCountWidth-1:0] acq_ta;
-  rfl_side_t                     side_d;
+  rfl_seq_side_t                 side_d;
 
   assign fragment_on = rd_gate_i && (rise ? accept : fragment_on_q);
   assign first_now = rise ? starts_read : first_q;

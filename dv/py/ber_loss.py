@@ -126,8 +126,8 @@ def read_record(path):
 
 def read_gain(path):
     table = np.loadtxt(path, dtype=np.int64, ndmin=2)
-    if table.shape[1] != 5 or np.any(table[:, 0] != 0):
-        raise ValueError(f"{path}: expected one fragment of 'fragment word gain pre ta' rows")
+    if table.shape[1] != 4 or np.any(table[:, 0] != 0):
+        raise ValueError(f"{path}: expected one fragment of 'fragment word gain pre' rows")
     return table[:, 2] / 256.0
 
 

@@ -2,21 +2,19 @@
 // rfl_tb_gain_check.svh : frontend gain figures and bounds
 // =============================================================================
 
-// Gain, pre and ta of every word from the gain probe, fragment by fragment
+// Gain and pre of every word from the gain probe, fragment by fragment
 class rfl_tb_gain_log;
   static int gain[$];
   static bit pre[$];
-  static bit ta[$];
   static int start[$];
 
   static function void start_fragment();
     start.push_back(gain.size());
   endfunction
 
-  static function void add(int value, bit pre_bit, bit ta_bit);
+  static function void add(int value, bit pre_bit);
     gain.push_back(value);
     pre.push_back(pre_bit);
-    ta.push_back(ta_bit);
   endfunction
 
   static function int words(int f);
@@ -118,19 +116,18 @@ class rfl_tb_gain_check;
       rfl_tb_log::error($sformatf("gain probe: cannot write %s", trace_path));
       return;
     end
-    $fdisplay(fd, "# fragment word gain pre ta");
+    $fdisplay(fd, "# fragment word gain pre");
     foreach (rfl_tb_gain_log::start[f])
     for (int w = 0; w < rfl_tb_gain_log::words(f); w++)
     $fdisplay(
         fd,
-        "%0d %0d %0d %0d %0d",
+        "%0d %0d %0d %0d",
         f,
         w,
         rfl_tb_gain_log::at(
             f, w
         ),
-        rfl_tb_gain_log::pre[rfl_tb_gain_log::start[f]+w],
-        rfl_tb_gain_log::ta[rfl_tb_gain_log::start[f]+w]
+        rfl_tb_gain_log::pre[rfl_tb_gain_log::start[f]+w]
     );
     $fclose(fd);
   endfunction

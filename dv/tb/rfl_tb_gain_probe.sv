@@ -12,7 +12,7 @@ module rfl_tb_gain_probe
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
-    input rfl_side_t                            side_i,
+    input rfl_seq_side_t                        side_i,
     input logic      [AccWidth-1:0]             gain_acc,
     input logic                                 eq_valid,
     input rfl_side_t                            eq_side,
@@ -38,10 +38,10 @@ module rfl_tb_gain_probe
       active <= 1'b0;
     end else if (side_i.rg && side_i.rise) begin
       rfl_tb_gain_log::start_fragment();
-      rfl_tb_gain_log::add(int'(gain), side_i.pre, side_i.ta);
+      rfl_tb_gain_log::add(int'(gain), side_i.pre);
       active <= 1'b1;
     end else if (side_i.rg && active) begin
-      rfl_tb_gain_log::add(int'(gain), side_i.pre, side_i.ta);
+      rfl_tb_gain_log::add(int'(gain), side_i.pre);
     end else begin
       active <= 1'b0;
     end

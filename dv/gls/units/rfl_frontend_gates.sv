@@ -10,7 +10,7 @@ module rfl_frontend
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic         [Cfg.lanes-1:0][   AdcWidth-1:0] adc_i,
-    input  rfl_side_t                                     side_i,
+    input  rfl_seq_side_t                                 side_i,
     input  rfl_run_cfg_t                                  cfg_i,
     input  logic                                          eq_valid_i,
     input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,

@@ -23,7 +23,7 @@ module rfl_sequencer
     output logic                                  desc_flush_o,
     input  rfl_run_cfg_t                          cfg_regs_i,
     output rfl_run_cfg_t                          cfg_o,
-    output rfl_side_t                             side_o,
+    output rfl_seq_side_t                         side_o,
     output logic                                  frag_valid_o,
     output rfl_desc_t                             frag_o,
     input  logic                                  frag_pop_i,

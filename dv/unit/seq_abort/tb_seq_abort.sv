@@ -53,7 +53,7 @@ module tb_seq_abort;
   logic                                                preset_abort;
   rfl_run_cfg_t                                        cfg_regs;
   rfl_run_cfg_t                                        cfg;
-  rfl_side_t                                           side;
+  rfl_seq_side_t                                       side;
   logic                                                rd_gate;
   logic                                                read_end;
   logic                                                frag_done;

@@ -1063,7 +1063,6 @@ module tb_timing;
       s.pre   = count < int'(cfg.acq_track);
       s.dft   = count >= int'(cfg.acq_dft_start) && count < int'(cfg.acq_dft_end);
       s.lms   = count >= int'(cfg.acq_lms);
-      s.ta_en = count >= int'(cfg.acq_ta);
     end
     return s;
   endfunction
