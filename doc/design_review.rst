@@ -463,9 +463,9 @@ CR-71  zps_no_clean_pair: asperities from bits 30,   data         A window that 
        the read was lost, also with a 1,200-bit
        preamble
 CR-72  A CTRL.ABORT written less than about 3.25     protocol     None in the RTL: the datasheet gives the      a probe of 1,065 cases outside the make
-       clk cycles before a gate rise with a first                 take-up of CTRL.ABORT, three to four clk      targets; make test-top (abort_rise cases)
-       descriptor waiting: the rise popped that                   cycles, and the refused push to a full FIFO   from 4.1 cycles
-       descriptor and the abort then ended its read               before it
+       clk cycles before a gate rise with a first                 take-up of CTRL.ABORT, one pclk cycle and     targets; make test-top (abort_rise cases)
+       descriptor waiting: the rise popped that                   three to four clk cycles, and the refused     from 4.1 cycles
+       descriptor and the abort then ended its read               push to a full FIFO before it
        with no NO_DESC. With eight waiting, the
        restart push was refused until the abort was
        taken

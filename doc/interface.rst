@@ -282,11 +282,13 @@ discard state. Descriptors removed by the flush raise no DISCARD and are not
 counted in CNT_DISCARD.
 
 For CTRL.ABORT the flush removes the descriptors whose DESC_PUSH completed
-before the ABORT write. The channel takes a CTRL.ABORT three to four clk
-cycles after the access phase of the ABORT write ends. An ABORT whose access
-phase ended at least four clk cycles before the clk edge that first samples
-the gate high is taken before that rise, and one whose access phase ended
-less than three cycles before it is taken after it. A rise judged before
+before the ABORT write. The channel takes a CTRL.ABORT one pclk cycle and
+three to four clk cycles after the access phase of the ABORT write ends,
+because the request leaves a pclk register before it crosses into the clk
+domain. An ABORT whose access phase ended at least one pclk cycle and four
+clk cycles before the clk edge that first samples the gate high is taken
+before that rise, and one whose access phase ended less than one pclk cycle
+and three clk cycles before it is taken after it. A rise judged before
 the abort pops a waiting descriptor as if no ABORT had been written, and the
 abort then ends the read that this descriptor started, with no NO_DESC.
 Until the abort is taken the FIFO still holds the descriptors that it will

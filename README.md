@@ -299,8 +299,8 @@ same reasons.
   the output buffer counts them in 16 bits. A longer stall wraps the count
   and loses sectors. An assertion flags it, and no case reaches it.
 - A window of the zero-phase start with no clean run of six sub-windows
-  is measured again in a second window only where one of two sub-windows or
-  more fits before SYNC_WIN_START. Otherwise it keeps the phase-only jump
+  is measured again in a second window only where a second window of six
+  sub-windows or more fits before SYNC_WIN_START. Otherwise it keeps the phase-only jump
   from its last clean sub-window or, with no clean run of two, the zero
   jump. In the floating-point model the phase-only jump slips 16 of 288
   reads at P = 8 and ±500 to ±1,000 ppm, and the zero jump slips every read
