@@ -724,6 +724,14 @@ ta_alt_run_b          right after an alternating run of written bits, which the
 ta_late_flag          five 8,192-bit sectors with asperities of -24 LSB and 24 to
                       39 words at TA_ASSERT 8, every data bit outside the spans
                       intact. Expected failure with its reason in the cases file
+ta_late_flag_b,       ta_late_flag with asperities of -20 and 24 LSB at TA_ASSERT 8,
+ta_late_flag_pos,     of -28 LSB at TA_ASSERT 12, and of -12 LSB in
+ta_late_flag_c,       ta_unflagged_12, which raise no ``ta``. Expected failures with
+ta_unflagged_12       their reasons in the cases file
+ta_unflagged_short,   five 8,192-bit sectors with asperities too short (28 LSB and 3
+ta_unflagged_8        to 6 words at TA_ASSERT 8) or too weak (-8 LSB and 25 to 39
+                      words) to raise ``ta``, every data bit outside the spans
+                      intact
 abort_rise,           five, eight and three rounds with ``pclk`` at 631 ps, each
 abort_rise_four,      with one ``first`` descriptor waiting (four in
 abort_rise_short      abort_rise_four) and no read active, CTRL.ABORT and a
@@ -1267,6 +1275,12 @@ zps_no_clean_pair_p4b  phase at 0.52 T in the last, every data bit intact from t
 ta_alt_run_p4,         ta_alt_run and ta_late_flag on the 4-lane build, with
 ta_alt_run_p4b,        asperities of 34 and -24 LSB behind alternating runs, and
 ta_late_flag_p4        ta_late_flag_p4 marked xfail with its reason
+ta_late_flag_p4b,      ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c,
+ta_late_flag_p4_pos,   ta_unflagged_12, ta_unflagged_8 and ta_unflagged_short on
+ta_late_flag_p4c,      the 4-lane build, with their own layouts and the opposite sign
+ta_unflagged_12_p4,    in the last four. The first four are marked xfail with their
+ta_unflagged_8_p4,     reasons
+ta_unflagged_short_p4
 agc_ramp_up,           one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,         across the data field, or a 0.5 dB step at its middle: no bit
 agc_step               error, every adapted tap within 12 LSB of its value at the end
