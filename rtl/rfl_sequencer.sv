@@ -220,16 +220,16 @@ module rfl_sequencer
   // Acquisition schedule and sideband
   // ===========================================================================
 
-  logic                          fragment_on;
-  logic                          first_now;
-  logic      [ScheduleWidth-1:0] schedule_now;
-  logic      [ScheduleWidth-1:0] schedule_next;
-  logic      [BitCountWidth-1:0] acq_dft_start;
-  logic      [BitCountWidth-1:0] acq_dft_end;
-  logic      [BitCountWidth-1:0] acq_track;
-  logic      [BitCountWidth-1:0] acq_lms;
-  logic      [BitCountWidth-1:0] acq_ta;
-  rfl_seq_side_t                 side_d;
+  logic                              fragment_on;
+  logic                              first_now;
+  logic          [ScheduleWidth-1:0] schedule_now;
+  logic          [ScheduleWidth-1:0] schedule_next;
+  logic          [BitCountWidth-1:0] acq_dft_start;
+  logic          [BitCountWidth-1:0] acq_dft_end;
+  logic          [BitCountWidth-1:0] acq_track;
+  logic          [BitCountWidth-1:0] acq_lms;
+  logic          [BitCountWidth-1:0] acq_ta;
+  rfl_seq_side_t                     side_d;
 
   assign fragment_on = rd_gate_i && (rise ? accept : fragment_on_q);
   assign first_now = rise ? starts_read : first_q;

@@ -4,8 +4,8 @@
 
 // Gain and pre of every word from the gain probe, fragment by fragment
 class rfl_tb_gain_log;
-  static int gain[$];
-  static bit pre[$];
+  static int gain [$];
+  static bit pre  [$];
   static int start[$];
 
   static function void start_fragment();

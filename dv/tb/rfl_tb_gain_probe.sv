@@ -10,14 +10,14 @@ module rfl_tb_gain_probe
     localparam int unsigned FracWidth = 12,
     localparam int unsigned AccWidth  = GainWidth + FracWidth
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input rfl_seq_side_t                        side_i,
-    input logic      [AccWidth-1:0]             gain_acc,
-    input logic                                 eq_valid,
-    input rfl_side_t                            eq_side,
-    input logic      [   Lanes-1:0][YWidth-1:0] eq_yhat,
-    input logic      [   Lanes-1:0][YWidth-1:0] eq_err
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input rfl_seq_side_t                            side_i,
+    input logic          [AccWidth-1:0]             gain_acc,
+    input logic                                     eq_valid,
+    input rfl_side_t                                eq_side,
+    input logic          [   Lanes-1:0][YWidth-1:0] eq_yhat,
+    input logic          [   Lanes-1:0][YWidth-1:0] eq_err
 );
 
   // ===========================================================================

@@ -7,20 +7,20 @@ module rfl_frontend
 #(
     parameter rfl_cfg_t Cfg = RflCfgDefault
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic         [Cfg.lanes-1:0][   AdcWidth-1:0] adc_i,
-    input  rfl_seq_side_t                                 side_i,
-    input  rfl_run_cfg_t                                  cfg_i,
-    input  logic                                          eq_valid_i,
-    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,
-    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
-    input  logic         [TrimWidth-1:0]                  eq_trim_i,
-    input  rfl_side_t                                     eq_side_i,
-    output logic                                          valid_o,
-    output logic         [Cfg.lanes-1:0][SampleWidth-1:0] data_o,
-    output rfl_side_t                                     side_o,
-    output logic                                          ta_event_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic          [Cfg.lanes-1:0][   AdcWidth-1:0] adc_i,
+    input  rfl_seq_side_t                                  side_i,
+    input  rfl_run_cfg_t                                   cfg_i,
+    input  logic                                           eq_valid_i,
+    input  logic          [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,
+    input  logic          [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
+    input  logic          [TrimWidth-1:0]                  eq_trim_i,
+    input  rfl_side_t                                      eq_side_i,
+    output logic                                           valid_o,
+    output logic          [Cfg.lanes-1:0][SampleWidth-1:0] data_o,
+    output rfl_side_t                                      side_o,
+    output logic                                           ta_event_o
 );
 
   \rfl_frontend$rfl_rdc.u_frontend u_netlist (
