@@ -141,7 +141,7 @@ module rfl_eq_lms
 
   assign lms_err = $signed(err_i[lms_lane_pipe_q[LmsDelay-1]]);
   assign lms_adapt = out_valid_i & out_side_i.rg & out_side_i.lms & ~out_side_i.pre
-                   & ~out_side_i.ta;
+                   & ~out_side_i.hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,11 +219,13 @@ module rfl_eq_lms
   logic load_previous_q;
   logic frozen_q;
   tap_acc_t [Taps-1:0] tap_previous_q;
+  logic [1:0] held_q;
 
   always_ff @(posedge clk_i) begin
     load_previous_q <= load_i;
     frozen_q        <= ~load_i & ~lms_update;
     tap_previous_q  <= tap_acc_q;
+    held_q          <= {held_q[0], out_valid_i & out_side_i.hold};
   end
 
   // verilator lint_off SYNCASYNCNET
@@ -233,6 +235,9 @@ module rfl_eq_lms
 
   a_taps_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_q |-> tap_acc_q == tap_previous_q);
+
+  a_no_held_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[1] |-> !lms_update);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -91,10 +91,10 @@ module rfl_eq_trim
     end
   end
 
-  assign trim_adapt = out_valid_i & out_side_i.rg & ~out_side_i.pre & ~out_side_i.ta
+  assign trim_adapt = out_valid_i & out_side_i.rg & ~out_side_i.pre & ~out_side_i.hold
                     & (trim_rest_q == '0);
 
-  // The trim rests for 255 words after an asperity, so the frontend recovers on its own error
+  // The trim rests for 255 words after a word with ta, so the frontend recovers on its own error
   // while the slicer still errs, as it does without the trim.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,8 +129,8 @@ module rfl_eq_trim
 
   assign err_sum = ErrSumWidth'(err_half_q[0]) + ErrSumWidth'(err_half_q[1]);
 
-  // The word mean of e is limited to 4 Y LSB. The words at the start of an asperity reach the
-  // trim before ta is set, and the limit keeps them from moving it far.
+  // The word mean of e is limited to 4 Y LSB, for words that clip or carry part of an asperity
+  // with a mean under the threshold and so have no hold.
   always_comb begin
     err_clamped = err_sum;
     if (err_sum > TrimErrMax) begin
@@ -191,11 +191,13 @@ module rfl_eq_trim
   logic read_start_previous_q;
   logic trim_frozen_q;
   logic signed [TrimAccWidth-1:0] trim_previous_q;
+  logic [1:0] held_q;
 
   always_ff @(posedge clk_i) begin
     read_start_previous_q <= read_start_i;
     trim_frozen_q         <= ~read_start_i & ~trim_update;
     trim_previous_q       <= trim_acc_q;
+    held_q                <= {held_q[0], out_valid_i & out_side_i.hold};
   end
 
   // verilator lint_off SYNCASYNCNET
@@ -205,6 +207,9 @@ module rfl_eq_trim
   a_trim_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       trim_frozen_q |-> trim_acc_q == trim_previous_q);
+
+  a_no_held_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[1] |-> !trim_update);
   // verilator lint_on SYNCASYNCNET
 `endif
 

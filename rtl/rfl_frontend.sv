@@ -7,24 +7,24 @@ module rfl_frontend
 #(
     parameter rfl_cfg_t Cfg = RflCfgDefault
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic         [Cfg.lanes-1:0][   AdcWidth-1:0] adc_i,
-    input  rfl_seq_side_t                                 side_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic          [Cfg.lanes-1:0][   AdcWidth-1:0] adc_i,
+    input  rfl_seq_side_t                                  side_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the frontend fields of the run-time configuration are read here.
-    input  rfl_run_cfg_t                                  cfg_i,
-    // The feedback word needs only its rg, pre and ta bits.
-    input  logic                                          eq_valid_i,
-    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,
-    input  logic         [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
-    input  logic         [TrimWidth-1:0]                  eq_trim_i,
-    input  rfl_side_t                                     eq_side_i,
+    input  rfl_run_cfg_t                                   cfg_i,
+    // The feedback word needs only its rg, pre and hold bits.
+    input  logic                                           eq_valid_i,
+    input  logic          [Cfg.lanes-1:0][     YWidth-1:0] eq_err_i,
+    input  logic          [Cfg.lanes-1:0][     YWidth-1:0] eq_yhat_i,
+    input  logic          [TrimWidth-1:0]                  eq_trim_i,
+    input  rfl_side_t                                      eq_side_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                          valid_o,
-    output logic         [Cfg.lanes-1:0][SampleWidth-1:0] data_o,
-    output rfl_side_t                                     side_o,
-    output logic                                          ta_event_o
+    output logic                                           valid_o,
+    output logic          [Cfg.lanes-1:0][SampleWidth-1:0] data_o,
+    output rfl_side_t                                      side_o,
+    output logic                                           ta_event_o
 );
 
   // ===========================================================================
@@ -188,8 +188,9 @@ module rfl_frontend
   logic ta_release_forced;
   logic ta_restore;
   logic dc_reload;
-  logic signed [DcWidth-1:0] dc_before_ta;
-  logic [GainAccWidth-1:0] gain_before_ta;
+  logic signed [DcWidth-1:0] dc_mark_q;
+  logic [GainAccWidth-1:0] gain_mark_q;
+  logic hold_next;
   logic lead_hold;
 
   // ===========================================================================
@@ -303,7 +304,7 @@ module rfl_frontend
   logic eq_valid_q;
   logic eq_rg_q;
   logic eq_pre_q;
-  logic eq_ta_q;
+  logic eq_hold_q;
   logic eq_usable;
 
   // error, decisions and trim
@@ -320,16 +321,16 @@ module rfl_frontend
       eq_valid_q <= 1'b0;
       eq_rg_q    <= 1'b0;
       eq_pre_q   <= 1'b0;
-      eq_ta_q    <= 1'b0;
+      eq_hold_q  <= 1'b0;
     end else begin
       eq_valid_q <= eq_valid_i;
       eq_rg_q    <= eq_side_i.rg;
       eq_pre_q   <= eq_side_i.pre;
-      eq_ta_q    <= eq_side_i.ta;
+      eq_hold_q  <= eq_side_i.hold;
     end
   end
 
-  assign eq_usable = eq_valid_q & eq_rg_q & ~eq_pre_q & ~eq_ta_q;
+  assign eq_usable = eq_valid_q & eq_rg_q & ~eq_pre_q & ~eq_hold_q;
 
   // ===========================================================================
   // DC loop: half-word sums
@@ -385,6 +386,7 @@ module rfl_frontend
   logic signed [DcErrorWidth-1:0] diff_sum_q;
   logic signed [DcErrorWidth-1:0] dc_error_q;
   logic signed [DcSubWidth-1:0] dc_used_s3_q;
+  logic word_over;
   logic ta_over_q;
   logic dc_valid_s3_q;
   logic dc_pre_s3_q;
@@ -407,8 +409,9 @@ module rfl_frontend
   // Half of the equalizer's DC trim is added back to its error. The frontend then takes over
   // whatever DC the trim holds, while after an asperity, when the slicer errs and e is
   // compressed, the trim can only add half of its value to the error seen here.
-  assign err_sum  = err_clamped + (DcErrorWidth'(eq_trim_s2_q >>> TrimShift) <<< LanesLog2);
-  assign ta_limit = $signed(TaLimitWidth'({cfg_i.ta_thresh, DiffFracWidth'(0)}) << LanesLog2);
+  assign err_sum   = err_clamped + (DcErrorWidth'(eq_trim_s2_q >>> TrimShift) <<< LanesLog2);
+  assign ta_limit  = $signed(TaLimitWidth'({cfg_i.ta_thresh, DiffFracWidth'(0)}) << LanesLog2);
+  assign word_over = (TaLimitWidth'(diff_sum) > ta_limit) | (TaLimitWidth'(diff_sum) < -ta_limit);
 
   always_ff @(posedge clk_i) begin
     diff_sum_q   <= diff_sum;
@@ -422,8 +425,8 @@ module rfl_frontend
       dc_valid_s3_q <= 1'b0;
       dc_pre_s3_q   <= 1'b0;
     end else begin
-      ta_over_q     <= (TaLimitWidth'(diff_sum) > ta_limit) | (TaLimitWidth'(diff_sum) < -ta_limit);
-      dc_valid_s3_q <= (dc_pre_s2_q | dc_dd_s2_q) & ~read_start & ~dc_reload;
+      ta_over_q     <= word_over;
+      dc_valid_s3_q <= ((dc_pre_s2_q & ~hold_next) | dc_dd_s2_q) & ~read_start & ~dc_reload;
       dc_pre_s3_q   <= dc_pre_s2_q;
     end
   end
@@ -468,7 +471,7 @@ module rfl_frontend
       end else if (dc_reload) begin
         dc_acc_q <= sat_dc(dc_reload_sum);
       end else if (ta_restore) begin
-        dc_acc_q <= dc_before_ta;
+        dc_acc_q <= dc_mark_q;
       end else if (dc_update) begin
         dc_acc_q <= sat_dc(DcSumWidth'(dc_acc_q) + dc_step_q);
       end
@@ -549,30 +552,57 @@ module rfl_frontend
     side_next.dft   = side_s2_q.dft;
     side_next.lms   = side_s2_q.lms;
     side_next.ta    = ta_next & side_s2_q.rg & side_s2_q.ta_en;
-    side_next.hold  = side_next.ta;
+    side_next.hold  = hold_next;
   end
 
   // ===========================================================================
-  // Loop state before an asperity
+  // Loop hold
   // ===========================================================================
 
-  // Both loops keep adapting on the TA_ASSERT words that an asperity takes to set ta, and the
-  // preamble DC loop follows the asperity by several ADC LSB in that time. When ta rises, both
-  // accumulators go back to their values from before the first of those words.
-  logic signed [DcWidth-1:0] dc_mark_q;
-  logic [GainAccWidth-1:0] gain_mark_q;
+  // The word mean is taken in stage 2, so the first word of an asperity is held itself. The
+  // TA_RELEASE words after every word over the threshold are held too, which bridges the dips
+  // of an asperity that restart the ta count.
+  logic [TaCountWidth-1:0] hold_tail_q;
+  logic [TaCountWidth-1:0] hold_tail_words;
+  logic hold_active;
 
-  assign dc_before_ta   = (ta_count_q == '0) ? dc_acc_q : dc_mark_q;
-  assign gain_before_ta = (ta_count_q == '0) ? gain_acc_q : gain_mark_q;
-  assign ta_restore     = ta_active & ~side_o.ta & ta_next;
+  assign hold_active     = valid_s2_q & side_s2_q.rg & side_s2_q.ta_en;
+  assign hold_tail_words = (cfg_i.ta_release == '0) ? TaCountWidth'(1) : cfg_i.ta_release;
+  assign hold_next       = hold_active & (word_over | (hold_tail_q != '0) | side_next.ta);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_tail_q <= '0;
+    end else if (!hold_active) begin
+      hold_tail_q <= '0;
+    end else if (word_over) begin
+      hold_tail_q <= hold_tail_words;
+    end else if (hold_tail_q != '0) begin
+      hold_tail_q <= hold_tail_q - TaCountWidth'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Loop state before a hold run
+  // ===========================================================================
+
+  // The marks follow the accumulators while the output word is not held, so through a hold run
+  // they keep the values from before its first word, which a rise of ta loads back. A DC reload
+  // inside the run moves the DC mark along, so that a later rise in the same run keeps it.
+  assign ta_restore = ta_active & ~side_o.ta & ta_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_mark_q   <= '0;
-      gain_mark_q <= '0;
-    end else if (ta_active && !side_o.ta && ta_over) begin
-      dc_mark_q   <= dc_before_ta;
-      gain_mark_q <= gain_before_ta;
+      gain_mark_q <= GainReset;
+    end else if (read_start) begin
+      dc_mark_q   <= '0;
+      gain_mark_q <= {cfg_i.agc_gain_init, GainFracWidth'(0)};
+    end else if (!side_o.hold) begin
+      dc_mark_q   <= dc_acc_q;
+      gain_mark_q <= gain_acc_q;
+    end else if (dc_reload) begin
+      dc_mark_q <= sat_dc(dc_reload_sum);
     end
   end
 
@@ -580,11 +610,12 @@ module rfl_frontend
   // Data loop hold after a restore
   // ===========================================================================
 
-  // The data loops take a word's error FeedbackClocks after the word left, so the errors of the
-  // words ahead of the flag arrive after the restore, and after ta has fallen when the asperity
-  // is short. Data steps are dropped for LeadHoldClocks from the restore on, which covers those
-  // words and the steps in flight at the restore, whatever the length of the ta run. A restore
-  // on a preamble word needs no hold, because the feedback of preamble words is never used.
+  // The words just ahead of a hold run can already carry the first samples of the asperity with
+  // a mean under the threshold. Their errors reach the data loops FeedbackClocks after the words
+  // left, after the mark when ta rises late and after the restore when it rises early. Data
+  // steps are therefore dropped for LeadHoldClocks from the restore on, so that the restore and
+  // the hold together keep out every word from FeedbackClocks ahead of the run. A restore on a
+  // preamble word needs no hold, because the feedback of preamble words is never used.
   logic [LeadHoldWidth-1:0] lead_hold_q;
 
   assign lead_hold = lead_hold_q != '0;
@@ -667,7 +698,7 @@ module rfl_frontend
       agc_pre_s1_q <= 1'b0;
       agc_dd_s1_q  <= 1'b0;
     end else begin
-      agc_pre_s1_q <= valid_o & side_o.rg & side_o.pre & ~read_start;
+      agc_pre_s1_q <= valid_o & side_o.rg & side_o.pre & ~side_o.hold & ~read_start;
       agc_dd_s1_q  <= valid_o & side_o.rg & ~side_o.pre & eq_usable & ~read_start;
     end
   end
@@ -847,7 +878,7 @@ module rfl_frontend
       if (read_start) begin
         gain_acc_q <= {cfg_i.agc_gain_init, GainFracWidth'(0)};
       end else if (ta_restore) begin
-        gain_acc_q <= gain_before_ta;
+        gain_acc_q <= gain_mark_q;
       end else if (gain_update) begin
         if (gain_sum < 0) begin
           gain_acc_q <= '0;
@@ -871,6 +902,8 @@ module rfl_frontend
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  localparam int unsigned SinceWidth = TaCountWidth + 1;
+
   logic ta_previous_q;
   logic loops_frozen_q;
   logic read_start_previous_q;
@@ -879,24 +912,59 @@ module rfl_frontend
   logic [GainWidth-1:0] gain_init_previous_q;
   logic ta_restore_previous_q;
   logic dc_kept_previous_q;
-  logic signed [DcWidth-1:0] dc_before_ta_previous_q;
-  logic [GainAccWidth-1:0] gain_before_ta_previous_q;
+  logic signed [DcWidth-1:0] dc_mark_previous_q;
+  logic [GainAccWidth-1:0] gain_mark_previous_q;
   logic ta_first_previous_q;
   logic ta_run_short;
   logic lead_pending_q;
+  logic eq_ta_q;
+  logic [SinceWidth-1:0] words_since_over_q;
+  logic eq_held_s2_q;
+  logic eq_held_s3_q;
+  logic dc_held_s4_q;
+  logic [3:0] agc_held_q;
 
   always_ff @(posedge clk_i) begin
-    ta_previous_q             <= side_o.ta;
-    loops_frozen_q            <= side_o.ta & ~read_start & ~ta_release_forced;
-    read_start_previous_q     <= read_start;
-    dc_previous_q             <= dc_acc_q;
-    gain_previous_q           <= gain_acc_q;
-    gain_init_previous_q      <= cfg_i.agc_gain_init;
-    ta_restore_previous_q     <= ta_restore & ~read_start;
-    dc_kept_previous_q        <= ta_release_forced & ~dc_reload & ~read_start;
-    dc_before_ta_previous_q   <= dc_before_ta;
-    gain_before_ta_previous_q <= gain_before_ta;
-    ta_first_previous_q       <= side_o.ta & ~ta_previous_q;
+    ta_previous_q         <= side_o.ta;
+    loops_frozen_q        <= side_o.ta & ~read_start & ~ta_release_forced;
+    read_start_previous_q <= read_start;
+    dc_previous_q         <= dc_acc_q;
+    gain_previous_q       <= gain_acc_q;
+    gain_init_previous_q  <= cfg_i.agc_gain_init;
+    ta_restore_previous_q <= ta_restore & ~read_start;
+    dc_kept_previous_q    <= ta_release_forced & ~dc_reload & ~read_start;
+    dc_mark_previous_q    <= dc_mark_q;
+    gain_mark_previous_q  <= gain_mark_q;
+    ta_first_previous_q   <= side_o.ta & ~ta_previous_q;
+  end
+
+  // Words since the last one over the threshold, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_since_over_q <= '1;
+    end else if (!ta_active) begin
+      words_since_over_q <= '1;
+    end else if (ta_over_q) begin
+      words_since_over_q <= SinceWidth'(1);
+    end else if (words_since_over_q != '1) begin
+      words_since_over_q <= words_since_over_q + SinceWidth'(1);
+    end
+  end
+
+  // Hold of the word behind each step, down to the accumulators
+  always_ff @(posedge clk_i) begin
+    eq_held_s2_q <= eq_hold_q;
+    eq_held_s3_q <= eq_held_s2_q;
+    dc_held_s4_q <= dc_pre_s3_q ? side_o.hold : eq_held_s3_q;
+    agc_held_q   <= {agc_held_q[2:0], side_o.pre ? side_o.hold : eq_hold_q};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_ta_q <= 1'b0;
+    end else begin
+      eq_ta_q <= eq_side_i.ta;
+    end
   end
 
   // A restore in the data field waits for the first feedback word with ta. A ta run shorter
@@ -925,6 +993,20 @@ module rfl_frontend
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ta_event_o == (side_o.ta && !ta_previous_q));
 
+  a_hold_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_o.hold == (ta_active && (ta_over_q || side_o.ta
+      || words_since_over_q <= SinceWidth'(hold_tail_words))));
+
+  a_hold_in_fragment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_o.hold |-> side_o.rg && ta_en_q);
+
+  a_no_held_dc_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_held_s4_q |-> !dc_update);
+
+  a_no_held_gain_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) agc_held_q[3] |-> !gain_update);
+
   a_frozen_under_ta :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       loops_frozen_q |-> dc_acc_q == dc_previous_q && gain_acc_q == gain_previous_q);
@@ -936,8 +1018,8 @@ module rfl_frontend
 
   a_ta_restores :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ta_restore_previous_q |-> dc_acc_q == dc_before_ta_previous_q
-      && gain_acc_q == gain_before_ta_previous_q);
+      ta_restore_previous_q |-> dc_acc_q == dc_mark_previous_q
+      && gain_acc_q == gain_mark_previous_q);
 
   a_dc_kept_at_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -954,7 +1036,7 @@ module rfl_frontend
 
   a_lead_feedback_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lead_pending_q && eq_valid_q && eq_rg_q && !eq_pre_q && !eq_ta_q
+      lead_pending_q && eq_valid_q && eq_rg_q && !eq_pre_q && !eq_hold_q
       |-> lead_hold_q > LeadHoldWidth'(FeedbackStepClocks));
   // verilator lint_on SYNCASYNCNET
 `endif
