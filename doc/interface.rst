@@ -419,23 +419,28 @@ sova, framer           LLR, 6 bits           follows in   bits out equal bits in
 5.2 Sideband
 ------------
 
-The sideband structure is produced by the front half and is carried
-unchanged (except ``ta``) by every unit. The bit counts below are measured in
-bits from the word in which ``rd_gate_i`` was seen high first, at the
-frontend input.
+The sequencer sets the sideband of every word (``rfl_seq_side_t``). The
+frontend drops ``ta_en``, adds ``hold`` and ``ta`` (``rfl_side_t``), and every
+later unit carries that sideband unchanged. The bit counts below are measured
+in bits from the word in which ``rd_gate_i`` was seen high first, at the
+frontend input. The bits are listed in the following table.
 
-===========  ==============================================================
-Bit          Meaning
-===========  ==============================================================
-``rg``       the word belongs to an accepted fragment
-``rise``     first word of an accepted fragment
-``first``    the fragment starts a read (constant over the fragment)
-``pre``      bit count below ACQ_TRACK: the frontend's preamble estimators
-``dft``      bit count from ACQ_DFT_START to below ACQ_DFT_END: ZPS window
-``lms``      bit count at or above ACQ_LMS: LMS adaptation allowed
-``ta_en``    bit count at or above ACQ_TA: TA detection allowed
-``ta``       thermal asperity, set by the frontend
-===========  ==============================================================
+===========  =========  ======================================================
+Bit          Set by     Meaning
+===========  =========  ======================================================
+``rg``       sequencer  the word belongs to an accepted fragment
+``rise``     sequencer  first word of an accepted fragment
+``first``    sequencer  the fragment starts a read (constant over the fragment)
+``pre``      sequencer  bit count below ACQ_TRACK: the frontend's preamble
+                        estimators
+``dft``      sequencer  bit count from ACQ_DFT_START to below ACQ_DFT_END: ZPS
+                        window
+``lms``      sequencer  bit count at or above ACQ_LMS: LMS adaptation allowed
+``ta_en``    sequencer  bit count at or above ACQ_TA: TA detection allowed
+                        (sequencer's sideband only)
+``hold``     frontend   no loop takes the word (section 10.2)
+``ta``       frontend   thermal asperity (section 10.2)
+===========  =========  ======================================================
 
 All sideband bits except ``rg`` are zero when ``rg`` is zero.
 
@@ -759,7 +764,7 @@ taps are loaded from FIR_TAP at ``rst_ni`` (reset values), at the capture of
 every read, and on CTRL.FIR_RELOAD from the values captured at the last read
 start. LMS adapts every tap except the held taps C - 1, C and
 C + 1 (C = N/2 - 1), from ACQ_LMS bits after the gate rise, outside the
-preamble and while ``ta`` is clear. Each update also pulls an adapted tap
+preamble and on words without ``hold``. Each update also pulls an adapted tap
 back towards its loaded value by 2^-15 of the distance between them, rounded
 towards minus infinity in units of 2^-12 of the tap LSB. The slicer gives ŷ, the nearest of the
 eight levels G0·a0 + G1·a1 + G2·a2 with a = ±1, and e = y - ŷ.
@@ -770,8 +775,9 @@ DC_CTRL.MU_PRE. For the rest of the fragment it follows the word mean of
 e + c/2 with DC_CTRL.MU_DD, where the word mean of e is limited to ±8 Y LSB
 before c/2 is added. The trim c starts each read at 0 and, outside the
 preamble, adds the word mean of e, limited to ±4, times 2^-4 per word, a
-fixed gain. Both hold while ``ta`` is set, and the trim holds for 255 more
-words after the last word with ``ta``. With 3 LSB of DC and a
+fixed gain. Neither takes a word with ``hold``, the estimate also holds
+while ``ta`` is set, and the trim holds for 255 more words after the last
+word with ``ta``. With 3 LSB of DC and a
 sine baseline wander of 3 LSB and a period of 4,096 T or 8,192 T, a
 32,768-bit sector at 30 dB has no bit error.
 
@@ -782,11 +788,12 @@ mean removed, so a DC error does not count as signal. For the rest of the
 fragment it drives the correlation of the slicer error e with the decision ŷ
 to zero with AGC_CTRL.MU_DD, while the LMS adapts, which holds y at the level
 scale of the target. The word sum of e·ŷ is limited to ±8P(\|G0\| + \|G1\| +
-\|G2\|), a word mean of e of 8 Y LSB at the outer level. Both loops hold while
-``ta`` is set, and later fragments of a read keep the gain.
+\|G2\|), a word mean of e of 8 Y LSB at the outer level. Neither loop takes a
+word with ``hold``, both hold while ``ta`` is set, and later fragments of a
+read keep the gain.
 
-The two data-field limits keep words that clip at the ADC without raising
-``ta``, which drive y to its rails, from moving the DC estimate and the gain
+The two data-field limits keep words that clip at the ADC without setting
+``hold``, which drive y to its rails, from moving the DC estimate and the gain
 so far that the decisions go wrong and hold them there.
 
 The reset AGC_TARGET of 256 is the preamble power that the reset target
@@ -836,12 +843,28 @@ TA_MAX words is cleared by force. If every word of that ``ta`` run was over
 the threshold, the DC estimate is reloaded from the word mean at the forced
 release. Otherwise the estimate is kept, because the mean of a data word also
 carries the data's own low-frequency content. ``ta`` is clear outside a
-fragment. When ``ta`` rises, the DC estimate and the gain are loaded back with
-the values they held before the first of the words over the threshold that set
-it. When it rises on a data word, both loops also drop every data-field step
-for the next 46 clocks, which covers the equalizer feedback of the words ahead
-of the flag. The words of an asperity ahead of the flag therefore move neither
-loop, whatever the length of the asperity.
+fragment.
+
+From ACQ_TA bits after the gate rise, inside a fragment, ``hold`` is set on
+every word over the threshold, on each of the TA_RELEASE words that follow
+such a word (a TA_RELEASE of zero acts as one) and on every word with ``ta``.
+The first word of an asperity over the threshold carries ``hold`` itself, and
+the words of an asperity whose means dip under the threshold for fewer than
+TA_RELEASE words stay in one run of held words, however often the dips
+restart the count towards ``ta``. No loop takes a word with ``hold``. This
+applies to the frontend's DC and gain loops on the preamble and on the data
+field, where the feedback word carries its own sideband, to the LMS, to the
+equalizer's DC trim, and to the timing loop and the zero-phase start.
+
+When ``ta`` rises, the DC estimate and the gain are loaded back with the
+values they held before the first word of the run of held words in which it
+rises. A forced release that reloads the DC estimate within that run moves
+the value loaded back to the reloaded one. When ``ta`` rises on a data word,
+both loops also drop every data-field step for the next 46 clocks. Together
+with the load this keeps out the equalizer feedback of the words just ahead
+of the run, which can carry the first samples of an asperity while their
+means are still under the threshold.
+
 The DC estimate starts each read at 0, so a DC offset above TA_THRESH at the
 gate rise raises ``ta``, which holds for TA_MAX words until the forced
 release reloads the estimate.
@@ -868,12 +891,9 @@ the span while it lasts. This is the span that the testbench leaves unchecked
 in the data-field asperity cases of ``make test-top`` (ta, ta_data_loops,
 the four ta_unflagged cases, the two ta_alt_run cases and ta_late_flag) and
 ``make test-targets`` (ta_data_loops_p4, ta_erase_p4 and the same cases at
-P = 4), and every one of them passes except ta_erase_p4, ta_late_flag and
-ta_late_flag_p4. In ta_erase_p4 a pulse of 60 LSB with a 1,024-bit decay
-leaves 7 bits wrong in its tail, the last of them 13 bits past the span. In
-the two late-flag cases, asperities of -24 LSB and 24 to 39 words at
-TA_ASSERT 8 leave 1,233 and 2,179 wrong bits up to 513 and 1,512 words past
-the span's end, which breaks the rule above and is an open defect. An
+P = 4), and every one of them passes. In the two late-flag cases the word
+means of asperities of -24 LSB and 24 to 39 words dip under TA_THRESH several
+times, so ``ta`` rises only on their last few words at TA_ASSERT 8. An
 asperity that outlasts TA_MAX has no stated span. After the forced
 release the DC estimate is wrong when the asperity ends, ``ta`` can rise
 again for another TA_MAX words, and data bits can stay wrong to the end of

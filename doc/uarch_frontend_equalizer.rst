@@ -11,7 +11,8 @@ lane to eight bits. Two loops update the estimate and the gain once per word.
 On the preamble they work on the frontend's own samples, and on data they are
 decision-directed from the equalizer's error. The DC that the data loop has not
 yet followed is removed by a fast trim in the equalizer (section 2.6). A
-thermal-asperity (TA) detector sets ``side.ta`` and freezes both loops.
+thermal-asperity (TA) detector sets ``side.ta``, and ``side.hold`` keeps the
+words of an asperity out of every loop from its first word on.
 
 1.1 Datapath
 ------------
@@ -19,7 +20,8 @@ thermal-asperity (TA) detector sets ``side.ta`` and freezes both loops.
 The datapath is three stages after the input register, so ``data_o`` follows
 the registered ADC word by 3 clocks. ``valid_o`` rises with the fourth clock
 edge after reset and stays high. ``side_i`` belongs to the word in the input register, and
-``side_o`` is that sideband three clocks later with ``ta`` replaced. The stages
+``side_o`` is that sideband three clocks later with ``ta_en`` replaced by
+``hold`` and ``ta`` added. The stages
 are listed below, with x the six-bit ADC sample, D the DC estimate truncated to
 eighths of an ADC LSB (signed, Q6.3) and G the 12-bit gain.
 
@@ -44,7 +46,8 @@ The DC accumulator is signed Q6.16 (22 bits) and saturates at -32 and
 32 - 2^-16 ADC LSB. Each word adds a step that is computed from a word sum S
 in eighths of an ADC LSB:
 
-* Preamble (``rg`` and ``pre`` of the word in stage 1): S = Σ d over the lanes.
+* Preamble (``rg`` and ``pre`` of the word in stage 1, and no ``hold`` on it
+  in stage 2): S = Σ d over the lanes.
   P samples are whole 2T periods, so the preamble tone cancels.
 * Data (``rg`` and not ``pre`` of the word in stage 1, and a usable feedback
   word as defined in section 1.7): S = 8·clamp(Σ e, ±8P) + Σ 8(c/2) over the
@@ -83,8 +86,8 @@ the trim back to e, so it takes over the DC that the trim holds and still
 sets the DC estimate in front of the gain, while the trim follows the fast
 part of the drift (section 2.7).
 
-The limit on e is there for words that clip at the ADC without raising
-``ta`` (section 1.8). On such a word y sits far beyond the outer level, e is
+The limit on e is there for words that clip at the ADC without setting
+``hold`` (section 1.8). On such a word y sits far beyond the outer level, e is
 tens of Y LSB on every lane, and one word can move the estimate by more than
 half an ADC LSB. With the limit a data word moves it by at most 8·2^-MU_DD
 ADC LSB plus the trim's share. The limit is twice that of the trim because
@@ -102,7 +105,8 @@ fraction bits) and saturates at 0 and its full scale. The gain seen by the
 multiplier is its top 12 bits. Each word forms an error E from the products of
 a shared 8 x 8 multiplier per lane:
 
-* Preamble (``rg`` and ``pre`` of the output word): E = P·T - Σ y² + (Σ y)² / P,
+* Preamble (``rg`` and ``pre`` of the output word, and no ``hold``):
+  E = P·T - Σ y² + (Σ y)² / P,
   with T the AGC_TARGET register (mean y² per sample at the output). E is
   limited to ±P·T, so the power error of one word counts at most one target
   either way.
@@ -309,12 +313,14 @@ holds the GAIN_INIT reset value and the DC estimate holds 0.
 1.7 Freezing and feedback
 -------------------------
 
-A step is applied only while ``ta`` of the word in stage 3 is clear, so both
-loops hold while ``ta`` is set and outside ``rg``. The equalizer feedback
+A step is dropped when the word it comes from has ``hold``, the word in
+stage 2 or 3 on the preamble and the feedback word on data. A step is also
+applied only while ``ta`` of the word in stage 3 is clear, so both loops hold
+while ``ta`` is set and outside ``rg``. The equalizer feedback
 (``eq_valid_i``, ``eq_err_i``, ``eq_yhat_i``, ``eq_trim_i`` and
 ``eq_side_i``) is registered once. The trim is delayed one more clock to
-meet the half-word sums of e. A feedback word is usable when it is valid and its sideband has ``rg``
-set and ``pre`` and ``ta`` clear. The same registered feedback word feeds the
+meet the half-word sums of e. A feedback word is usable when it is valid and
+its sideband has ``rg`` set and ``pre`` and ``hold`` clear. The same registered feedback word feeds the
 DC sum and the AGC products in the same clock. Words whose frontend side is
 in the preamble never use feedback, so a preamble and the tail of the previous
 fragment cannot mix.
@@ -371,27 +377,34 @@ word, so ``ta`` first appears on the word after the TA_ASSERT-th word over the
 threshold and is last set on the TA_RELEASE-th word under it. ``ta_event_o``
 is high with the first output word of each ``ta`` run.
 
-Both loops still adapt on the words that an asperity takes to set ``ta``.
-The DC estimate and the gain are therefore marked when a word over the
-threshold starts a count with ``ta`` clear, and both accumulators are loaded
-back with the marked values in the clock in which ``ta`` rises. A run of
-words over the threshold that ends before TA_ASSERT drops its mark. The DC
-mark holds the steps of every word up to two words ahead of the first word
-over the threshold, so the restore also takes back the step of the word just
-before it, which the rising edge of an asperity can reach without crossing
-the threshold. The gain mark holds the steps of every word up to five words
-ahead of it, and gain steps are dropped for 6 clocks after the restore, as
-after a gain load. The DC steps still in flight are dropped because ``ta``
-is set on the word in stage 3 from the clock after the restore on. A forced
-release at TA_MAX is unchanged.
+The ``hold`` bit of a word is set from its own word sum, which is known in
+stage 2, so the first word over the threshold is held itself. The
+TA_RELEASE words after every word over the threshold are held too (one
+when TA_RELEASE is zero), and so is every word with ``ta``. The rule applies
+only where the detector is active, and it uses the raw comparison, so the
+stale words after a DC load are held although they are not counted towards
+``ta``. An asperity whose word means dip under the threshold restarts the
+count towards ``ta`` at each dip, but a dip shorter than TA_RELEASE words
+leaves its words in one run of held words.
 
-In the data field the loops step on the equalizer feedback, so the errors of
-the words ahead of the flag reach them only after the restore. An asperity
-shorter than the feedback path has cleared ``ta`` again by then, and its
-leading words carry no ``ta`` to exclude them. A restore on a data word
-therefore also drops every data step for the next 46 clocks, whether ``ta``
-is still set or not, which covers the feedback of the words ahead of the flag
-and the steps in flight at the restore (section 1.7). The preamble steps are
+Each accumulator has a mark that follows it while the output word has no
+``hold`` and stands still through a run of held words. In the clock in which
+``ta`` rises, both accumulators are loaded with their marks, which are the
+values from before the first word of that run. A DC load at a forced release
+inside the run also loads the DC mark, so that a later rise in the same run
+keeps the reloaded estimate. The read start loads both marks with the values
+the accumulators take. Gain steps are dropped for 6 clocks after the load,
+as after a gain load.
+
+The data loops step on the equalizer feedback, 32 to 34 clocks after the
+word left. The words just ahead of a run of held words can already carry the
+first samples of an asperity while their word means are under the
+threshold, and nothing else keeps their feedback out. A rise of ``ta`` on a
+data word therefore also drops every data step for the next 46 clocks,
+whether ``ta`` is still set or not. Feedback that reached a loop between the
+first held word and the rise is taken back by the load, and feedback that
+arrives after the rise is dropped, so the feedback of the words from about
+32 clocks ahead of the run is kept out either way. The preamble steps are
 not held, because the feedback of preamble words is never used.
 
 A forced release in the data field used to reload the estimate from the mean
@@ -409,11 +422,12 @@ which is how a DC offset above TA_THRESH looks. A run set by the data usually
 dips under the threshold within TA_MAX words, and the DC loops keep the
 estimate they had. The cost is an offset that appears in the data field so
 close to TA_THRESH that some of its words fall under it. Such an offset is not
-reloaded, and ``ta`` recurs on it. The estimates in this paragraph were read
+reloaded, ``ta`` recurs on it, and the DC loops follow it only on the words
+that the hold leaves them. The estimates in this paragraph were read
 once from a trace of the accumulators in a scratch build of the testbench,
 which cannot be repeated.
 
-Without the restore an asperity inside the preamble cost the read. In case
+Without a restore an asperity inside the preamble cost the read. In case
 ta_preamble_300 (64 bits of 60 LSB from preamble bit 160, 30 dB,
 +1,000 ppm) the preamble DC loop moved the estimate of the first read from
 0.13 to 5.35 ADC LSB over the four words before ``ta`` rose, against 0.16 LSB
@@ -426,9 +440,10 @@ loop takes its error from the slicer decisions, and it held the estimate
 between 3.9 and 4.9 LSB up to bit 2,000 of the read. The trim was resting
 after the asperity and only pulled the estimate back once its 255 words had
 passed. The phase detector took its sums from the wrong levels meanwhile,
-and all 20 reads of the case slipped (127 slips). With the restore the
-estimate stays at 0.13 LSB while ``ta`` is set and is 0.77 LSB when the data
-loop takes over, and none of the 20 reads slips (``make test-targets``). The
+and all 20 reads of the case slipped (127 slips). With the restore, on the
+RTL before the hold, the estimate stayed at 0.13 LSB while ``ta`` was set and
+was 0.77 LSB when the data loop took over. None of the 20 reads slips on the
+present RTL (``make test-targets``). The
 estimates and gains in this paragraph were read once from a trace of the
 accumulators in a scratch build of the testbench, which cannot be repeated.
 
@@ -442,12 +457,13 @@ played no part. Both runs follow the detector's rule, and the testbench
 model predicts them by running the rule at every 1/16 LSB within 2 LSB of
 TA_THRESH.
 
-An asperity shorter than TA_ASSERT words raises no ``ta``, so both data loops
-take its words. When it clips at the ADC, the limits of sections 1.2 and 1.3
-bound what each of those words can move. Without them a few such words moved
-the DC estimate from 0 to about 4 ADC LSB and the gain from 604 to 470, the
-decisions then held both, and about one data bit in four was wrong to the end
-of the read. The following table gives the reads with a wrong data bit more
+An asperity shorter than TA_ASSERT words raises no ``ta``, and its words over
+the threshold are held. The limits of sections 1.2 and 1.3 bound what a word
+that clips at the ADC without being held can move. They were introduced
+before the hold, when the data loops took every word of such an asperity.
+Without them a few such words moved the DC estimate from 0 to about 4 ADC LSB
+and the gain from 604 to 470, the decisions then held both, and about one
+data bit in four was wrong to the end of the read. The following table gives the reads with a wrong data bit more
 than 256 words after the asperity, out of 12 per row. Each read had one
 16,384-bit sector with a square asperity of ±34 LSB from a data bit between
 600 and 2,000, TA_THRESH 16, TA_ASSERT 8 and the other registers at reset, on
@@ -559,7 +575,7 @@ leaks 2^-15 of the tap's distance from its loaded value per update, and it is
 formed from the accumulator of the clock before. The shift rounds towards
 minus infinity, so a tap below its loaded value is pulled up by at least one
 accumulator LSB per update, while one less than 8 LSB above it is not pulled. The held taps keep their loaded values. A word
-adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``ta``
+adapts only when its output has ``rg`` and ``lms`` set and ``pre`` and ``hold``
 clear. Its update is written 7 clocks after the word was sampled at the
 input, so the first input word to see it is sampled 8 clocks after.
 
@@ -638,13 +654,13 @@ The trim c is a signed Q8.8 value in Y LSBs (16 bits), kept in an
 accumulator with 8 more fraction bits that saturates at the Q8.8 range. It is
 subtracted from every lane of a word inside the FIR sum (section 2.1), so the
 slicer, the SOVA, the timing loop and the AGC all see y after the trim. Each
-word whose output has ``rg`` set and ``pre`` and ``ta`` clear adds a step of
+word whose output has ``rg`` set and ``pre`` and ``hold`` clear adds a step of
 
   clamp(Σ e, ±4P) / (16·P)
 
 which is the word mean of e, limited to ±4 Y LSB, times 2^-4. The gain is
-fixed. The limit is meant for the start of an asperity, whose first words
-reach the trim before ``ta`` is set. After a word with ``ta`` the trim rests
+fixed. The limit is meant for words without ``hold`` that clip or carry the
+first samples of an asperity. After a word with ``ta`` the trim rests
 for 255 valid words, so the frontend recovers from the asperity on its own
 error while the slicer still errs. The word that starts a read is filtered with
 c = 0, and the accumulator loads 0 in the same clock. Steps from words that
@@ -709,8 +725,10 @@ The following table gives the bit errors of single 32,768-bit sectors at
 30 dB with 3 LSB of DC (-3 for wander_fast_neg) and a sine baseline wander,
 from make test-top, next to the same cases on the RTL before the trim. The
 wander_2k count is that of the present design, with the zero-forcing gain,
-the tap leak and the gear counted at the phase detector. Before those it was
-435. The wander_6lsb count is that of the present testbench, which writes
+the tap leak, the gear counted at the phase detector and the hold. Before the
+first three it was 435, and before the hold 118. In this read three data words
+have word means of about 16.4 LSB, just over TA_THRESH, and the loops skip
+them with the four held words after each. The wander_6lsb count is that of the present testbench, which writes
 AGC_TARGET before the read, and the case is marked xfail. Its drift is twice
 the one for which the datasheet states no bit error, and at that drift some
 seeds pass and some fail.
@@ -724,7 +742,7 @@ wander_fast       3          4,096      0           213
 wander_fast_neg   3          4,096      0           9
 wander_3k         3          3,072      0           10,448
 wander_6lsb       6          4,096      5           15,323
-wander_2k         3          2,048      118         15,260
+wander_2k         3          2,048      147         15,260
 ================  =========  =========  ==========  ======================
 
 Case wander_2k is marked xfail. At a period of 2,048 T the frontend loop is
