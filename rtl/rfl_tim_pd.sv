@@ -22,12 +22,15 @@ module rfl_tim_pd
     input  logic signed [               TargetWidth-1:0]             g1_i,
     input  logic signed [               TargetWidth-1:0]             g2_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only rg, rise and ta matter here
+    // Only rg, rise and hold matter here
     input  rfl_side_t                                                eq_side_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                                     hang_en_i,
     input  logic        [                           1:0]             frac_i,
     input  logic                                                     mask_en_i,
     input  logic        [              SlopeEntries-1:0][       3:0] slope_i,
+    output logic                                                     hang_o,
+    output logic                                                     hang_late_o,
     output logic                                                     err_valid_o,
     output logic signed [2*YWidth+$clog2(Cfg.lanes)+1:0]             err_o,
     output logic signed [2*YWidth+$clog2(Cfg.lanes)+4:0]             scaled_o,
@@ -54,6 +57,18 @@ module rfl_tim_pd
   localparam int unsigned MirrorWidth = AbsWidth + 2;
   localparam int unsigned WeightWidth = 4;
 
+  // Hang-up detector: bits of (L, 0, -L, 0) decisions that move the NCO,
+  // and the words the loop then leaves out. The move reaches the NCO 13
+  // clocks after the NCO decision of the last of those words, so up to 12
+  // words after it were interpolated before the move and one more can mix
+  // both sides of it.
+  localparam int unsigned HangBits = 32;
+  localparam int unsigned HangWords = HangBits / Lanes;
+  localparam int unsigned HangBlank = 16;
+  localparam int unsigned HangCountWidth = $clog2(HangWords + 1);
+  localparam int unsigned HangBlankWidth = $clog2(HangBlank + 1);
+  localparam int unsigned VoteWidth = $clog2(HangBits) + 2;
+
   typedef logic signed [YWidth-1:0] y_t;
   typedef logic signed [ProdWidth-1:0] prod_t;
   typedef logic signed [PairWidth-1:0] pair_t;
@@ -62,6 +77,7 @@ module rfl_tim_pd
   typedef logic [AbsWidth-1:0] abs_t;
   typedef logic signed [MirrorWidth-1:0] mirror_t;
   typedef logic [2:0] slot_t;
+  typedef logic signed [VoteWidth-1:0] vote_t;
 
   function automatic abs_t magnitude(y_t value);
     logic signed [AbsWidth-1:0] wide;
@@ -317,11 +333,86 @@ module rfl_tim_pd
   end
 
   // ===========================================================================
+  // Hang-up detector
+  // ===========================================================================
+
+  // On the 2T preamble a sampling phase more than about a quarter bit from
+  // the bit centre decides (L, 0, -L, 0). Every pair of that sequence has
+  // weight 0, so the masked word sum stays 0 and the loop never leaves such
+  // a phase. Each decision is the negated one two lanes back and is zero
+  // exactly when its neighbour is not. The vote takes the sign of y on the
+  // zero decisions against the level before them, which tells on which side
+  // of the bit centre the phase lies.
+  y_t    [      1:0] hang_back_q;
+  y_t    [Lanes+1:0] level;
+  logic              word_hung;
+  vote_t             word_vote;
+
+  assign level[1:0] = hang_back_q;
+  for (genvar l = 0; l < Lanes; l++) begin : g_level
+    assign level[l+2] = y_t'(eq_yhat_i[l]);
+  end
+
+  always_comb begin
+    word_hung = 1'b1;
+    word_vote = '0;
+    for (int k = 2; k < Lanes + 2; k++) begin
+      word_hung = word_hung && level[k] == -level[k-2] && (level[k] == '0) != (level[k-1] == '0);
+      if (level[k] == '0) begin
+        word_vote = word_vote + ((eq_y_i[k-2][YWidth-1] == level[k-1][YWidth-1]) ? vote_t'(1) : -vote_t'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (eq_valid_i) begin
+      hang_back_q <= level[Lanes+1:Lanes];
+    end
+  end
+
+  logic  [HangCountWidth-1:0] hang_count_q;
+  logic  [HangBlankWidth-1:0] hang_blank_q;
+  vote_t                      hang_vote_q;
+  logic                       hang_take;
+  logic                       hang_fire;
+  vote_t                      hang_vote;
+
+  assign hang_take = use_o && word_hung;
+  assign hang_vote = (hang_count_q == '0 ? vote_t'(0) : hang_vote_q) + word_vote;
+  assign hang_fire = hang_take && hang_en_i && hang_count_q == HangCountWidth'(HangWords - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hang_count_q <= '0;
+      hang_blank_q <= '0;
+      hang_vote_q  <= '0;
+      hang_o       <= 1'b0;
+      hang_late_o  <= 1'b0;
+    end else begin
+      hang_o <= eq_valid_i && hang_fire && !eq_side_i.rise;
+      if (eq_valid_i && hang_fire) hang_late_o <= hang_vote > 0;
+      if (eq_valid_i) begin
+        if (eq_side_i.rise) begin
+          hang_count_q <= '0;
+          hang_blank_q <= '0;
+        end else if (hang_fire) begin
+          hang_count_q <= '0;
+          hang_blank_q <= HangBlankWidth'(HangBlank);
+        end else begin
+          hang_count_q <= hang_take ? hang_count_q + 1'b1 : '0;
+          if (hang_blank_q != '0) hang_blank_q <= hang_blank_q - 1'b1;
+        end
+        hang_vote_q <= hang_vote;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Control pipeline
   // ===========================================================================
 
   // Words that the loop will take, for the pattern factor
-  assign use_o = eq_valid_i && eq_side_i.rg && !eq_side_i.ta && eq_settled;
+  assign use_o = eq_valid_i && eq_side_i.rg && !eq_side_i.hold && eq_settled && hang_blank_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,6 +466,21 @@ module rfl_tim_pd
   endproperty
   a_scaled :
   assert property (p_scaled);
+
+  // The loop takes no word while the words interpolated before a move pass
+  property p_hang_blank;
+    @(posedge clk_i) disable iff (!rst_ni) hang_o |-> hang_blank_q == HangBlankWidth'(HangBlank);
+  endproperty
+  a_hang_blank :
+  assert property (p_hang_blank);
+
+  property p_hang_enable;
+    @(posedge clk_i) disable iff (!rst_ni) hang_o |-> $past(
+        hang_en_i
+    );
+  endproperty
+  a_hang_enable :
+  assert property (p_hang_enable);
 `endif
 
 endmodule

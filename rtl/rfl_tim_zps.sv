@@ -15,7 +15,7 @@ module rfl_tim_zps
     input  logic                                             valid_i,
     input  logic        [    Cfg.lanes-1:0][SampleWidth-1:0] data_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only rg, rise, dft and ta matter here
+    // Only rg, rise, dft and hold matter here
     input  rfl_side_t                                        side_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [BitCountWidth-1:0]                  dft_start_i,
@@ -68,9 +68,10 @@ module rfl_tim_zps
   localparam int unsigned ExtentWidth = 16;
   localparam int unsigned IndexWidth = $clog2(MaxSubs * SubWords + 32);
 
-  // The frontend sets ta on the word after the TA_ASSERT-th word over its
-  // threshold, so the five words before a ta word are dirty too. The reset
-  // TA_ASSERT of 4 is taken, because the window must be known before ta is.
+  // An asperity's first word can stay under the frontend's threshold, and
+  // ta comes on the word after the TA_ASSERT-th word over it, so the five
+  // words before a hold word are dirty too. The reset TA_ASSERT of 4 is
+  // taken, because the window must be known before ta is.
   localparam int unsigned TaLookahead = 5;
 
   // The retry window starts on the word that completes the marks of the
@@ -243,12 +244,12 @@ module rfl_tim_zps
   end
 
   // ===========================================================================
-  // Sub-windows touched by ta
+  // Sub-windows touched by hold
   // ===========================================================================
 
-  // A ta word marks its own sub-window and those of the TaLookahead words
-  // before it. Words keep being counted after the window, so that ta rising
-  // just past its end still marks the last sub-windows.
+  // A hold word marks its own sub-window and those of the TaLookahead words
+  // before it. Words keep being counted after the window, so that hold
+  // rising just past its end still marks the last sub-windows.
   logic [IndexWidth-1:0] index_q;
   logic [   MaxSubs-1:0] dirty_q;
   logic [   MaxSubs-1:0] marks;
@@ -256,8 +257,8 @@ module rfl_tim_zps
   always_comb begin
     marks = '0;
     if (window_start) begin
-      marks[0] = side_i.ta;
-    end else if (valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve) && side_i.ta) begin
+      marks[0] = side_i.hold;
+    end else if (valid_i && (state_q == ZpsMeasure || state_q == ZpsSolve) && side_i.hold) begin
       for (int k = 0; k <= TaLookahead; k++) begin
         if (32'(index_q) >= k && ((32'(index_q) - k) >> LogSubWords) < MaxSubs) begin
           marks[(32'(index_q)-k)>>LogSubWords] = 1'b1;
@@ -691,17 +692,17 @@ module rfl_tim_zps
   // Fire
   // ===========================================================================
 
-  // A first window with ta on one of its words gives no SNR code, also when it
-  // is fitted, because the asperity's energy is in the measure
-  logic window_ta_q;
+  // A first window with hold on one of its words gives no SNR code, also
+  // when it is fitted, because the asperity's energy is in the measure
+  logic window_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_ta_q <= 1'b0;
+      window_hold_q <= 1'b0;
     end else if (start) begin
-      window_ta_q <= side_i.ta;
-    end else if (in_window && !retry_q && side_i.ta) begin
-      window_ta_q <= 1'b1;
+      window_hold_q <= side_i.hold;
+    end else if (in_window && !retry_q && side_i.hold) begin
+      window_hold_q <= 1'b1;
     end
   end
 
@@ -722,7 +723,7 @@ module rfl_tim_zps
       preset_valid_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q;
       // SNR code strobe, first window only
       dft_fire_o <= state_q == ZpsSolve && step_q == StepWidth'(StepSum) && !reject_q && !retry_q
-                    && !window_ta_q;
+                    && !window_hold_q;
       jump_valid_o <= fire_q;
       zero_o <= fire_q && zero_q;
       short_o <= fire_q && reject_q && !zero_q;
@@ -790,7 +791,7 @@ module rfl_tim_zps
   a_jump_range :
   assert property (p_jump_range);
 
-  // No ta word marks a sub-window after its phase has been summed, which
+  // No hold word marks a sub-window after its phase has been summed, which
   // holds while valid_i stays high for TaLookahead words past the window
   logic [MaxSubs-1:0] summed_q;
 

@@ -161,8 +161,8 @@ module rfl_timing
   // Preamble SNR
   // ===========================================================================
 
-  // The code is taken at the preset of a first window with no ta on its
-  // words, so a fragment with ta there or with a retry window keeps code 0.
+  // The code is taken at the preset of a first window with no hold on its
+  // words, so a fragment with hold there or with a retry window keeps code 0.
   logic signed [7:0] snr_code;
   logic              norm_frag;
 
@@ -210,10 +210,23 @@ module rfl_timing
   // NCO
   // ===========================================================================
 
-  logic [Outs-1:0]                inst_valid;
-  logic [Outs-1:0][BaseWidth-1:0] inst_base;
-  logic [Outs-1:0][          7:0] inst_mu;
-  logic                           inst_jumped;
+  logic        [      Outs-1:0]                inst_valid;
+  logic        [      Outs-1:0][BaseWidth-1:0] inst_base;
+  logic        [      Outs-1:0][          7:0] inst_mu;
+  logic                                        inst_jumped;
+  logic                                        hang;
+  logic                                        hang_late;
+  logic                                        nco_jump_valid;
+  logic signed [OmegaWidth-2:0]                nco_jump;
+  logic signed [OmegaWidth-2:0]                hang_move;
+
+  // Hang-up move of 3/8 or 5/8 of a bit, later either way. The zero-phase
+  // start's jump comes before the loop takes its first word, so the two
+  // never meet.
+  assign hang_move = hang_late ? (OmegaWidth - 1)'((omega >> 1) + (omega >> 3))
+                               : (OmegaWidth - 1)'((omega >> 2) + (omega >> 3));
+  assign nco_jump_valid = zps_jump_valid || hang;
+  assign nco_jump = zps_jump_valid ? zps_jump : hang_move;
 
   rfl_tim_nco #(
       .Cfg(Cfg)
@@ -222,8 +235,8 @@ module rfl_timing
       .rst_ni      (rst_ni),
       .valid_i     (word_valid),
       .omega_i     (omega),
-      .jump_valid_i(zps_jump_valid),
-      .jump_i      (zps_jump),
+      .jump_valid_i(nco_jump_valid),
+      .jump_i      (nco_jump),
       .inst_valid_o(inst_valid),
       .inst_base_o (inst_base),
       .inst_mu_o   (inst_mu),
@@ -319,6 +332,7 @@ module rfl_timing
   logic        [            1:0] norm_frac;
   logic                          eq_rise;
   logic                          eq_use;
+  logic                          gear_zero_q;
 
   rfl_tim_pd #(
       .Cfg(Cfg)
@@ -335,9 +349,12 @@ module rfl_timing
       .g1_i         (cfg_i.g1),
       .g2_i         (cfg_i.g2),
       .eq_side_i    (eq_side_i),
+      .hang_en_i    (gear_zero_q),
       .frac_i       (norm_frac),
       .mask_en_i    (cfg_i.pd_mask_en),
       .slope_i      (cfg_i.slope),
+      .hang_o       (hang),
+      .hang_late_o  (hang_late),
       .err_valid_o  (err_valid),
       .err_o        (err),
       .scaled_o     (scaled),
@@ -388,7 +405,6 @@ module rfl_timing
   logic                   gear_track_q;
   logic [ ShiftWidth-1:0] gear_kp_q;
   logic [ ShiftWidth-1:0] gear_ki_q;
-  logic                   gear_zero_q;
   logic                   gear_zero;
   logic                   gear_short_q;
   logic                   gear_short;
@@ -620,6 +636,13 @@ module rfl_timing
   endproperty
   a_short_zero :
   assert property (p_short_zero);
+
+  // A hang-up move only follows a zero jump
+  property p_hang_zero;
+    @(posedge clk_i) disable iff (!rst_ni) hang |-> gear_zero_q && !zps_jump_valid && hang_move > 0;
+  endproperty
+  a_hang_zero :
+  assert property (p_hang_zero);
 
   // The jump and the integrator preset never meet a fragment start
   property p_jump_not_rise;

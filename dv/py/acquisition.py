@@ -67,6 +67,19 @@ ZERO_STEP      = 30
 # Gear start after a phase-only jump (clean run of 2 to 5 sub-windows)
 SHORT_STEP     = 1
 
+# Hang-up move after a zero jump. On the 2T preamble a sampling phase more
+# than about 0.27 T from the bit centre decides (L, 0, -L, 0), whose pairs
+# all have weight 0, so the masked word sum is exactly 0 there. After that
+# many bits of such decisions the NCO moves by half a bit, HANG_LAG clocks
+# after the NCO decision of the last of them. The loop takes none of the
+# next HANG_BLANK words, which holds every word interpolated before the
+# move and two after it.
+HANG_BITS      = 32
+HANG_LAG       = 13
+HANG_BLANK     = 16
+HANG_MOVE      = (0.375, 0.625)
+HANG_STEP      = ZERO_STEP
+
 # =============================================================================
 # Loop normalization registers (reset values)
 # =============================================================================
@@ -149,6 +162,10 @@ class Setup:
     zero_hold: int = 0
     zero_jump: str = "last"
     short_step: int = SHORT_STEP
+    hang_bits: int = HANG_BITS
+    hang_lag: int = HANG_LAG
+    hang_blank: int = HANG_BLANK
+    hang_step: int = HANG_STEP
 
     def gains(self, bit_count, first_step=0):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two.
@@ -198,6 +215,7 @@ class Trial:
     blocks: list = None
     ta_words: int = 0
     zero: bool = False
+    moves: int = 0
     settle_bit: int = 0
 
     @property
@@ -460,6 +478,25 @@ def ta_words(samples, rise, count, ta):
     return flags
 
 
+def hold_words(samples, rise, count, ta):
+    """Frontend hold flag: every word over the threshold, the TA_RELEASE words after it, and ta."""
+    flags = ta_words(samples, rise, count, ta)
+    if not asperities(ta):
+        return flags
+    release = max(TA_RELEASE, 1)
+    left = 0
+    for w in range(count):
+        if w * LANES < TA_START_BITS:
+            continue
+        if abs(np.mean(samples[(rise + w) * LANES:(rise + w + 1) * LANES])) > TA_THRESH:
+            flags[w] = True
+            left = release
+        elif left > 0:
+            flags[w] = True
+            left -= 1
+    return flags
+
+
 # =============================================================================
 # Timing loop
 # =============================================================================
@@ -472,8 +509,8 @@ def farrow(x, position):
             - (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2)
 
 
-def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None, ta=None,
-        codes=None, lanes=None):
+def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None, hold=None,
+        codes=None, lanes=None, moves=None):
     """Clocked timing loop: interpolant positions (samples) and decision clocks."""
     taps = channel.taps[::-1]
     span = len(taps)
@@ -483,8 +520,8 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
     window = setup
     second = False
     first_clock = FRONTEND_DELAY + setup.delay
-    if ta is None:
-        ta = np.zeros(words, dtype=bool)
+    if hold is None:
+        hold = np.zeros(words, dtype=bool)
 
     positions = []
     clocks = []
@@ -497,6 +534,16 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
     word_blank = False
     word_gains = setup.gains(0)
     pending = {}
+
+    # hang-up detector
+    decided_back = 0.0
+    word_hung = True
+    hung_words = 0
+    hang_left = 0
+    hang_vote = 0
+    word_vote = 0
+    hang_words = setup.hang_bits // LANES
+    moves_due = {}
 
     # normalization state
     factor = 0
@@ -533,7 +580,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             else:
                 values = dft_values
                 where = dft_positions
-            seen_ta = bool(np.any(ta[win.dft_start // LANES:win.dft_end // LANES]))
+            seen_ta = bool(np.any(hold[win.dft_start // LANES:win.dft_end // LANES]))
             count = len(values) // setup.window * setup.window
             samples = np.clip(np.floor(np.asarray(values[:count]) + 0.5), -128, 127)
             if not second:
@@ -546,7 +593,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                     codes["skipped"] = seen_ta
             dirty = None
             if win.site == "input":
-                dirty = dirty_windows(ta, win)
+                dirty = dirty_windows(hold, win)
                 if setup.ta_min_run == 0:
                     # no fit at all once ta is set on a word of the span
                     dirty = np.full(len(dirty), seen_ta)
@@ -602,6 +649,10 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 log.append((decided, clock))
             tau += phase_step
             step += freq_step
+        if clock in moves_due:
+            tau += step * moves_due.pop(clock)
+            if moves is not None:
+                moves.append(clock)
 
         # interpolants of this word
         end = (rise + w + 1) * LANES
@@ -624,6 +675,11 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             pd = y * decided_prev - y_prev * decided
             slot = slots[decided]
             pair = 8 * slot + slot_prev
+            word_hung = (word_hung and decided == -decided_back
+                         and (decided == 0) != (decided_prev == 0))
+            if decided == 0:
+                word_vote += 1 if (y >= 0) == (decided_prev > 0) else -1
+            decided_back = decided_prev
             y_prev, decided_prev, slot_prev = y, decided, slot
 
             # A pair of weight 0 holds no timing information on long runs, and at large
@@ -640,7 +696,20 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             if k % LANES == 0:
                 word_gains = setup.gains(bit_count, first_step)
             if k % LANES == LANES - 1:
-                if closed and not word_blank and not ta[w]:
+                taken_word = closed and not word_blank and not hold[w] and hang_left == 0
+                if hang_left > 0:
+                    hang_left -= 1
+
+                # after a zero jump, half a bit away from a phase where the word sum is 0
+                hung_words = hung_words + 1 if taken_word and word_hung else 0
+                hang_vote = hang_vote + word_vote if hung_words > 0 else 0
+                if zero and hang_words > 0 and hung_words == hang_words:
+                    moves_due[clock + setup.hang_lag] = HANG_MOVE[hang_vote > 0]
+                    hang_vote = 0
+                    first_step = min(first_step, setup.hang_step)
+                    hang_left = setup.hang_blank
+                    hung_words = 0
+                if taken_word:
                     if sums is not None:
                         sums.append((bit_count, word_sum))
                     # The detector's last stage adds (4 + frac) copies of the word sum, and the
@@ -670,6 +739,8 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 word_sum = 0.0
                 word_slope = 0
                 word_blank = False
+                word_hung = True
+                word_vote = 0
             tau += step
 
     return np.array(positions), np.array(clocks), jump, preset
@@ -684,16 +755,20 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
                                         setup.max_run, setup.ta_preamble or setup.ta)
     preamble = setup.preamble
     words = (preamble + SYNC_LEN + DATA_BITS) // LANES + 4
-    ta = ta_words(x / channel.gain, rise, words, setup.ta_preamble or setup.ta)
+    asperity = setup.ta_preamble or setup.ta
+    ta = ta_words(x / channel.gain, rise, words, asperity)
+    hold = hold_words(x / channel.gain, rise, words, asperity)
     codes = {}
+    moves = []
     positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words,
-                                          omega=scn.omega, ta=ta, codes=codes)
+                                          omega=scn.omega, hold=hold, codes=codes, moves=moves)
     result = Trial(ppm, seed, channel.scn.snr_db)
     result.snr = codes["snr"]
     result.factor = codes["factor"]
     result.blocks = codes["blocks"]
     result.ta_words = int(np.sum(ta))
     result.zero = codes["zero"]
+    result.moves = len(moves)
 
     # interpolant times against the nearest bit instants, from bit 256 on
     times = positions / scn.omega + scn.phase - k0
@@ -769,7 +844,7 @@ def timeline(setup):
 def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=False):
     print(f"{'ppm':>6s} {'locked':>8s} {'peak_med':>9s} {'peak_max':>9s} {'jit_mean':>9s} "
           f"{'jit_max':>8s} {'jit_rms':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s} "
-          f"{'slipped':>8s} {'zero':>4s} {'settle_med':>10s} {'settle_max':>10s}")
+          f"{'slipped':>8s} {'zero':>4s} {'moved':>5s} {'settle_med':>10s} {'settle_max':>10s}")
     for ppm in ppms:
         results = trials(channel, setup, ppm, count, first_seed, omega_nom)
         jump = np.array([r.jump_error for r in results])
@@ -785,6 +860,7 @@ def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=Fa
               f"{np.mean(jitter):9.4f} {np.max(jitter):8.4f} {rms:8.4f} {np.mean(offset):+8.4f} "
               f"{np.sqrt(np.mean(jump ** 2)):9.4f} {np.sqrt(np.mean(preset ** 2)):10.0f} "
               f"{slipped:4d}/{count:<3d} {sum(r.zero for r in results):4d} "
+              f"{sum(r.moves > 0 for r in results):5d} "
               f"{np.median([r.settle_bit for r in results]):10.0f} "
               f"{max(r.settle_bit for r in results):10d}")
         if list_slips:
@@ -909,11 +985,12 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
     x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
                                         setup.max_run, asperity)
     words = (setup.preamble + SYNC_LEN + DATA_BITS) // LANES + 4
-    ta = ta_words(x / channel.gain, rise, words, asperity)
+    hold = hold_words(x / channel.gain, rise, words, asperity)
     sums = []
     codes = {}
+    moves = []
     positions, _, _, preset = run(channel, setup, x, rise, omega_nom, words, omega=scn.omega,
-                                  sums=sums, ta=ta, codes=codes)
+                                  sums=sums, hold=hold, codes=codes, moves=moves)
     times = positions / scn.omega + scn.phase - k0
     bits = np.floor(times + 0.5)
     error = times - bits
@@ -921,7 +998,8 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
     # inside a word the interpolants are one integrator step apart
     drift = (np.diff(positions) / scn.omega - 1) * 1e6
     print(f"seed {seed}, ppm {ppm:+.0f}, preset error {(preset / scn.omega - 1) * 1e6:+.0f} ppm, "
-          f"SNR measure {codes['snr']}, SNR code {codes['factor']}, zero jump {codes['zero']}")
+          f"SNR measure {codes['snr']}, SNR code {codes['factor']}, zero jump {codes['zero']}, "
+          f"hang-up moves at clocks {moves}")
     print(f"{'bit':>5s} {'phase_T':>8s} {'min_T':>7s} {'max_T':>7s} {'freq_ppm':>8s} "
           f"{'mean_S':>7s} {'pat':>4s} {'KP':>3s} {'KI':>3s}")
     end = setup.preamble + SYNC_LEN + DATA_BITS
@@ -1014,6 +1092,15 @@ def main(argv):
                         help="phase jump without a preset on a window with a clean run of 2 "
                         "to 5: none, the clean-set line, or the mean of every clean "
                         "sub-window, the last one or the longest run at omega_nom")
+    parser.add_argument("--hang-bits", type=int, default=HANG_BITS,
+                        help="bits of hang-up decisions after a zero jump that move the NCO by "
+                        "half a bit, 0 for no move")
+    parser.add_argument("--hang-lag", type=int, default=HANG_LAG,
+                        help="clocks from the NCO decision of the last hang-up word to the move")
+    parser.add_argument("--hang-blank", type=int, default=HANG_BLANK,
+                        help="words after the last hang-up word that the loop does not take")
+    parser.add_argument("--hang-step", type=int, default=HANG_STEP,
+                        help="gear steps taken from the start after a hang-up move")
     parser.add_argument("--short-step", type=int, default=SHORT_STEP,
                         help="gear steps taken from the start after a phase-only jump")
     parser.add_argument("--lanes", type=int, choices=(4, 8), default=LANES, help="P")
@@ -1072,7 +1159,9 @@ def main(argv):
                   gear_step=args.gear_step, preset_error=args.preset_error, data=args.data,
                   max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle,
                   ta_fit=args.ta_fit, zero_step=args.zero_step, zero_hold=args.zero_hold,
-                  zero_jump=args.zero_jump, short_step=args.short_step)
+                  zero_jump=args.zero_jump, short_step=args.short_step,
+                  hang_bits=args.hang_bits, hang_lag=args.hang_lag, hang_blank=args.hang_blank,
+                  hang_step=args.hang_step)
     pat_min, pat_max = numbers(args.pat_clamp, int)
     table = tuple(numbers(args.table, int))
     if len(table) != 64 or min(table) < 0 or max(table) > 15:

@@ -49,6 +49,13 @@ module tb_timing;
   localparam int ZpsMinRun = 6;
   localparam int ZpsJumpLag = 20;
 
+  // Hang-up move after a zero jump: bits of (L, 0, -L, 0) decisions, words
+  // the loop leaves out after the last of them, and the clocks from that
+  // word at the detector input to the move request
+  localparam int HangBits = 32;
+  localparam int HangBlank = 16;
+  localparam int HangLag = 1;
+
   // FIR response angle out of the CORDIC: its tag and the tolerance in
   // 2^-16 turn (about twice the residual of 11 iterations)
   localparam logic [1:0] ZpsTagEq = 2'd2;
@@ -363,6 +370,20 @@ module tb_timing;
   int     pd_ref_weight                [$];
   bit     pd_ref_rise                  [$];
   bit     pd_ref_taken                 [$];
+  bit     pd_ref_hung                  [$];
+  int     pd_ref_vote                  [$];
+  int     hang_back                    [2] = '{0, 0};
+  int     hang_count = 0;
+  int     hang_vote = 0;
+  int     hang_blank = 0;
+  int     hang_want                    [$];
+  bit     hang_want_late               [$];
+  int     hang_seen                    [$];
+  longint hang_seen_jump               [$];
+  longint hang_seen_omega              [$];
+  int     hang_moves = 0;
+  bit     hang_prev = 0;
+  bit     hang_case = 0;
   int     pat_last_slot = 0;
   int     pd_last_slot = 0;
   bit     pd_mask = 1;
@@ -469,7 +490,7 @@ module tb_timing;
       endcase
     end
     for (int w = first / int'(Lanes); w < (first + count) / int'(Lanes); w++) begin
-      if (word_side[w].ta) frozen = 1;
+      if (word_side[w].hold) frozen = 1;
     end
     tone  = 2 * (dft_i * dft_i + dft_q * dft_q);
     noise = longint'(count) * energy - tone;
@@ -537,6 +558,32 @@ module tb_timing;
     void'(pd_ref_weight.pop_front());
     void'(pd_ref_rise.pop_front());
     void'(pd_ref_taken.pop_front());
+    void'(pd_ref_hung.pop_front());
+    void'(pd_ref_vote.pop_front());
+  endfunction
+
+  // Hang-up rule on a word the loop takes: after HangBits bits of
+  // (L, 0, -L, 0) decisions following a zero jump, the NCO moves 3/8 of a
+  // bit later, or 5/8 when the zero decisions mostly have the sign of the
+  // level before them, and the loop leaves out the next HangBlank words
+  function automatic void hang_word(bit taken, bit hung, int vote);
+    if (!taken || !hung) begin
+      hang_count = 0;
+      hang_vote  = 0;
+      return;
+    end
+    hang_count++;
+    hang_vote += vote;
+    if (hang_count < HangBits / int'(Lanes) || !zps_reject_case) return;
+    hang_want.push_back(pd_ref_cycle[0] + HangLag);
+    hang_want_late.push_back(hang_vote > 0);
+    hang_count = 0;
+    hang_vote  = 0;
+    hang_blank = HangBlank;
+    for (int i = 1; i < pd_ref_taken.size() && hang_blank > 0; i++) begin
+      pd_ref_taken[i] = 0;
+      hang_blank--;
+    end
   endfunction
 
   function automatic void norm_rise();
@@ -640,6 +687,7 @@ module tb_timing;
       // Phase detector word sums against the reference
       while (pd_ref_cycle.size() > 0 && pd_ref_cycle[0] < cycle - PdLatency) begin
         if (pd_ref_rise[0]) norm_rise();
+        hang_word(0, 0, 0);
         pd_ref_drop();
       end
       if (u_dut.u_pd.err_valid_o) begin
@@ -649,7 +697,7 @@ module tb_timing;
           pd_checked++;
           if (pd_ref_tie[0]) pd_ties++;
           if (pd_ref_rise[0]) fail("phase detector sum of a rise word");
-          if (!pd_ref_taken[0]) fail("phase detector sum of a word outside rg or under ta");
+          if (!pd_ref_taken[0]) fail("phase detector sum of a word outside rg, under hold or blanked");
           if (gear_check) check_gear(pd_ref_bit[0]);
           if (longint'(u_dut.u_pd.err_o) != pd_ref_value[0]) begin
             pd_mismatches++;
@@ -659,6 +707,7 @@ module tb_timing;
             end
           end
           if (norm_check) norm_word(pd_ref_value[0], pd_ref_weight[0]);
+          hang_word(1, pd_ref_hung[0], pd_ref_vote[0]);
           pd_ref_drop();
         end
       end
@@ -730,7 +779,13 @@ module tb_timing;
           end
           if ((err < 0 ? -err : err) > worst) worst = err < 0 ? -err : err;
         end
-        if (u_dut.u_nco.step_jump_q) begin
+        if (u_dut.u_nco.step_jump_q && hang_prev) begin
+          hang_moves++;
+          if (hang_case) begin
+            max_err_after = 0.0;
+            hold_from     = cycle + settle_cycles;
+          end
+        end else if (u_dut.u_nco.step_jump_q) begin
           if (jump_cycles.size() == 1) slips_first = slips;
           jump_cycles.push_back(cycle);
           jump_words.push_back(nco_words);
@@ -738,7 +793,8 @@ module tb_timing;
           hold_from = cycle + settle_cycles;
         end
         if (hold_from >= 0 && cycle >= hold_from && worst > max_err_after) max_err_after = worst;
-        if (hold_from >= 0 && cycle < hold_from && !u_dut.u_nco.step_jump_q && worst > max_err_pull)
+        if (hold_from >= 0 && cycle < hold_from && !u_dut.u_nco.step_jump_q && !hang_case &&
+            worst > max_err_pull)
           max_err_pull = worst;
         nco_words++;
       end
@@ -782,6 +838,31 @@ module tb_timing;
                       / omega_now - 1.0) * 1.0e6;
       end
       if (u_dut.u_repack.overflow) overflowed = 1;
+
+      // Hang-up moves against the reference, which knows of a move only
+      // once the detector sums of its word are out
+      if (u_dut.hang) begin
+        hang_seen.push_back(cycle);
+        hang_seen_jump.push_back(longint'(u_dut.nco_jump));
+        hang_seen_omega.push_back(longint'(u_dut.omega));
+      end
+      hang_prev = u_dut.hang;
+      while (hang_want.size() > 0 && hang_seen.size() > 0) begin
+        automatic int     want = hang_want.pop_front();
+        automatic bit     late = hang_want_late.pop_front();
+        automatic int     seen = hang_seen.pop_front();
+        automatic longint omega = hang_seen_omega.pop_front();
+        automatic longint jump = hang_seen_jump.pop_front();
+        automatic longint move = late ? (omega >>> 1) + (omega >>> 3) : (omega >>> 2) + (omega >>> 3);
+        if (seen != want) fail($sformatf("hang-up move at cycle %0d, expected %0d", seen, want));
+        if (jump != move) fail($sformatf("hang-up move of %0d, expected %0d", jump, move));
+      end
+      if (hang_seen.size() > 0 && hang_seen[0] < cycle - PdLatency) begin
+        fail($sformatf("hang-up move at cycle %0d with none in the reference", hang_seen[0]));
+        void'(hang_seen.pop_front());
+        void'(hang_seen_jump.pop_front());
+        void'(hang_seen_omega.pop_front());
+      end
       if (rate_err) rate_errs++;
 
       // Output words against the model
@@ -902,7 +983,26 @@ module tb_timing;
             pd_ref_tie.push_back(tie);
             pd_ref_weight.push_back(weight);
             pd_ref_rise.push_back(w.side.rise);
-            pd_ref_taken.push_back(w.side.rg && !w.side.ta);
+            pd_ref_taken.push_back(w.side.rg && !w.side.hold && hang_blank == 0);
+            if (hang_blank > 0) hang_blank--;
+            if (w.side.rise) hang_blank = 0;
+
+            // Hang-up pattern: each level is the negated one two lanes back
+            // and is zero exactly when the one before is not. A zero level
+            // votes +1 when y has the sign of the level before it.
+            begin
+              automatic bit hung = 1;
+              automatic int vote = 0;
+              for (int j = 0; j < Lanes; j++) begin
+                automatic int now = int'($signed(eq_yhat[j]));
+                if (now != -hang_back[1] || (now == 0) == (hang_back[0] == 0)) hung = 0;
+                if (now == 0) vote += (int'($signed(eq_y[j])) < 0) == (hang_back[0] < 0) ? 1 : -1;
+                hang_back[1] = hang_back[0];
+                hang_back[0] = now;
+              end
+              pd_ref_hung.push_back(hung);
+              pd_ref_vote.push_back(vote);
+            end
             pd_ref_bit.push_back(eq_rise_index < 0 ? -1 : (eq_index - eq_rise_index) * Lanes);
           end
         end
@@ -991,6 +1091,19 @@ module tb_timing;
     pd_ref_weight.delete();
     pd_ref_rise.delete();
     pd_ref_taken.delete();
+    pd_ref_hung.delete();
+    pd_ref_vote.delete();
+    hang_want.delete();
+    hang_want_late.delete();
+    hang_seen.delete();
+    hang_seen_jump.delete();
+    hang_seen_omega.delete();
+    hang_back   = '{0, 0};
+    hang_count  = 0;
+    hang_vote   = 0;
+    hang_blank  = 0;
+    hang_moves  = 0;
+    hang_prev   = 0;
     loop_ref.delete();
     frag_snr_code.delete();
     pat_block_ref.delete();
@@ -1051,6 +1164,19 @@ module tb_timing;
     repeat (4) @(posedge clk);
     #0.5ns rst_n = 1'b1;
   endtask
+
+  // Sideband of an asperity whose words first .. first + over - 1 are over
+  // the threshold, in the fragment that rises at rise_word. By the
+  // frontend's rule hold covers them and the TA_RELEASE words after them,
+  // from ACQ_TA bits after the rise on, and ta rises after TA_ASSERT of
+  // them and falls with hold.
+  function automatic void flag_asperity(int rise_word, int first, int over);
+    int tail = cfg.ta_release == 0 ? 1 : int'(cfg.ta_release);
+    for (int w = first; w < first + over + tail; w++) begin
+      if ((w - rise_word) * int'(Lanes) >= int'(cfg.acq_ta)) word_side[w].hold = 1'b1;
+      if (over >= int'(cfg.ta_assert) && w >= first + int'(cfg.ta_assert)) word_side[w].ta = 1'b1;
+    end
+  endfunction
 
   // Sideband of a word from its bit count since the rise
   function automatic rfl_side_t side_for(int word, int rise_word, int end_word, bit first);
@@ -1190,10 +1316,13 @@ module tb_timing;
     end
     for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
     for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
-    for (int w = 0; w < total_words; w++) begin
-      int count = (w - rise_word) * int'(Lanes);
-      if (ta_bits > 0 && count >= ta_from_bit && count < ta_from_bit + ta_bits)
-        word_side[w].ta = 1'b1;
+    // ta_from_bit and ta_bits give the words held, whose last TA_RELEASE
+    // ones are under the threshold
+    if (ta_bits > 0) begin
+      int first = rise_word + (ta_from_bit + int'(Lanes) - 1) / int'(Lanes);
+      int last = rise_word + (ta_from_bit + ta_bits - 1) / int'(Lanes);
+      int over = last - first + 1 - int'(cfg.ta_release);
+      flag_asperity(rise_word, first, over < 1 ? 1 : over);
     end
     zps_run_seen     = -1;
     zps_last_seen    = -1;
@@ -1303,9 +1432,26 @@ module tb_timing;
     if (zps_reject_case) begin
       if (presets != 0) fail("frequency preset with no clean run");
       if (zps_jump_seen != 0) fail($sformatf("jump of %0d with no clean run", zps_jump_seen));
-      $display("zps zero jump: %0d word sums checked at the tracking shifts", gear_zero_words);
+      $display("zps zero jump: %0d word sums checked at the tracking shifts, %0d hang-up moves",
+               gear_zero_words, hang_moves);
       if (gear_zero_words == 0) fail("no word sum checked after the zero jump");
+      if (hang_want.size() != 0 || hang_seen.size() != 0) begin
+        fail($sformatf(
+             "%0d hang-up moves left in the reference, %0d seen and not expected",
+             hang_want.size(),
+             hang_seen.size()
+             ));
+      end
       zps_run_check(rise_word);
+
+      // Started where the word sum is 0, the loop must leave that phase on
+      // the preamble and hold the bit centre from settle_cycles after the move
+      if (hang_case) begin
+        $display("zps hang-up: worst phase error %f T in hold, lock %0d", max_err_after, lock);
+        if (hang_moves == 0) fail("no hang-up move from a phase where the word sum is 0");
+        if (max_err_after > HoldTolerance) fail($sformatf("phase error %f T in hold", max_err_after));
+        if (!lock) fail("no lock at the end of the fragment");
+      end
       return;
     end
     if (presets != 1) fail($sformatf("%0d frequency presets, expected 1", presets));
@@ -1367,12 +1513,12 @@ module tb_timing;
     zps_run_check(rise_word);
   endtask
 
-  // Sub-window j of a window is dirty with ta on one of its words or on one
+  // Sub-window j of a window is dirty with hold on one of its words or on one
   // of the TaLookahead words after it
   function automatic bit zps_dirty(int first_word, int j);
     int words = 16 / int'(Lanes);
     for (int w = first_word + j * words; w < first_word + (j + 1) * words + TaLookahead; w++) begin
-      if (word_side[w].ta) return 1;
+      if (word_side[w].hold) return 1;
     end
     return 0;
   endfunction
@@ -1685,11 +1831,12 @@ module tb_timing;
       ) | side_for(
           w, rise_second, end_second, 0
       );
-      if (frozen_window && w == rise_first + int'(cfg.acq_dft_start) / int'(Lanes) + 3)
-        side.ta = 1'b1;
-      if (frozen_data && w >= frozen_from && w < frozen_from + 20) side.ta = 1'b1;
       word_side.push_back(side);
     end
+    if (frozen_window) begin
+      flag_asperity(rise_first, rise_first + int'(cfg.acq_dft_start) / int'(Lanes) + 3, 1);
+    end
+    if (frozen_data) flag_asperity(rise_second, frozen_from, 20);
     frag_snr_code.push_back(snr_reference(rise_first, value));
     frag_snr_value.push_back(value);
     frag_snr_code.push_back(snr_reference(rise_second, value));
@@ -1873,8 +2020,8 @@ module tb_timing;
     test_zps(0.0, 1.0, 320, 4000, 1);
     set_norm(0, 0, 0, 0);
 
-    // ta in the window: an asperity flagged from bit 176 for 32 bits, which
-    // leaves clean sub-windows on both sides, and one flagged just past the
+    // Hold in the window: an asperity held from bit 176 for 32 bits, which
+    // leaves clean sub-windows on both sides, and one held just past the
     // window whose first words lie inside it
     ta_from_bit = 176;
     ta_bits     = 32;
@@ -1884,13 +2031,13 @@ module tb_timing;
     ta_bits     = 8;
     test_zps(0.55, 1.001, 320, 1600, 0);
 
-    // ta over the first sub-windows, so that the clean ones end the window
+    // Hold over the first sub-windows, so that the clean ones end the window
     ta_from_bit = 24;
     ta_bits     = 24;
     test_zps(0.65, 0.999, 320, 1600, 0);
 
-    // ta over most of the window leaves runs of at most 2 sub-windows, the
-    // last one at the end of the window, then ta from bit 112 to past the
+    // Hold over most of the window leaves runs of at most 2 sub-windows, the
+    // last one at the end of the window, then hold from bit 112 to past the
     // end leaves one run of 3 or 4 sub-windows, 12 or 11 before the end
     ta_from_bit    = 64;
     ta_bits        = 160;
@@ -1902,17 +2049,24 @@ module tb_timing;
     test_zps(0.7, 0.999, 320, 1600, 0);
     zps_short_case  = 0;
 
-    // ta over the whole window leaves no clean sub-window
+    // Hold over the whole window leaves no clean sub-window
     ta_from_bit     = 16;
     ta_bits         = 256;
     zps_reject_case = 1;
     test_zps(0.3, 1.001, 320, 1600, 0);
+
+    // The same with the loop closed 0.4 T late and 0.35 T early, where the
+    // preamble decides (L, 0, -L, 0) and the word sum is 0
+    hang_case = 1;
+    test_zps(0.6, 1.0, 1024, 1600, 0);
+    test_zps(0.35, 1.0, 1024, 1600, 0);
+    hang_case       = 0;
     zps_reject_case = 0;
 
-    // Retry window. ta over the first 184 bits leaves clean runs of at most
+    // Retry window. Hold over the first 184 bits leaves clean runs of at most
     // 3 sub-windows and over 240 bits none, and SYNC_WIN_START at 700 leaves
     // room for a retry window as long as the first one. At 400, as in the
-    // top-level setup with a 520-bit preamble, 48 bits of ta from bit 128
+    // top-level setup with a 520-bit preamble, 48 bits of hold from bit 128
     // leave runs of 4 or 5 on either side and room for 6 or 7 sub-windows.
     retry_origin = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
     retry_origin = int'(cfg.acq_dft_start) + 16 * retry_origin + TaLookahead * int'(Lanes);
