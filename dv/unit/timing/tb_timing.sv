@@ -697,7 +697,8 @@ module tb_timing;
           pd_checked++;
           if (pd_ref_tie[0]) pd_ties++;
           if (pd_ref_rise[0]) fail("phase detector sum of a rise word");
-          if (!pd_ref_taken[0]) fail("phase detector sum of a word outside rg, under hold or blanked");
+          if (!pd_ref_taken[0])
+            fail("phase detector sum of a word outside rg, under hold or blanked");
           if (gear_check) check_gear(pd_ref_bit[0]);
           if (longint'(u_dut.u_pd.err_o) != pd_ref_value[0]) begin
             pd_mismatches++;
@@ -848,12 +849,14 @@ module tb_timing;
       end
       hang_prev = u_dut.hang;
       while (hang_want.size() > 0 && hang_seen.size() > 0) begin
-        automatic int     want = hang_want.pop_front();
-        automatic bit     late = hang_want_late.pop_front();
-        automatic int     seen = hang_seen.pop_front();
+        automatic int want = hang_want.pop_front();
+        automatic bit late = hang_want_late.pop_front();
+        automatic int seen = hang_seen.pop_front();
         automatic longint omega = hang_seen_omega.pop_front();
         automatic longint jump = hang_seen_jump.pop_front();
-        automatic longint move = late ? (omega >>> 1) + (omega >>> 3) : (omega >>> 2) + (omega >>> 3);
+        automatic
+        longint
+        move = late ? (omega >>> 1) + (omega >>> 3) : (omega >>> 2) + (omega >>> 3);
         if (seen != want) fail($sformatf("hang-up move at cycle %0d, expected %0d", seen, want));
         if (jump != move) fail($sformatf("hang-up move of %0d, expected %0d", jump, move));
       end
@@ -1098,12 +1101,12 @@ module tb_timing;
     hang_seen.delete();
     hang_seen_jump.delete();
     hang_seen_omega.delete();
-    hang_back   = '{0, 0};
-    hang_count  = 0;
-    hang_vote   = 0;
-    hang_blank  = 0;
-    hang_moves  = 0;
-    hang_prev   = 0;
+    hang_back  = '{0, 0};
+    hang_count = 0;
+    hang_vote  = 0;
+    hang_blank = 0;
+    hang_moves = 0;
+    hang_prev  = 0;
     loop_ref.delete();
     frag_snr_code.delete();
     pat_block_ref.delete();
@@ -1449,7 +1452,8 @@ module tb_timing;
       if (hang_case) begin
         $display("zps hang-up: worst phase error %f T in hold, lock %0d", max_err_after, lock);
         if (hang_moves == 0) fail("no hang-up move from a phase where the word sum is 0");
-        if (max_err_after > HoldTolerance) fail($sformatf("phase error %f T in hold", max_err_after));
+        if (max_err_after > HoldTolerance)
+          fail($sformatf("phase error %f T in hold", max_err_after));
         if (!lock) fail("no lock at the end of the fragment");
       end
       return;
@@ -2060,22 +2064,22 @@ module tb_timing;
     hang_case = 1;
     test_zps(0.6, 1.0, 1024, 1600, 0);
     test_zps(0.35, 1.0, 1024, 1600, 0);
-    hang_case       = 0;
-    zps_reject_case = 0;
+    hang_case          = 0;
+    zps_reject_case    = 0;
 
     // Retry window. Hold over the first 184 bits leaves clean runs of at most
     // 3 sub-windows and over 240 bits none, and SYNC_WIN_START at 700 leaves
     // room for a retry window as long as the first one. At 400, as in the
     // top-level setup with a 520-bit preamble, 48 bits of hold from bit 128
     // leave runs of 4 or 5 on either side and room for 6 or 7 sub-windows.
-    retry_origin = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
-    retry_origin = int'(cfg.acq_dft_start) + 16 * retry_origin + TaLookahead * int'(Lanes);
+    retry_origin       = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
+    retry_origin       = int'(cfg.acq_dft_start) + 16 * retry_origin + TaLookahead * int'(Lanes);
 
-    cfg.sync_win_end = 16'd1000;
+    cfg.sync_win_end   = 16'd1000;
     cfg.sync_win_start = 16'd700;
-    zps_retry_case = 1;
-    ta_from_bit = 16;
-    ta_bits = 184;
+    zps_retry_case     = 1;
+    ta_from_bit        = 16;
+    ta_bits            = 184;
     test_zps(0.5, 1.001, 640, 1600, 0);
     ta_bits = 240;
     test_zps(0.45, 0.999, 640, 1600, 0);
