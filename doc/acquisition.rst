@@ -713,12 +713,14 @@ is described in section 9.
 ----------------------------
 
 An asperity in the preamble corrupts the phases of the sub-windows it
-touches, and the frontend flags it with ``ta`` only after TA_ASSERT words
-over its threshold. The model adds the asperity of the channel model to the
-readback and sets ``ta`` on the words that the frontend detector would flag
-(threshold 16 LSB, TA_ASSERT and TA_RELEASE of 4 words, no DC correction).
-A sub-window is dirty when ``ta`` is set on one of its words or on one of
-the five words after it (section 8.10). The line is then fitted through every clean
+touches. The frontend flags it with ``ta`` only after TA_ASSERT words over
+its threshold, and with ``hold`` from its first word over the threshold to
+TA_RELEASE words after its last one. The model adds the asperity of the
+channel model to the readback and sets ``ta`` and ``hold`` on the words that
+the frontend detector would flag (threshold 16 LSB, TA_ASSERT and
+TA_RELEASE of 4 words, no DC correction). The loop takes no word with
+``hold``. A sub-window is dirty when ``hold`` is set on one of its words or
+on one of the five words after it (section 8.10). The line is then fitted through every clean
 sub-window, each clean phase unwrapped from the clean one before it, and
 extrapolated to the jump. The longest run of clean sub-windows only decides
 whether there is a fit. Below the shortest run the preset is left out, as it
@@ -844,10 +846,10 @@ gives word sums about twice those of random data, the SNR factor is 0
 because the asperity fills the window, and KP 5 overshoots through the
 16-clock latency. With the acquisition shifts the integrator swings to about
 1,000 ppm within 20 words and in most reads settles at a false frequency
-that the gear steps keep. The tracking shifts avoid that at 0 ppm, but a
-read that starts near ±T/2, where the detector has no slope, hangs there
-before it pulls in, and without a preset the proportional path at KP 7
-cannot hold a drift of 1,000 ppm inside the S-curve. The phase-only jump
+that the gear steps keep. The tracking shifts avoid that at 0 ppm, a read
+that closes where the detector has no slope is moved off that phase
+(section 8.11), and without a preset the proportional path at KP 7 cannot
+hold a drift of 1,000 ppm inside the S-curve. The phase-only jump
 starts every read near the bit instant, so the acquisition gear can pull
 the frequency. The last clean phase lies nearest the jump, so a frequency
 offset moves it least.
@@ -860,7 +862,8 @@ clean runs of 3, 2 and 2 sub-windows in the reset window, the last two at
 its end. The runs were ``acquisition.py --pr-channel --preamble 520
 --data-bits 8192 --ta-preamble 70,48,30,square --ta-preamble
 170,48,30,square --lanes P --snr S`` with ω_nom 1.0012, 48 reads at 0 ppm
-and 24 at each offset. Each cell gives the slipped reads, then the median
+and 24 at each offset, with ``ta`` in place of ``hold`` and without the
+hang-up move of section 8.11. Each cell gives the slipped reads, then the median
 and the largest bit from the preamble start after which the phase error
 stays within ±0.10 T (8,728 is the end of the data field).
 
@@ -915,9 +918,10 @@ A first window that is not fitted leaves the loop open, and the unit
 measures a second window of K2 sub-windows from the sixth word after the
 first one's last word up to SYNC_WIN_START, where K2 is at least 6. The
 second window is judged and jumped as a first one would be. The sub-window look-ahead is five words,
-one more than TA_ASSERT, because ``ta`` comes on the word after the
-TA_ASSERT-th word over the threshold, and an asperity that starts in the
-last samples of a word leaves that word under it. With four words such a
+one more than TA_ASSERT. It was set when the marks came from ``ta``, which
+comes on the word after the TA_ASSERT-th word over the threshold, and an
+asperity that starts in the last samples of a word leaves that word under
+it. With four words such a
 sub-window counted clean, and with asperities at preamble bits 110 and 170
 its phase entered the fit and gave presets 1,100 to 2,800 ppm off.
 
@@ -933,7 +937,7 @@ reads. The first window alone is the model at the reset SYNC_WIN_START of
 ``acquisition.py --pr-channel --preamble 520 --data-bits 8192
 --ta-preamble B,48,30,square ... --lanes P --snr S --sync-start 400`` (or
 without ``--sync-start``) with ω_nom 1.0012, 48 reads at 0 ppm and 24 at
-each offset. Each cell gives the slipped reads, then the median and the
+each offset, with ``ta`` in place of ``hold`` and without the hang-up move. Each cell gives the slipped reads, then the median and the
 largest bit from the preamble start after which the phase error stays
 within ±0.10 T (8,728 is the end of the data field).
 
@@ -967,8 +971,7 @@ The second window slips no read of the 576 in the table. Its preset from 6
 sub-windows is 108 to 167 ppm RMS off at 30 dB and 223 to 318 ppm at
 23.6 dB. The first window alone slips 16 of 288 reads in the layout with a
 phase-only jump, all at P = 8, and every read at ±1,000 ppm with the zero
-jump, which also hangs near ±T/2 at 0 ppm. A preamble too short for a second
-window therefore keeps those slips.
+jump. A preamble too short for a second window therefore keeps those slips.
 
 A second window of fewer than 6 sub-windows is not measured. The following
 runs took the layout of 70 and 170 at 23.6 dB with 24 reads at each of 0
@@ -983,6 +986,76 @@ slipped. An asperity inside the second window can leave it no clean run of
 two. With a third asperity at preamble bit 330 and ``--sync-start 400`` it
 took the zero jump and slipped 19 of 72 reads at P = 8, against 6 for the
 first window alone, and none at P = 4.
+
+8.11 Hang-up Move after a Zero Jump
+-----------------------------------
+
+On the noiseless 2T preamble with the target (8, 16, 8), the masked word sum
+against a held phase error restores the phase up to about 0.25 to 0.28 T,
+depending on the read's FIR. Beyond it the slicer decides (16, 0, -16, 0)
+instead of (16, 16, -16, -16), every pair of that sequence has the TIM_SLOPE
+weight 0, and the masked sum is exactly 0 up to 0.5 T. Without the mask the
+sum pushes toward 0.5 T instead. A zero jump that closes the loop in this
+dead zone leaves it there until data arrives, and the integrator can then
+swing far enough to corrupt data bits. The sequence cannot occur in
+noiseless data on this target, because a 0 needs an alternating bit triple,
+which contradicts the level before it.
+
+After a zero jump the model counts the words the loop takes whose decisions
+follow (L, 0, -L, 0) across the word boundary. After 32 bits of them the NCO
+moves later, 13 clocks after the NCO decision of the last such word, and the
+loop takes none of the next 16 words. Each zero decision votes +1 when y has
+the sign of the decision before it, and the move is 5/8 of a bit when the
+votes sum above 0 and 3/8 otherwise. This lands a phase between 1/4 and 1/2
+bit on either side within 1/8 bit of the centre. A fixed move of half a bit
+leaves no margin, because the restoring span is only about half the bit.
+With it 3 of 40 reads at P = 8 and 60 dB went from -0.25 to +0.25 T, moved
+again in the data field and slipped. The gains stay at KP_TRK and KI_TRK
+after the move. Starting the gear at step 0 there (``--hang-step 0``)
+slipped 1 of 40 reads at 0 ppm, P = 8 and 60 dB, and left one at a false
+frequency.
+
+The following table gives the layout of three square asperities of 30 LSB
+and 48 bits at preamble bits 20, 70 and 170 on a 520-bit preamble, which
+leaves the window no clean run of two and gives every read a zero jump. The
+runs were ``acquisition.py --pr-channel --snr 60 --preamble 520
+--data-bits 2048 --ta-preamble 20,48,30,square --ta-preamble
+70,48,30,square --ta-preamble 170,48,30,square --trials 40 --lanes P
+--ppm D --omega-nom W`` (``--snr 23.6`` without ``--pr-channel`` for the
+operating point), with ``--hang-bits 0`` for the loop without the move, and
+ω_nom 1.0 at 0 ppm and 1.0012 at ±1,000 ppm. Each cell gives the slipped
+reads, then the median and the largest bit after which the phase error
+stays within ±0.10 T (2,584 is the end of the data field), and then the
+reads that moved.
+
+===  ======================  ========  =====================  ========================
+P    Channel                 Offset    Without the move       With the move
+                             (ppm)
+===  ======================  ========  =====================  ========================
+8    target, 60 dB           0         0 / 772 / 2,584        0 / 520 / 617, 24
+8    target, 60 dB           +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 26
+8    target, 60 dB           -1,000    39 / 2,584 / 2,584     39 / 2,584 / 2,584, 22
+8    PW50/T = 2, 23.6 dB     0         0 / 864 / 2,584        0 / 520 / 2,584, 17
+8    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 15
+8    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 13
+4    target, 60 dB           0         0 / 608 / 2,584        0 / 520 / 520, 24
+4    target, 60 dB           +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 21
+4    target, 60 dB           -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 23
+4    PW50/T = 2, 23.6 dB     0         2 / 692 / 2,584        0 / 520 / 728, 18
+4    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 15
+4    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 15
+===  ======================  ========  =====================  ========================
+
+At 0 ppm the move settles the median read at the preamble end at both P and
+on both channels, and it removes the two slips at P = 4. A read that settles
+after bit 520 with the move sits within 1/8 bit of the centre after it and
+is pulled in by the first corrections after the blanked words. At 23.6 dB
+noise breaks the pattern in some reads, which then take no move. At P = 8
+one read of 40 (seed 16) stayed near 0.3 T to the end of the data field. At
+±1,000 ppm no read acquires with or without the move, because the loop
+closes at ω_nom and the tracking shifts cannot pull the frequency
+(section 8.9). The random-data lock run of section 5 has no zero jump and
+gives the same figures as before.
 
 9. Loop Normalization
 =====================

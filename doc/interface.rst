@@ -220,7 +220,7 @@ shifts of step n = 1 + floor((b - ACQ_GEAR)/256), which are
 min(KI_ACQ + n, KI_TRK) and min(KP_ACQ + floor(n/2), KP_TRK). They hold once
 both reach their tracking values. After a phase-only jump (section 10.6)
 the words below ACQ_GEAR take the shifts of step 1, and after a zero jump
-every word takes KP_TRK and KI_TRK. When a normalization factor is enabled,
+every word takes KP_TRK and KI_TRK, also after a hang-up move (section 10.6). When a normalization factor is enabled,
 its code moves these shifts and scales the word sums as given in section
 10.8. The figures stated for the timing loop hold for the reset values of
 LOOP_GAINS, ACQ_GEAR, TIM_NORM and TIM_SLOPE, and other settings carry no
@@ -1035,11 +1035,10 @@ jump is applied to the last word of the window, so that its first instant
 lies on the line fitted through the φ_i, moved by the target and FIR phases
 at 1/(4T) and by ZPS_TRIM.
 
-A sub-window is dirty when ``ta`` is set on one of its words or on one of
-the five words after it. The frontend sets ``ta`` on the word after the
-TA_ASSERT-th word over its threshold, and the first word of an asperity can
-stay under the threshold, so the five words match the reset TA_ASSERT of 4.
-A larger TA_ASSERT leaves the first words of an asperity in the fit. With a
+A sub-window is dirty when ``hold`` is set on one of its words or on one of
+the five words after it. The frontend sets ``hold`` from the first word of
+an asperity over its threshold (section 10.2), and the first word of an
+asperity can stay under the threshold. With a
 dirty sub-window in the window, the line is fitted through every clean
 sub-window, each clean φ_i unwrapped from the clean one before it, and
 extrapolated to the last word of the window. The jump keeps its clock.
@@ -1070,6 +1069,23 @@ of the last clean sub-window c is carried to the last word of the window at
 window), and the jump keeps its clock. With no clean run of 2 the jump is
 zero. The gear after either jump is given in section 4.3. A wholly clean
 window is fitted at any K from 2.
+
+After a zero jump the loop can close more than about a quarter bit from the
+bit centre, where the 2T preamble gives the decisions (L, 0, -L, 0), the
+masked word sum is 0 and the loop does not move. Within a fragment that took
+a zero jump, a word the loop takes is hung when each of its slicer
+decisions is the negated decision two bits earlier and is zero exactly when
+the decision one bit earlier is not, the earlier decisions reaching back
+into the previous word. Every zero decision votes +1 when its y has the sign
+of the decision before it and -1 otherwise. When 32/P consecutive words the
+loop takes are hung, the NCO instants move later by 5ω/8 samples when the
+votes of those words sum above 0 and by 3ω/8 otherwise, with ω the loop's
+step at the move. The move applies to the NCO decision 13 clocks after the
+NCO decision of the last hung word. The loop takes none of the next 16
+words at the phase detector, which hold every word interpolated before the
+move, and the count starts again after them. A fragment whose window was
+fitted or took a phase-only jump has no move. A move can shift the bit
+index of the instants, which the sync mark takes up.
 
 K below 6, or ACQ_DFT_START below 16 bits, is outside the range for which
 the figures of this datasheet hold.
@@ -1154,7 +1170,7 @@ snr = min(max(L(tone) - L(noise), 0), 255), or 255 when noise is 0 or
 less. Its unit is 1/16 octave of power ratio (0.188 dB). The code is
 TIM_SNR_GAIN[i] for the highest i with snr ≥ TIM_SNR_THRESH[i], and 0 when
 snr is below every threshold. The thresholds must ascend. The code is 0 for
-a fragment whose first window saw ``ta`` on one of its words or is not
+a fragment whose first window saw ``hold`` on one of its words or is not
 fitted, and for one where the zero-phase start does not run. It applies from the jump to the next ``rise``.
 
 The pattern code is formed from the slicer decisions ŷ at the phase

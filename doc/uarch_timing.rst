@@ -21,7 +21,7 @@ The unit is built from the modules below.
 Module                Function
 ====================  ==========================================================
 ``rfl_timing``        input register, 16-word input delay, loop state, gear
-``rfl_tim_zps``       DFT, CORDIC use, clean set under ``ta``, jump
+``rfl_tim_zps``       DFT, CORDIC use, clean set under ``hold``, jump
 ``rfl_tim_lsq``       least-squares line, reciprocal, preset, jump offset
 ``rfl_tim_cordic``    pipelined vectoring CORDIC, 11 iterations, 6 stages
 ``rfl_tim_subfilt``   Farrow sub-filters for every base sample (shift-add)
@@ -154,7 +154,8 @@ interpolants may never have led an output word.
 Per lane ``z_k = y_k·ŷ_(k-1) - y_(k-1)·ŷ_k``, where lane 0 pairs with the
 last lane of the previous equalizer word. The word error is the sum over the
 P lanes (21 bits). It is positive when the instants are early. A word error
-is used only when the word has ``rg`` set, ``ta`` clear and is settled. A
+is used only when the word has ``rg`` set, ``hold`` clear, is settled and is
+not blanked after a hang-up move (below). A
 word is settled when it and the word before it hold only instants produced
 from the jump on (section 3.8). The first settled word of a fragment is
 counted from ``rise`` at the output, and returning equalizer words are
@@ -187,6 +188,28 @@ both products of a flagged lane ahead of the pair sums. The slot match and
 the 64-to-1 read are shallower than the tie test and the multiply beside
 them, and the zeroing is a gate in front of the pair adds, so the loop keeps
 its 16 clocks. The slacks of the unit with the mask are given in section 3.9.
+
+After a zero jump the loop can close more than about a quarter bit from the
+bit centre. On the 2T preamble the slicer then decides (L, 0, -L, 0), every
+pair of that sequence has the TIM_SLOPE weight 0, and the masked word sum is
+exactly 0, so the loop would stay there until data arrives. The hang-up
+detector watches the slicer levels ``eq_yhat_i`` of the used words. A word is
+hung when each level is the negated level two lanes back and is zero exactly
+when the level before it is not, with the last two levels of the previous
+valid word ahead of lane 0. Each zero level votes +1 when its y has the sign
+of the level before it and -1 otherwise. While ``gear_zero_q`` is set, 32/P
+consecutive hung used words raise ``hang_o`` for one clock, and
+``rfl_timing`` feeds the NCO's jump input with 5/8 of ω when the votes of
+those words sum above 0 and 3/8 of ω otherwise (two shifts and an add on the
+registered ω). Either move is later, which lands a phase of 1/4 to 1/2 bit
+on either side within 1/8 bit of the centre and never gives a word more than
+P + 1 instants. The move reaches the NCO 13 clocks after the NCO decision of
+the last hung word, so up to 12 equalizer words after it were interpolated
+before the move and one more can mix both sides. The detector therefore
+leaves the next 16 valid words out of the loop and the pattern block, and
+counts again from the word after them. The gains stay at KP_TRK and KI_TRK.
+A fragment with a fitted or a phase-only jump never sets ``gear_zero_q`` and
+has no move.
 
 3.6 Loop filter
 ---------------
@@ -291,7 +314,7 @@ sub-windows the ZPS does not run and the loop stays open for that fragment.
 
 The CORDIC gives each sub-window phase in units of 2^-16 turn. Phases are
 then handled in bit periods (UI), four times the angle modulo 1. The line
-is fitted over a run of S sub-windows. Without ``ta`` the run is the whole
+is fitted over a run of S sub-windows. Without ``hold`` the run is the whole
 window (S = K). The sub-window phases φ_i are unwrapped from the first one
 of the run, and two running sums are kept so that no multiply is needed per
 sub-window: A = Σ φ_i and B = Σ A_i over all but the last partial sum. The
@@ -341,11 +364,12 @@ left out (ρ·(τ - 1/2), the second order of ω - 1 and the instant count over
 the last two cycles) stay below 2·abs(ω - 1) UI.
 
 An asperity corrupts the phase of every sub-window it touches. The frontend
-sets ``ta`` on the word after the TA_ASSERT-th word over its threshold, and
-an asperity that starts late in a word can leave that word under the
-threshold, so a sub-window is dirty when ``ta`` is set on one of its words
-or on one of the five words after it (``TaLookahead``, the reset TA_ASSERT
-plus one). Words are still watched for five words past the window. The dirty marks of a sub-window are complete six clocks before
+sets ``hold`` from the first word over its threshold, and an asperity that
+starts late in a word can leave that word under the threshold, so a
+sub-window is dirty when ``hold`` is set on one of its words or on one of the
+five words after it (``TaLookahead``). The five words also cover ``ta``,
+which rises on the word after the TA_ASSERT-th word over the threshold at
+the reset TA_ASSERT of 4. Words are still watched for five words past the window. The dirty marks of a sub-window are complete six clocks before
 its phase reaches the sums, provided ``valid_i`` stays high, and an
 assertion checks that no mark arrives late. A dirty phase is left out of
 the sums, and the next clean phase is unwrapped from the clean one before
@@ -358,7 +382,7 @@ g = K - 1 - c, which carries φ_c to the jump at ω_nom. The last clean phase
 is used because it lies nearest the jump, so a frequency offset moves it
 least. Below a run of 2 the jump is zero. ``rfl_tim_zps`` pulses
 ``short_o`` or ``zero_o`` with the jump for the gear (section 3.6). The
-model found no gain from also marking the words after ``ta`` falls, so they
+model found no gain from also marking the words after ``hold`` falls, so they
 are not marked.
 
 A window that is not fitted is measured once more before either of those
@@ -499,7 +523,7 @@ Clock  Step
 No product is wider than 10 by 10 bits. The code is held in one of two
 slots chosen by a fragment parity. The parity on the input side flips at
 each ``rise`` and clears the new slot, and the fire of a fitted first window
-with no ``ta`` on its words writes it. A fragment that measures a second
+with no ``hold`` on its words writes it. A fragment that measures a second
 window keeps the code 0. ``rfl_tim_norm`` keeps its own parity, which flips with
 the ``rise`` word at the detector's second stage. The last words of a
 fragment still in the loop therefore keep their code while the next
@@ -675,13 +699,22 @@ Gear steps, every closed-loop run               gear shifts registered with the 
                                                 section 3.6 on the word's bit at the phase
                                                 detector, acquisition, intermediate and
                                                 tracking gains used
-Phase-only jump, clean run of 2 (ta over bits   no preset, jump error within 0.04 T of
-64 to 224) and of 4 ending 11 sub-windows       (ρ_ref - 1 + ω_nom)·(16g + 9 - P) with
-early (ta from bit 112), 3 runs                 ρ_ref the reference slope of the clean set
+Phase-only jump, clean run of 2 (hold over      no preset, jump error within 0.04 T of
+bits 64 to 224) and of 4 ending 11 sub-windows  (ρ_ref - 1 + ω_nom)·(16g + 9 - P) with
+early (hold from bit 112), 3 runs               ρ_ref the reference slope of the clean set
                                                 (0.001, 0.174 and 0.166 T), step 1 on 45
                                                 to 48 used words
-Gear after a zero jump (ta over the window)     KP_TRK and KI_TRK on every used word, 207
-                                                sums at P = 8 and 412 at P = 4
+Gear after a zero jump (hold over the window)   KP_TRK and KI_TRK on every used word, 207
+                                                sums at P = 8 and 396 at P = 4
+Hang-up move after a zero jump, 3 runs: loop    move clock, side and size (3/8 or 5/8 of
+closed 0.4 T late and 0.35 T early at ω 1       ω) against a reference that runs the rule
+with a 1,024-bit preamble, and the zero-jump    on the levels it feeds, the 16 words after
+run above                                       it left out, one move in each hang-up run
+                                                (none and one in the zero-jump run at
+                                                P = 8 and 4), then within 0.023 T from 150
+                                                clocks after the move and ``lock_o`` set.
+                                                With the move disabled the two hang-up runs
+                                                fail the 0.06 T hold check
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule and the mask of section
                                                 3.5, 12,836 sums at P = 8 and 25,688 at
@@ -717,8 +750,8 @@ an ideal slicer with a latency of 5 cycles.
 The normalization runs add Gaussian noise of 0.4 to 3 LSB RMS to the samples
 of each fragment, on random or maximum-run data (runs of 16 bits) at ω 1 and
 ±1,000 ppm. Each run holds two fragments of one read with different noise,
-so both codes must restart at the second jump, and some have ``ta`` on a
-window word or on 20 data words. The reference in the testbench computes the
+so both codes must restart at the second jump, and some have an asperity's
+``hold`` on window words or on 24 data words. The reference in the testbench computes the
 SNR code from the samples of the window, the pattern code from the slicer
 decisions of the words that the loop takes, and the scaled sum and shifts
 from the detector sum, the gear rule and a code that takes effect three
