@@ -186,10 +186,12 @@ module rfl_frontend
   logic [HoldWidth-1:0] gain_hold_q;
   logic read_start;
   logic ta_release_forced;
-  logic ta_restore;
+  logic hold_restore;
   logic dc_reload;
   logic signed [DcWidth-1:0] dc_mark_q;
   logic [GainAccWidth-1:0] gain_mark_q;
+  logic signed [DcWidth-1:0] dc_before_run;
+  logic [GainAccWidth-1:0] gain_before_run;
   logic hold_next;
   logic lead_hold;
 
@@ -470,8 +472,8 @@ module rfl_frontend
         dc_acc_q <= '0;
       end else if (dc_reload) begin
         dc_acc_q <= sat_dc(dc_reload_sum);
-      end else if (ta_restore) begin
-        dc_acc_q <= dc_mark_q;
+      end else if (hold_restore) begin
+        dc_acc_q <= dc_before_run;
       end else if (dc_update) begin
         dc_acc_q <= sat_dc(DcSumWidth'(dc_acc_q) + dc_step_q);
       end
@@ -559,37 +561,82 @@ module rfl_frontend
   // Loop hold
   // ===========================================================================
 
-  // The word mean is taken in stage 2, so the first word of an asperity is held itself. The
-  // TA_RELEASE words after every word over the threshold are held too, which bridges the dips
-  // of an asperity that restart the ta count.
-  logic [TaCountWidth-1:0] hold_tail_q;
-  logic [TaCountWidth-1:0] hold_tail_words;
+  // Words over the threshold form runs of one sign. A transition between long runs puts most of
+  // a Lorentzian pulse into one word and takes the word mean over the threshold, but such words
+  // alternate in sign, so a run is held only once TA_ASSERT words of its sign are counted.
+  logic [TaCountWidth-1:0] run_count_q;
+  logic [TaCountWidth-1:0] run_quiet_q;
+  logic [TaCountWidth-1:0] run_assert_words;
+  logic [TaCountWidth-1:0] run_release_words;
+  logic run_open_q;
+  logic run_negative_q;
+  logic run_held_q;
   logic hold_active;
+  logic word_negative;
+  logic run_start;
+  logic run_continue;
+  logic run_counted;
+  logic run_reaches;
+  logic run_end;
+  logic run_held;
 
-  assign hold_active     = valid_s2_q & side_s2_q.rg & side_s2_q.ta_en;
-  assign hold_tail_words = (cfg_i.ta_release == '0) ? TaCountWidth'(1) : cfg_i.ta_release;
-  assign hold_next       = hold_active & (word_over | (hold_tail_q != '0) | side_next.ta);
+  // verilog_format: off
+  assign hold_active       = valid_s2_q & side_s2_q.rg & side_s2_q.ta_en;
+  assign run_assert_words  = (cfg_i.ta_assert == '0) ? TaCountWidth'(1) : cfg_i.ta_assert;
+  assign run_release_words = (cfg_i.ta_release == '0) ? TaCountWidth'(1) : cfg_i.ta_release;
+  assign word_negative     = diff_sum[DcErrorWidth-1];
+
+  assign run_start    = hold_active & word_over & (~run_open_q | (word_negative != run_negative_q));
+  assign run_continue = hold_active & run_open_q & ~run_start;
+  assign run_counted  = run_start | (run_continue & word_over);
+  assign run_reaches  = run_count_q >= run_assert_words - TaCountWidth'(1);
+  assign run_end      = run_continue & ~word_over
+                      & (run_quiet_q >= run_release_words - TaCountWidth'(1));
+  assign run_held     = (run_start & (run_assert_words == TaCountWidth'(1)))
+                      | (run_continue & (run_held_q | (word_over & run_reaches)));
+  assign hold_next    = hold_active & (run_held | side_next.ta);
+  // verilog_format: on
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_tail_q <= '0;
-    end else if (!hold_active) begin
-      hold_tail_q <= '0;
-    end else if (word_over) begin
-      hold_tail_q <= hold_tail_words;
-    end else if (hold_tail_q != '0) begin
-      hold_tail_q <= hold_tail_q - TaCountWidth'(1);
+      run_open_q     <= 1'b0;
+      run_negative_q <= 1'b0;
+      run_held_q     <= 1'b0;
+      run_count_q    <= '0;
+      run_quiet_q    <= '0;
+    end else begin
+      run_open_q <= (run_start | run_continue) & ~run_end;
+      run_held_q <= run_held & ~run_end;
+
+      if (run_start) begin
+        run_negative_q <= word_negative;
+      end
+
+      if (run_start) begin
+        run_count_q <= TaCountWidth'(1);
+      end else if (run_counted && run_count_q != '1) begin
+        run_count_q <= run_count_q + TaCountWidth'(1);
+      end
+
+      if (run_counted) begin
+        run_quiet_q <= '0;
+      end else if (run_continue) begin
+        run_quiet_q <= run_quiet_q + TaCountWidth'(1);
+      end
     end
   end
 
   // ===========================================================================
-  // Loop state before a hold run
+  // Loop state before a run
   // ===========================================================================
 
-  // The marks follow the accumulators while the output word is not held, so through a hold run
-  // they keep the values from before its first word, which a rise of ta loads back. A DC reload
-  // inside the run moves the DC mark along, so that a later rise in the same run keeps it.
-  assign ta_restore = ta_active & ~side_o.ta & ta_next;
+  // The marks take the accumulators on every word outside a run and on the first word of each
+  // run, so within a run they hold the values from before its first word. The loops keep
+  // stepping on a run's words until it is held, and the rise of hold loads the marks back. A DC
+  // reload moves the DC mark along, because the estimate it replaces is stale.
+  assign dc_before_run   = run_continue ? dc_mark_q : dc_acc_q;
+  assign gain_before_run = run_continue ? gain_mark_q : gain_acc_q;
+  assign hold_restore    = hold_next & ~side_o.hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -598,11 +645,9 @@ module rfl_frontend
     end else if (read_start) begin
       dc_mark_q   <= '0;
       gain_mark_q <= {cfg_i.agc_gain_init, GainFracWidth'(0)};
-    end else if (!side_o.hold) begin
-      dc_mark_q   <= dc_acc_q;
-      gain_mark_q <= gain_acc_q;
-    end else if (dc_reload) begin
-      dc_mark_q <= sat_dc(dc_reload_sum);
+    end else begin
+      dc_mark_q   <= dc_reload ? sat_dc(dc_reload_sum) : dc_before_run;
+      gain_mark_q <= gain_before_run;
     end
   end
 
@@ -610,12 +655,10 @@ module rfl_frontend
   // Data loop hold after a restore
   // ===========================================================================
 
-  // The words just ahead of a hold run can already carry the first samples of the asperity with
-  // a mean under the threshold. Their errors reach the data loops FeedbackClocks after the words
-  // left, after the mark when ta rises late and after the restore when it rises early. Data
-  // steps are therefore dropped for LeadHoldClocks from the restore on, so that the restore and
-  // the hold together keep out every word from FeedbackClocks ahead of the run. A restore on a
-  // preamble word needs no hold, because the feedback of preamble words is never used.
+  // The restore takes back the data steps applied since the run's first word, which came from
+  // words up to FeedbackClocks ahead of it. The steps of the run's own words before the hold are
+  // still in flight, so data steps are dropped for LeadHoldClocks from the restore on. A restore
+  // on a preamble word needs no hold, because the feedback of preamble words is never used.
   logic [LeadHoldWidth-1:0] lead_hold_q;
 
   assign lead_hold = lead_hold_q != '0;
@@ -623,7 +666,7 @@ module rfl_frontend
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lead_hold_q <= '0;
-    end else if (ta_restore && !side_o.pre) begin
+    end else if (hold_restore && !side_s2_q.pre) begin
       lead_hold_q <= LeadHoldWidth'(LeadHoldClocks);
     end else if (lead_hold) begin
       lead_hold_q <= lead_hold_q - LeadHoldWidth'(1);
@@ -638,13 +681,15 @@ module rfl_frontend
   // word's mean also carries the low-frequency content of the data, so a run that dipped under
   // the threshold is left to the DC loops and the estimate is kept.
   logic ta_steady_q;
+  logic ta_rise;
 
+  assign ta_rise   = ta_next & ~side_o.ta;
   assign dc_reload = ta_release_forced & ta_steady_q & ta_over;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ta_steady_q <= 1'b0;
-    end else if (ta_restore) begin
+    end else if (ta_rise) begin
       ta_steady_q <= 1'b1;
     end else if (side_o.ta && !ta_over) begin
       ta_steady_q <= 1'b0;
@@ -877,8 +922,8 @@ module rfl_frontend
     end else begin
       if (read_start) begin
         gain_acc_q <= {cfg_i.agc_gain_init, GainFracWidth'(0)};
-      end else if (ta_restore) begin
-        gain_acc_q <= gain_mark_q;
+      end else if (hold_restore) begin
+        gain_acc_q <= gain_before_run;
       end else if (gain_update) begin
         if (gain_sum < 0) begin
           gain_acc_q <= '0;
@@ -889,7 +934,7 @@ module rfl_frontend
         end
       end
 
-      if (read_start || ta_restore) begin
+      if (read_start || hold_restore) begin
         gain_hold_q <= GainHoldClocks;
       end else if (gain_hold_q != '0) begin
         gain_hold_q <= gain_hold_q - 3'd1;
@@ -902,52 +947,113 @@ module rfl_frontend
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  localparam int unsigned SinceWidth = TaCountWidth + 1;
+  localparam int unsigned RefWidth = TaCountWidth + 1;
 
   logic ta_previous_q;
+  logic hold_previous_q;
   logic loops_frozen_q;
   logic read_start_previous_q;
+  logic dc_reload_previous_q;
   logic signed [DcWidth-1:0] dc_previous_q;
   logic [GainAccWidth-1:0] gain_previous_q;
   logic [GainWidth-1:0] gain_init_previous_q;
-  logic ta_restore_previous_q;
+  logic hold_restore_previous_q;
+  logic hold_first_previous_q;
   logic dc_kept_previous_q;
-  logic signed [DcWidth-1:0] dc_mark_previous_q;
-  logic [GainAccWidth-1:0] gain_mark_previous_q;
-  logic ta_first_previous_q;
-  logic ta_run_short;
+  logic hold_run_short;
   logic lead_pending_q;
-  logic eq_ta_q;
-  logic [SinceWidth-1:0] words_since_over_q;
   logic eq_held_s2_q;
   logic eq_held_s3_q;
   logic dc_held_s4_q;
   logic [3:0] agc_held_q;
 
   always_ff @(posedge clk_i) begin
-    ta_previous_q         <= side_o.ta;
-    loops_frozen_q        <= side_o.ta & ~read_start & ~ta_release_forced;
-    read_start_previous_q <= read_start;
-    dc_previous_q         <= dc_acc_q;
-    gain_previous_q       <= gain_acc_q;
-    gain_init_previous_q  <= cfg_i.agc_gain_init;
-    ta_restore_previous_q <= ta_restore & ~read_start;
-    dc_kept_previous_q    <= ta_release_forced & ~dc_reload & ~read_start;
-    dc_mark_previous_q    <= dc_mark_q;
-    gain_mark_previous_q  <= gain_mark_q;
-    ta_first_previous_q   <= side_o.ta & ~ta_previous_q;
+    ta_previous_q           <= side_o.ta;
+    hold_previous_q         <= side_o.hold;
+    loops_frozen_q          <= side_o.ta & ~read_start & ~ta_release_forced;
+    read_start_previous_q   <= read_start;
+    dc_reload_previous_q    <= dc_reload;
+    dc_previous_q           <= dc_acc_q;
+    gain_previous_q         <= gain_acc_q;
+    gain_init_previous_q    <= cfg_i.agc_gain_init;
+    hold_restore_previous_q <= hold_restore & ~read_start;
+    hold_first_previous_q   <= side_o.hold & ~hold_previous_q;
+    dc_kept_previous_q      <= ta_release_forced & ~dc_reload & ~read_start;
   end
 
-  // Words since the last one over the threshold, saturating
+  // Run rule, rebuilt on the output word
+  //
+  // A run is open while fewer than TA_RELEASE words have passed since its last word over the
+  // threshold. The tally counts the over words of the last sign since the run began.
+  logic [RefWidth-1:0] ref_since_q;
+  logic [RefWidth-1:0] ref_tally_q;
+  logic [RefWidth-1:0] ref_tally;
+  logic ref_negative_q;
+  logic ref_negative;
+  logic ref_open;
+  logic ref_first;
+  logic ref_held;
+  logic signed [DcWidth-1:0] ref_dc_before_q;
+  logic signed [DcWidth-1:0] ref_dc_before;
+  logic [GainAccWidth-1:0] ref_gain_before_q;
+  logic [GainAccWidth-1:0] ref_gain_before;
+
+  assign ref_negative = diff_sum_q < 0;
+  assign ref_open     = ref_since_q < RefWidth'(run_release_words);
+  assign ref_first    = ta_active && ta_over_q && !(ref_open && ref_negative == ref_negative_q);
+
+  always_comb begin
+    if (!ta_active) begin
+      ref_tally = '0;
+    end else if (ref_first) begin
+      ref_tally = RefWidth'(1);
+    end else if (ta_over_q && ref_tally_q != '1) begin
+      ref_tally = ref_tally_q + RefWidth'(1);
+    end else if (ta_over_q) begin
+      ref_tally = ref_tally_q;
+    end else if (ref_open) begin
+      ref_tally = ref_tally_q;
+    end else begin
+      ref_tally = '0;
+    end
+  end
+
+  assign ref_held        = ref_tally >= RefWidth'(run_assert_words);
+  assign ref_dc_before   = ref_first ? dc_previous_q : ref_dc_before_q;
+  assign ref_gain_before = ref_first ? gain_previous_q : ref_gain_before_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      words_since_over_q <= '1;
+      ref_since_q    <= '1;
+      ref_tally_q    <= '0;
+      ref_negative_q <= 1'b0;
     end else if (!ta_active) begin
-      words_since_over_q <= '1;
-    end else if (ta_over_q) begin
-      words_since_over_q <= SinceWidth'(1);
-    end else if (words_since_over_q != '1) begin
-      words_since_over_q <= words_since_over_q + SinceWidth'(1);
+      ref_since_q    <= '1;
+      ref_tally_q    <= '0;
+      ref_negative_q <= 1'b0;
+    end else begin
+      ref_tally_q <= ref_tally;
+      if (ta_over_q) begin
+        ref_since_q    <= '0;
+        ref_negative_q <= ref_negative;
+      end else if (ref_since_q != '1) begin
+        ref_since_q <= ref_since_q + RefWidth'(1);
+      end
+    end
+  end
+
+  // Values from before the run's first word, taken along by a load
+  always_ff @(posedge clk_i) begin
+    if (read_start_previous_q || dc_reload_previous_q) begin
+      ref_dc_before_q <= dc_acc_q;
+    end else begin
+      ref_dc_before_q <= ref_dc_before;
+    end
+
+    if (read_start_previous_q) begin
+      ref_gain_before_q <= gain_acc_q;
+    end else begin
+      ref_gain_before_q <= ref_gain_before;
     end
   end
 
@@ -959,24 +1065,16 @@ module rfl_frontend
     agc_held_q   <= {agc_held_q[2:0], side_o.pre ? side_o.hold : eq_hold_q};
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eq_ta_q <= 1'b0;
-    end else begin
-      eq_ta_q <= eq_side_i.ta;
-    end
-  end
-
-  // A restore in the data field waits for the first feedback word with ta. A ta run shorter
-  // than two words can leave no timing word of its own, so it is not followed.
-  assign ta_run_short = (ta_restore_previous_q | ta_first_previous_q) & ~side_o.ta;
+  // A restore in the data field waits for the first feedback word with hold. A held run of one
+  // word can leave no timing word of its own, so it is not followed.
+  assign hold_run_short = (hold_restore_previous_q | hold_first_previous_q) & ~side_o.hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lead_pending_q <= 1'b0;
-    end else if (ta_restore && !side_o.pre) begin
+    end else if (hold_restore && !side_s2_q.pre) begin
       lead_pending_q <= 1'b1;
-    end else if ((eq_valid_q && eq_ta_q) || read_start || ta_run_short) begin
+    end else if ((eq_valid_q && eq_hold_q) || read_start || hold_run_short) begin
       lead_pending_q <= 1'b0;
     end
   end
@@ -995,8 +1093,7 @@ module rfl_frontend
 
   a_hold_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      side_o.hold == (ta_active && (ta_over_q || side_o.ta
-      || words_since_over_q <= SinceWidth'(hold_tail_words))));
+      side_o.hold == (ta_active && (ref_held || side_o.ta)));
 
   a_hold_in_fragment :
   assert property (@(posedge clk_i) disable iff (!rst_ni) side_o.hold |-> side_o.rg && ta_en_q);
@@ -1016,10 +1113,10 @@ module rfl_frontend
       read_start_previous_q |-> dc_acc_q == '0
       && gain_acc_q == {gain_init_previous_q, GainFracWidth'(0)});
 
-  a_ta_restores :
+  a_hold_restores :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ta_restore_previous_q |-> dc_acc_q == dc_mark_previous_q
-      && gain_acc_q == gain_mark_previous_q);
+      side_o.hold && !hold_previous_q && !read_start_previous_q
+      |-> dc_acc_q == ref_dc_before && gain_acc_q == ref_gain_before);
 
   a_dc_kept_at_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
