@@ -438,7 +438,8 @@ Bit          Set by     Meaning
 ``lms``      sequencer  bit count at or above ACQ_LMS: LMS adaptation allowed
 ``ta_en``    sequencer  bit count at or above ACQ_TA: TA detection allowed
                         (sequencer's sideband only)
-``hold``     frontend   no loop takes the word (section 10.2)
+``hold``     frontend   the word is in a held run over TA_THRESH or has ``ta``,
+                        and no loop takes it (section 10.2)
 ``ta``       frontend   thermal asperity (section 10.2)
 ===========  =========  ======================================================
 
@@ -845,25 +846,44 @@ release. Otherwise the estimate is kept, because the mean of a data word also
 carries the data's own low-frequency content. ``ta`` is clear outside a
 fragment.
 
-From ACQ_TA bits after the gate rise, inside a fragment, ``hold`` is set on
-every word over the threshold, on each of the TA_RELEASE words that follow
-such a word (a TA_RELEASE of zero acts as one) and on every word with ``ta``.
-The first word of an asperity over the threshold carries ``hold`` itself, and
-the words of an asperity whose means dip under the threshold for fewer than
-TA_RELEASE words stay in one run of held words, however often the dips
-restart the count towards ``ta``. No loop takes a word with ``hold``. This
-applies to the frontend's DC and gain loops on the preamble and on the data
-field, where the feedback word carries its own sideband, to the LMS, to the
-equalizer's DC trim, and to the timing loop and the zero-phase start.
+From ACQ_TA bits after the gate rise, inside a fragment, the words over the
+threshold also form runs, which set ``hold``. A run starts at a word over the
+threshold when no run is open, and it takes the sign of that word's mean.
+Every later word over the threshold with the same sign is counted in the run.
+The run ends at a word over the threshold with the other sign, which starts a
+new run, or at the TA_RELEASE-th consecutive word not over the threshold,
+which is the run's last word. ``hold`` is set from the word on which the
+count of a run reaches TA_ASSERT up to the run's last word, and on every word
+with ``ta``. A TA_ASSERT or TA_RELEASE of zero acts as one here. No loop
+takes a word with ``hold``. This applies to the frontend's DC and gain loops
+on the preamble and on the data field, where the feedback word carries its
+own sideband, to the LMS, to the equalizer's DC trim, and to the timing loop
+and the zero-phase start.
 
-When ``ta`` rises, the DC estimate and the gain are loaded back with the
-values they held before the first word of the run of held words in which it
-rises. A forced release that reloads the DC estimate within that run moves
-the value loaded back to the reloaded one. When ``ta`` rises on a data word,
-both loops also drop every data-field step for the next 46 clocks. Together
-with the load this keeps out the equalizer feedback of the words just ahead
-of the run, which can carry the first samples of an asperity while their
-means are still under the threshold.
+The sign keeps the data out of the hold. At PW50/T = 2 a transition between
+two long runs puts most of its pulse into one word, whose mean can pass the
+reset TA_THRESH, but such words alternate in sign from one transition to the
+next, while the words of an asperity keep one sign. An asperity whose word
+means dip under the threshold for fewer than TA_RELEASE words stays in one
+run, however often the dips restart the count towards ``ta``.
+
+When ``hold`` rises, the DC estimate and the gain are loaded back with the
+values they held before the first word of the run. A rise of ``ta`` inside a
+held run loads nothing more, and a forced release that reloads the DC
+estimate inside a run moves the value loaded back to the reloaded one. When
+``hold`` rises on a data word, both loops also drop every data-field step for
+the next 46 clocks. The load takes back the steps that came from the feedback
+of the words up to about 34 clocks ahead of the run, and the drop keeps out
+the feedback of the run's own words, which is still in flight.
+
+A run is held only from its TA_ASSERT-th word over the threshold on. The
+frontend's loops take back the earlier words of the run when ``hold`` rises,
+but the LMS and the trim keep what they took from them. These are at most
+TA_ASSERT - 1 words over the threshold and the dips between them, which is
+at most (TA_ASSERT - 1)·TA_RELEASE words. The trim's limit allows at most
+0.25 Y LSB per word, so they move the trim by at most
+0.25·(TA_ASSERT - 1)·TA_RELEASE Y LSB (3 Y LSB at the reset values). A run
+that ends before its count reaches TA_ASSERT is taken by every loop.
 
 The DC estimate starts each read at 0, so a DC offset above TA_THRESH at the
 gate rise raises ``ta``, which holds for TA_MAX words until the forced
@@ -898,6 +918,16 @@ asperity that outlasts TA_MAX has no stated span. After the forced
 release the DC estimate is wrong when the asperity ends, ``ta`` can rise
 again for another TA_MAX words, and data bits can stay wrong to the end of
 the read.
+
+The span is not met by an asperity that stays under TA_THRESH and still
+shifts y by about one level of the target. In case ta_unflagged_12 of
+``make test-top`` (asperities of -12 LSB and 20 to 36 words, TA_ASSERT 8)
+wrong bits reach 597 words past the span's end. The loops follow such an
+asperity, and after it the DC estimate runs on to about 8 ADC LSB off with
+the gain about 12 % low, where the slicer decides one level off and the mean
+slicer error is small. The loops leave that state only after about 1,000 to
+1,500 words. These estimates were read once from a trace of the
+accumulators in a scratch build of the testbench, which cannot be repeated.
 
 10.3 Detector
 -------------

@@ -12,7 +12,8 @@ On the preamble they work on the frontend's own samples, and on data they are
 decision-directed from the equalizer's error. The DC that the data loop has not
 yet followed is removed by a fast trim in the equalizer (section 2.6). A
 thermal-asperity (TA) detector sets ``side.ta``, and ``side.hold`` keeps the
-words of an asperity out of every loop from its first word on.
+words of an asperity out of every loop once TA_ASSERT of them are over the
+threshold with one sign.
 
 1.1 Datapath
 ------------
@@ -346,7 +347,7 @@ A data step is dropped for 46 clocks after a restore on a data word (section
 1.8). That is the 34 clocks of the path, 4 more from the feedback register to
 the gain accumulator, and a margin of 8. An assertion checks that every usable
 data feedback word that is registered between such a restore and the first
-feedback word with ``ta`` still finds more than 4 clocks of the hold left. In
+feedback word with ``hold`` still finds more than 4 clocks of the hold left. In
 scratch runs of asperities in the data field at P = 8 and P = 4, made once and
 not repeatable, the last of those words was registered 32 or 33 clocks after
 the restore at ω = 1 and with ω above 1 by 1,000 and 3,000 ppm, where the
@@ -377,35 +378,52 @@ word, so ``ta`` first appears on the word after the TA_ASSERT-th word over the
 threshold and is last set on the TA_RELEASE-th word under it. ``ta_event_o``
 is high with the first output word of each ``ta`` run.
 
-The ``hold`` bit of a word is set from its own word sum, which is known in
-stage 2, so the first word over the threshold is held itself. The
-TA_RELEASE words after every word over the threshold are held too (one
-when TA_RELEASE is zero), and so is every word with ``ta``. The rule applies
-only where the detector is active, and it uses the raw comparison, so the
-stale words after a DC load are held although they are not counted towards
-``ta``. An asperity whose word means dip under the threshold restarts the
-count towards ``ta`` at each dip, but a dip shorter than TA_RELEASE words
-leaves its words in one run of held words.
+The ``hold`` bit follows runs of words over the threshold, taken from the raw
+comparison in stage 2, so a word that completes a run's count carries
+``hold`` itself. The rule applies only where the detector is active. A run
+starts at a word over the threshold when no run is open, or at one whose sign
+differs from the open run's, and keeps that word's sign. It counts every word
+over the threshold with its sign and ends on its TA_RELEASE-th consecutive
+word not over the threshold. From the word on which the count reaches
+TA_ASSERT to the run's last word, ``hold`` is set, and it is set on every
+word with ``ta`` as well.
+Because the raw comparison is used, the stale words after a DC load continue
+a run although they are not counted towards ``ta``.
 
-Each accumulator has a mark that follows it while the output word has no
-``hold`` and stands still through a run of held words. In the clock in which
-``ta`` rises, both accumulators are loaded with their marks, which are the
-values from before the first word of that run. A DC load at a forced release
-inside the run also loads the DC mark, so that a later rise in the same run
-keeps the reloaded estimate. The read start loads both marks with the values
-the accumulators take. Gain steps are dropped for 6 clocks after the load,
-as after a gain load.
+The sign decides which words are held on data. At PW50/T = 2 a transition
+between long runs puts most of its pulse into one word, whose mean can pass
+the reset TA_THRESH on maximum-run data at P = 8. The transitions alternate in
+sign, so such words start new runs instead of adding to one, while the words
+of an asperity keep one sign. Case maxrun_plus of ``make test-targets`` does
+not exercise this, because at its amplitude none of its words is over the
+threshold. This count was read once from a scratch build of the
+testbench, which cannot be repeated.
+
+Each accumulator has a mark. The mark takes the accumulator on every output
+word outside a run and on the first word of each run, so through a run it
+keeps the value from before the run's first word. In the clock in which
+``hold`` rises, both accumulators are loaded from their marks, and gain steps
+are dropped for 6 clocks after the load, as after a gain load. A rise of
+``ta`` inside a held run loads nothing. A DC load at a forced release also
+loads the DC mark, and the read start loads both marks with the values that
+the accumulators take.
+
+The loops step on a run's words until it is held, which takes up to
+(TA_ASSERT - 1)·TA_RELEASE words. The load takes those steps back from the
+frontend's loops, but the LMS and the trim keep theirs. The trim moves by at
+most 0.25 Y LSB per word (section 2.6), so by at most
+0.25·(TA_ASSERT - 1)·TA_RELEASE Y LSB over those words, which is 3 Y LSB at
+the reset values and 7 Y LSB at TA_ASSERT 8. A run that ends before its count
+reaches TA_ASSERT is taken by every loop.
 
 The data loops step on the equalizer feedback, 32 to 34 clocks after the
-word left. The words just ahead of a run of held words can already carry the
-first samples of an asperity while their word means are under the
-threshold, and nothing else keeps their feedback out. A rise of ``ta`` on a
-data word therefore also drops every data step for the next 46 clocks,
-whether ``ta`` is still set or not. Feedback that reached a loop between the
-first held word and the rise is taken back by the load, and feedback that
-arrives after the rise is dropped, so the feedback of the words from about
-32 clocks ahead of the run is kept out either way. The preamble steps are
-not held, because the feedback of preamble words is never used.
+word left. A load on a data word takes back the data steps applied since the
+run's first word, which came from the words up to 34 clocks ahead of it. The
+feedback of the run's own words is still on its way, so the load also starts
+a drop of every data step for the next 46 clocks, whether ``hold`` is still
+set or not. Together they keep out the feedback of every word from about 34
+clocks ahead of the run. The preamble steps are not dropped, because the
+feedback of preamble words is never used.
 
 A forced release in the data field used to reload the estimate from the mean
 of a single data word. At TA_THRESH 8 the data itself can set ``ta``, because
@@ -457,11 +475,9 @@ played no part. Both runs follow the detector's rule, and the testbench
 model predicts them by running the rule at every 1/16 LSB within 2 LSB of
 TA_THRESH.
 
-An asperity shorter than TA_ASSERT words raises no ``ta``, and its words over
-the threshold are held. The limits of sections 1.2 and 1.3 bound what a word
-that clips at the ADC without being held can move. They were introduced
-before the hold, when the data loops took every word of such an asperity.
-Without them a few such words moved the DC estimate from 0 to about 4 ADC LSB
+An asperity shorter than TA_ASSERT words raises no ``ta`` and is not held, so
+every loop takes its words. The limits of sections 1.2 and 1.3 bound what
+each of them can move when it clips at the ADC. Without them a few such words moved the DC estimate from 0 to about 4 ADC LSB
 and the gain from 604 to 470, the decisions then held both, and about one
 data bit in four was wrong to the end of the read. The following table gives the reads with a wrong data bit more
 than 256 words after the asperity, out of 12 per row. Each read had one
@@ -659,8 +675,8 @@ word whose output has ``rg`` set and ``pre`` and ``hold`` clear adds a step of
   clamp(Σ e, ±4P) / (16·P)
 
 which is the word mean of e, limited to ±4 Y LSB, times 2^-4. The gain is
-fixed. The limit is meant for words without ``hold`` that clip or carry the
-first samples of an asperity. After a word with ``ta`` the trim rests
+fixed. The limit is meant for words without ``hold`` that clip or carry part
+of an asperity, such as the words of a run before it is held (section 1.8). After a word with ``ta`` the trim rests
 for 255 valid words, so the frontend recovers from the asperity on its own
 error while the slicer still errs. The word that starts a read is filtered with
 c = 0, and the accumulator loads 0 in the same clock. Steps from words that
@@ -725,10 +741,10 @@ The following table gives the bit errors of single 32,768-bit sectors at
 30 dB with 3 LSB of DC (-3 for wander_fast_neg) and a sine baseline wander,
 from make test-top, next to the same cases on the RTL before the trim. The
 wander_2k count is that of the present design, with the zero-forcing gain,
-the tap leak, the gear counted at the phase detector and the hold. Before the
-first three it was 435, and before the hold 118. In this read three data words
-have word means of about 16.4 LSB, just over TA_THRESH, and the loops skip
-them with the four held words after each. The wander_6lsb count is that of the present testbench, which writes
+the tap leak and the gear counted at the phase detector. Before those it was
+435. Three data words of this read have word means of about 16.4 LSB, just
+over TA_THRESH, but they start no run that reaches TA_ASSERT, so no word is
+held. The wander_6lsb count is that of the present testbench, which writes
 AGC_TARGET before the read, and the case is marked xfail. Its drift is twice
 the one for which the datasheet states no bit error, and at that drift some
 seeds pass and some fail.
@@ -742,7 +758,7 @@ wander_fast       3          4,096      0           213
 wander_fast_neg   3          4,096      0           9
 wander_3k         3          3,072      0           10,448
 wander_6lsb       6          4,096      5           15,323
-wander_2k         3          2,048      147         15,260
+wander_2k         3          2,048      118         15,260
 ================  =========  =========  ==========  ======================
 
 Case wander_2k is marked xfail. At a period of 2,048 T the frontend loop is
