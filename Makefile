@@ -187,7 +187,7 @@ SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/rfl_rdc/base
 RECURSIONS    := nco u_timing/u_nco/*/D \
                  loop-filter u_timing/u_loop/*/D \
                  acs {u_sova/g_engine\[0\].u_engine/u_acs/*/D} \
-                 lms u_equalizer.u_lms/tap_acc_q*/D \
+                 lms u_equalizer/u_lms/tap_acc_q*/D \
                  buffer-pointers u_outbuf/u_data/ram_*_ptr_q*/D
 
 .PHONY: synth

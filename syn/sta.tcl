@@ -53,7 +53,7 @@ set budget    0.30
 
 # Laid-out units that synthesis dissolves into their parents
 set dissolved {
-  u_regs u_equalizer.u_window u_timing/u_norm u_timing/u_lock u_sova/u_side_fifo
+  u_regs u_equalizer/u_window u_timing/u_norm u_timing/u_lock u_sova/u_side_fifo
 }
 
 set resets {
