@@ -45,25 +45,10 @@ module rfl_equalizer
   // ===========================================================================
 
   // The testbench's FIR check reads trim_used inside the equalizer. The
-  // netlist keeps it only as the D inputs of the first trim pipeline stage.
+  // netlist keeps it as the output port of the trim module.
   logic [TrimWidth-1:0] trim_used;
 
-  assign trim_used[0]  = u_netlist.\trim_pipe_q[0]$_DFF_P_ .D;
-  assign trim_used[1]  = u_netlist.\trim_pipe_q[1]$_DFF_P_ .D;
-  assign trim_used[2]  = u_netlist.\trim_pipe_q[2]$_DFF_P_ .D;
-  assign trim_used[3]  = u_netlist.\trim_pipe_q[3]$_DFF_P_ .D;
-  assign trim_used[4]  = u_netlist.\trim_pipe_q[4]$_DFF_P_ .D;
-  assign trim_used[5]  = u_netlist.\trim_pipe_q[5]$_DFF_P_ .D;
-  assign trim_used[6]  = u_netlist.\trim_pipe_q[6]$_DFF_P_ .D;
-  assign trim_used[7]  = u_netlist.\trim_pipe_q[7]$_DFF_P_ .D;
-  assign trim_used[8]  = u_netlist.\trim_pipe_q[8]$_DFF_P_ .D;
-  assign trim_used[9]  = u_netlist.\trim_pipe_q[9]$_DFF_P_ .D;
-  assign trim_used[10] = u_netlist.\trim_pipe_q[10]$_DFF_P_ .D;
-  assign trim_used[11] = u_netlist.\trim_pipe_q[11]$_DFF_P_ .D;
-  assign trim_used[12] = u_netlist.\trim_pipe_q[12]$_DFF_P_ .D;
-  assign trim_used[13] = u_netlist.\trim_pipe_q[13]$_DFF_P_ .D;
-  assign trim_used[14] = u_netlist.\trim_pipe_q[14]$_DFF_P_ .D;
-  assign trim_used[15] = u_netlist.\trim_pipe_q[15]$_DFF_P_ .D;
+  assign trim_used = u_netlist.u_trim.trim_used_o;
 
   // ===========================================================================
   // Build check
