@@ -57,15 +57,17 @@ module rfl_tim_pd
   localparam int unsigned MirrorWidth = AbsWidth + 2;
   localparam int unsigned WeightWidth = 4;
 
-  // Hang-up detector: bits of (L, 0, -L, 0) decisions that move the NCO,
-  // and the words the loop then leaves out. The move reaches the NCO 13
-  // clocks after the NCO decision of the last of those words, so up to 12
-  // words after it were interpolated before the move and one more can mix
-  // both sides of it.
+  // Hang-up detector: bits of hung words that move the NCO, the lanes of
+  // a hung word that keep the (L, 0, -L, 0) pattern, and the words the loop
+  // then leaves out. The move reaches the NCO 13 clocks after the NCO
+  // decision of the last hung word, so up to 12 words after it were
+  // interpolated before the move and one more can mix both sides of it.
   localparam int unsigned HangBits = 32;
   localparam int unsigned HangWords = HangBits / Lanes;
+  localparam int unsigned HangLanes = Lanes / 2 + 1;
   localparam int unsigned HangBlank = 16;
   localparam int unsigned HangCountWidth = $clog2(HangWords + 1);
+  localparam int unsigned LaneCountWidth = $clog2(Lanes + 1);
   localparam int unsigned HangBlankWidth = $clog2(HangBlank + 1);
   localparam int unsigned VoteWidth = $clog2(HangBits) + 2;
 
@@ -339,14 +341,19 @@ module rfl_tim_pd
   // On the 2T preamble a sampling phase more than about a quarter bit from
   // the bit centre decides (L, 0, -L, 0). Every pair of that sequence has
   // weight 0, so the masked word sum stays 0 and the loop never leaves such
-  // a phase. Each decision is the negated one two lanes back and is zero
-  // exactly when its neighbour is not. The vote takes the sign of y on the
-  // zero decisions against the level before them, which tells on which side
-  // of the bit centre the phase lies.
-  y_t    [      1:0] hang_back_q;
-  y_t    [Lanes+1:0] level;
-  logic              word_hung;
-  vote_t             word_vote;
+  // a phase. A lane keeps the pattern when its decision is the negated one
+  // two lanes back and is zero exactly when its neighbour is not. Noise
+  // near the dead zone's edge turns single zeros into levels, and each
+  // such error breaks up to three lanes, so a word is hung with a majority
+  // of its lanes. The vote takes the sign of y on the zero decisions
+  // against the level before them, which tells on which side of the bit
+  // centre the phase lies.
+  y_t    [               1:0] hang_back_q;
+  y_t    [         Lanes+1:0] level;
+  logic  [         Lanes-1:0] lane_hung;
+  logic  [LaneCountWidth-1:0] hung_lanes;
+  logic                       word_hung;
+  vote_t                      word_vote;
 
   assign level[1:0] = hang_back_q;
   for (genvar l = 0; l < Lanes; l++) begin : g_level
@@ -354,15 +361,18 @@ module rfl_tim_pd
   end
 
   always_comb begin
-    word_hung = 1'b1;
-    word_vote = '0;
+    hung_lanes = '0;
+    word_vote  = '0;
     for (int k = 2; k < Lanes + 2; k++) begin
-      word_hung = word_hung && level[k] == -level[k-2] && (level[k] == '0) != (level[k-1] == '0);
+      lane_hung[k-2] = level[k] == -level[k-2] && (level[k] == '0) != (level[k-1] == '0);
+      hung_lanes = hung_lanes + LaneCountWidth'(lane_hung[k-2]);
       if (level[k] == '0) begin
         word_vote = word_vote + ((eq_y_i[k-2][YWidth-1] == level[k-1][YWidth-1]) ? vote_t'(1) : -vote_t'(1));
       end
     end
   end
+
+  assign word_hung = hung_lanes >= LaneCountWidth'(HangLanes);
 
   always_ff @(posedge clk_i) begin
     if (eq_valid_i) begin
@@ -370,22 +380,33 @@ module rfl_tim_pd
     end
   end
 
+  // A run of hung words may hold one taken word that is not hung, which
+  // adds no vote. Only the first move of a fragment is taken, because a
+  // move onto the far edge of the dead zone would otherwise be undone by a
+  // second one.
   logic  [HangCountWidth-1:0] hang_count_q;
   logic  [HangBlankWidth-1:0] hang_blank_q;
   vote_t                      hang_vote_q;
+  logic                       hang_gap_q;
+  logic                       hang_done_q;
   logic                       hang_take;
+  logic                       hang_skip;
   logic                       hang_fire;
   vote_t                      hang_vote;
 
   assign hang_take = use_o && word_hung;
+  assign hang_skip = use_o && !word_hung && hang_count_q != '0 && !hang_gap_q;
   assign hang_vote = (hang_count_q == '0 ? vote_t'(0) : hang_vote_q) + word_vote;
-  assign hang_fire = hang_take && hang_en_i && hang_count_q == HangCountWidth'(HangWords - 1);
+  assign hang_fire = hang_take && hang_en_i && !hang_done_q
+                     && hang_count_q == HangCountWidth'(HangWords - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hang_count_q <= '0;
       hang_blank_q <= '0;
       hang_vote_q  <= '0;
+      hang_gap_q   <= 1'b0;
+      hang_done_q  <= 1'b0;
       hang_o       <= 1'b0;
       hang_late_o  <= 1'b0;
     end else begin
@@ -395,14 +416,25 @@ module rfl_tim_pd
         if (eq_side_i.rise) begin
           hang_count_q <= '0;
           hang_blank_q <= '0;
+          hang_gap_q   <= 1'b0;
+          hang_done_q  <= 1'b0;
         end else if (hang_fire) begin
           hang_count_q <= '0;
           hang_blank_q <= HangBlankWidth'(HangBlank);
+          hang_gap_q   <= 1'b0;
+          hang_done_q  <= 1'b1;
         end else begin
-          hang_count_q <= hang_take ? hang_count_q + 1'b1 : '0;
+          if (hang_take) begin
+            hang_count_q <= hang_count_q + 1'b1;
+          end else if (hang_skip) begin
+            hang_gap_q <= 1'b1;
+          end else begin
+            hang_count_q <= '0;
+            hang_gap_q   <= 1'b0;
+          end
           if (hang_blank_q != '0) hang_blank_q <= hang_blank_q - 1'b1;
         end
-        hang_vote_q <= hang_vote;
+        if (!hang_skip) hang_vote_q <= hang_vote;
       end
     end
   end
@@ -481,6 +513,14 @@ module rfl_tim_pd
   endproperty
   a_hang_enable :
   assert property (p_hang_enable);
+
+  property p_hang_once;
+    @(posedge clk_i) disable iff (!rst_ni) hang_o |-> !$past(
+        hang_done_q
+    );
+  endproperty
+  a_hang_once :
+  assert property (p_hang_once);
 `endif
 
 endmodule

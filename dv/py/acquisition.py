@@ -40,15 +40,11 @@ LOCK_LIMIT     = 0.10
 JITTER_LIMIT   = 0.03
 MAX_RUN        = 16       # bits, longest run of equal bits the format allows
 
-# TA detector reset fields, in ADC LSB and words
-TA_THRESH      = 16
-TA_ASSERT      = 4
-TA_RELEASE     = 4
-
-# ta comes on the word after the TA_ASSERT-th word over the threshold, and an
-# asperity's first word can stay under it, so a sub-window is dirty when ta is
-# set on one of its words or on one of this many words after it.
-TA_LOOKAHEAD   = TA_ASSERT + 1
+# hold comes on the word that brings an asperity's run to TA_ASSERT words over
+# the threshold, and its first word can stay under it, so a sub-window is
+# dirty when hold is set on one of its words or on one of this many words
+# after it. The unit takes the reset TA_ASSERT of 4 and one word more.
+TA_LOOKAHEAD   = 5
 
 # A window that is not fitted is measured again from the word after the
 # look-ahead of its last sub-window, up to SYNC_WIN_START.
@@ -69,16 +65,20 @@ SHORT_STEP     = 1
 
 # Hang-up move after a zero jump. On the 2T preamble a sampling phase more
 # than about 0.27 T from the bit centre decides (L, 0, -L, 0), whose pairs
-# all have weight 0, so the masked word sum is exactly 0 there. After that
-# many bits of such decisions the NCO moves by half a bit, HANG_LAG clocks
-# after the NCO decision of the last of them. The loop takes none of the
-# next HANG_BLANK words, which holds every word interpolated before the
-# move and two after it.
+# all have weight 0, so the masked word sum is exactly 0 there. A word is
+# hung when more than half of its lanes keep that pattern, and a run of
+# hung words may hold HANG_GAP words that are not. After HANG_BITS bits of
+# hung words the NCO moves by about half a bit, HANG_LAG clocks after the
+# NCO decision of the last of them, at most HANG_LIMIT times a fragment.
+# The loop takes none of the next HANG_BLANK words, which holds every word
+# interpolated before the move and two after it.
 HANG_BITS      = 32
 HANG_LAG       = 13
 HANG_BLANK     = 16
 HANG_MOVE      = (0.375, 0.625)
 HANG_STEP      = ZERO_STEP
+HANG_GAP       = 1
+HANG_LIMIT     = 1
 
 # =============================================================================
 # Loop normalization registers (reset values)
@@ -166,6 +166,11 @@ class Setup:
     hang_lag: int = HANG_LAG
     hang_blank: int = HANG_BLANK
     hang_step: int = HANG_STEP
+    hang_misses: int = None
+    hang_gap: int = HANG_GAP
+    hang_limit: int = HANG_LIMIT
+    hold: bool = True
+    zero_phase: float = None
 
     def gains(self, bit_count, first_step=0):
         """KP and KI shifts for a word at bit_count: KI steps by one every gear_step bits, KP every two.
@@ -217,6 +222,8 @@ class Trial:
     zero: bool = False
     moves: int = 0
     settle_bit: int = 0
+    end_phase: float = 0.0
+    dead_bits: int = 0
 
     @property
     def locked(self):
@@ -460,8 +467,6 @@ def scaled_shifts(code, kp, ki):
 def ta_words(samples, rise, count, ta):
     """Frontend ta flag of the words from the rise on, from the ADC word means."""
     flags = np.zeros(count, dtype=bool)
-    if not asperities(ta):
-        return flags
     state = False
     over_run = under_run = 0
     for w in range(count):
@@ -479,21 +484,38 @@ def ta_words(samples, rise, count, ta):
 
 
 def hold_words(samples, rise, count, ta):
-    """Frontend hold flag: every word over the threshold, the TA_RELEASE words after it, and ta."""
+    """Frontend hold flag: the held part of every run of words over the threshold, and ta.
+
+    A run starts on a word over the threshold when none is open and takes its
+    sign. It counts the words over the threshold of that sign and ends on the
+    TA_RELEASE-th word in a row under the threshold, or before a word over it
+    of the other sign, which starts the next run. It is held from the word
+    that brings its count to TA_ASSERT to its last word.
+    """
     flags = ta_words(samples, rise, count, ta)
-    if not asperities(ta):
-        return flags
+    needed = max(TA_ASSERT, 1)
     release = max(TA_RELEASE, 1)
-    left = 0
+    sign = 0
+    counted = 0
+    quiet = 0
     for w in range(count):
         if w * LANES < TA_START_BITS:
             continue
-        if abs(np.mean(samples[(rise + w) * LANES:(rise + w + 1) * LANES])) > TA_THRESH:
+        mean = np.mean(samples[(rise + w) * LANES:(rise + w + 1) * LANES])
+        over = abs(mean) > TA_THRESH
+        side = 1 if mean > 0 else -1
+
+        if over and side != sign:
+            sign, counted, quiet = side, 1, 0
+        elif over:
+            counted += 1
+            quiet = 0
+        elif sign != 0:
+            quiet += 1
+        if sign != 0 and counted >= needed:
             flags[w] = True
-            left = release
-        elif left > 0:
-            flags[w] = True
-            left -= 1
+        if sign != 0 and quiet >= release:
+            sign, counted, quiet = 0, 0, 0
     return flags
 
 
@@ -510,7 +532,7 @@ def farrow(x, position):
 
 
 def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=None, hold=None,
-        codes=None, lanes=None, moves=None):
+        codes=None, lanes=None, moves=None, origin=None):
     """Clocked timing loop: interpolant positions (samples) and decision clocks."""
     taps = channel.taps[::-1]
     span = len(taps)
@@ -537,12 +559,15 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
 
     # hang-up detector
     decided_back = 0.0
-    word_hung = True
+    word_misses = 0
     hung_words = 0
+    gap_words = 0
+    moves_made = 0
     hang_left = 0
     hang_vote = 0
     word_vote = 0
     hang_words = setup.hang_bits // LANES
+    misses_allowed = LANES // 2 - 1 if setup.hang_misses is None else setup.hang_misses
     moves_due = {}
 
     # normalization state
@@ -622,6 +647,9 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 jump = 0.0
                 zero = True
                 first_step = setup.zero_step
+                if setup.zero_phase is not None and origin is not None:
+                    now = tau / omega + origin
+                    tau += (setup.zero_phase - (now - math.floor(now + 0.5))) * omega
             else:
                 intercept, slope, mean = fit
                 wanted = -np.pi / 4 + np.pi / 2 * (channel.target_phase - channel.fir_phase
@@ -675,8 +703,8 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
             pd = y * decided_prev - y_prev * decided
             slot = slots[decided]
             pair = 8 * slot + slot_prev
-            word_hung = (word_hung and decided == -decided_back
-                         and (decided == 0) != (decided_prev == 0))
+            if decided != -decided_back or (decided == 0) == (decided_prev == 0):
+                word_misses += 1
             if decided == 0:
                 word_vote += 1 if (y >= 0) == (decided_prev > 0) else -1
             decided_back = decided_prev
@@ -701,9 +729,20 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                     hang_left -= 1
 
                 # after a zero jump, half a bit away from a phase where the word sum is 0
-                hung_words = hung_words + 1 if taken_word and word_hung else 0
-                hang_vote = hang_vote + word_vote if hung_words > 0 else 0
-                if zero and hang_words > 0 and hung_words == hang_words:
+                word_hung = word_misses <= misses_allowed
+                if taken_word and word_hung:
+                    hung_words += 1
+                    hang_vote += word_vote
+                elif taken_word and hung_words > 0 and gap_words < setup.hang_gap:
+                    gap_words += 1
+                else:
+                    hung_words = 0
+                    gap_words = 0
+                    hang_vote = 0
+                allowed = setup.hang_limit == 0 or moves_made < setup.hang_limit
+                if zero and allowed and hang_words > 0 and hung_words == hang_words:
+                    moves_made += 1
+                    gap_words = 0
                     moves_due[clock + setup.hang_lag] = HANG_MOVE[hang_vote > 0]
                     hang_vote = 0
                     first_step = min(first_step, setup.hang_step)
@@ -739,7 +778,7 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 word_sum = 0.0
                 word_slope = 0
                 word_blank = False
-                word_hung = True
+                word_misses = 0
                 word_vote = 0
             tau += step
 
@@ -757,11 +796,12 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     words = (preamble + SYNC_LEN + DATA_BITS) // LANES + 4
     asperity = setup.ta_preamble or setup.ta
     ta = ta_words(x / channel.gain, rise, words, asperity)
-    hold = hold_words(x / channel.gain, rise, words, asperity)
+    hold = hold_words(x / channel.gain, rise, words, asperity) if setup.hold else ta
     codes = {}
     moves = []
     positions, clocks, jump, preset = run(channel, setup, x, rise, omega_nom, words,
-                                          omega=scn.omega, hold=hold, codes=codes, moves=moves)
+                                          omega=scn.omega, hold=hold, codes=codes, moves=moves,
+                                          origin=scn.phase - k0)
     result = Trial(ppm, seed, channel.scn.snr_db)
     result.snr = codes["snr"]
     result.factor = codes["factor"]
@@ -773,6 +813,8 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     # interpolant times against the nearest bit instants, from bit 256 on
     times = positions / scn.omega + scn.phase - k0
     end = preamble + SYNC_LEN + DATA_BITS
+    tail = (times > preamble - 16.5) & (times < preamble - 0.5)
+    result.end_phase = float(np.mean(times[tail] - np.floor(times[tail] + 0.5)))
     keep = (times > preamble - 0.5) & (times < end - 0.5)
     times = times[keep]
     bits = np.floor(times + 0.5)
@@ -795,6 +837,7 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     result.settle_bit = int(bits[outside[-1]]) + 1 if len(outside) else preamble
     result.peak_bit = int(bits[worst])
     result.jitter = float(np.sqrt(np.mean(centred[data] ** 2)))
+    result.dead_bits = int(np.sum(np.abs(error[data]) > 0.25))
     result.jump_error = float(error[0])
     result.ppm_error = (preset / scn.omega - 1) * 1e6
     return result
@@ -841,7 +884,8 @@ def timeline(setup):
 # Command line
 # =============================================================================
 
-def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=False):
+def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=False,
+               list_reads=False):
     print(f"{'ppm':>6s} {'locked':>8s} {'peak_med':>9s} {'peak_max':>9s} {'jit_mean':>9s} "
           f"{'jit_max':>8s} {'jit_rms':>8s} {'offset':>8s} {'jump_rms':>9s} {'preset_ppm':>10s} "
           f"{'slipped':>8s} {'zero':>4s} {'moved':>5s} {'settle_med':>10s} {'settle_max':>10s}")
@@ -868,6 +912,11 @@ def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=Fa
                 if r.slipped:
                     print(f"  slip: ppm {ppm:+.0f} seed {r.seed} bit {r.slip_bit} "
                           f"preset error {r.ppm_error:+.0f} ppm")
+        if list_reads:
+            for r in results:
+                print(f"  read: ppm {ppm:+.0f} seed {r.seed} zero {int(r.zero)} moves {r.moves} "
+                      f"slipped {int(r.slipped)} preamble end {r.end_phase:+.3f} T "
+                      f"data bits beyond 0.25 T {r.dead_bits}")
 
 
 def print_jitter(setup, snrs, count, first_seed):
@@ -986,11 +1035,14 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
                                         setup.max_run, asperity)
     words = (setup.preamble + SYNC_LEN + DATA_BITS) // LANES + 4
     hold = hold_words(x / channel.gain, rise, words, asperity)
+    if not setup.hold:
+        hold = ta_words(x / channel.gain, rise, words, asperity)
     sums = []
     codes = {}
     moves = []
     positions, _, _, preset = run(channel, setup, x, rise, omega_nom, words, omega=scn.omega,
-                                  sums=sums, hold=hold, codes=codes, moves=moves)
+                                  sums=sums, hold=hold, codes=codes, moves=moves,
+                                  origin=scn.phase - k0)
     times = positions / scn.omega + scn.phase - k0
     bits = np.floor(times + 0.5)
     error = times - bits
@@ -1040,7 +1092,7 @@ def numbers(text, kind=float):
 
 
 def main(argv):
-    global LANES, DATA_BITS
+    global LANES, DATA_BITS, TA_ASSERT, TA_RELEASE
     parser = argparse.ArgumentParser(description="timing acquisition model")
     parser.add_argument("--snr", type=float, default=SNR_DB, help="dB")
     parser.add_argument("--trials", type=int, default=100)
@@ -1101,6 +1153,20 @@ def main(argv):
                         help="words after the last hang-up word that the loop does not take")
     parser.add_argument("--hang-step", type=int, default=HANG_STEP,
                         help="gear steps taken from the start after a hang-up move")
+    parser.add_argument("--hold", type=int, choices=(0, 1), default=1,
+                        help="the loop and the dirty marks take hold, or ta alone")
+    parser.add_argument("--ta-assert", type=int, default=TA_ASSERT, help="TA_ASSERT in words")
+    parser.add_argument("--ta-release", type=int, default=TA_RELEASE, help="TA_RELEASE in words")
+    parser.add_argument("--hang-misses", type=int, default=None,
+                        help="lanes of a hung word that may break the pattern, P/2 - 1 if not "
+                        "given")
+    parser.add_argument("--hang-gap", type=int, default=HANG_GAP,
+                        help="words a hang-up run may hold that are not hung")
+    parser.add_argument("--hang-limit", type=int, default=HANG_LIMIT,
+                        help="hang-up moves per fragment, 0 for any number")
+    parser.add_argument("--zero-phase", type=float, default=None,
+                        help="phase error in T that a zero jump closes the loop at, instead of "
+                        "where it is")
     parser.add_argument("--short-step", type=int, default=SHORT_STEP,
                         help="gear steps taken from the start after a phase-only jump")
     parser.add_argument("--lanes", type=int, choices=(4, 8), default=LANES, help="P")
@@ -1110,6 +1176,9 @@ def main(argv):
     parser.add_argument("--timeline", action="store_true", help="print the clock timeline only")
     parser.add_argument("--list-slips", action="store_true",
                         help="print the seed, first slipped bit and preset error of every slip")
+    parser.add_argument("--list-reads", action="store_true",
+                        help="print the moves, slip, preamble-end phase and data bits beyond "
+                        "0.25 T of every read")
     parser.add_argument("--jitter-snr", help="list of SNRs for the jitter table at omega = 1")
     parser.add_argument("--slope", action="store_true",
                         help="detector slope with the loop open, at omega = 1")
@@ -1149,6 +1218,8 @@ def main(argv):
     args = parser.parse_args(argv[1:])
     LANES = args.lanes
     DATA_BITS = args.data_bits
+    TA_ASSERT = args.ta_assert
+    TA_RELEASE = args.ta_release
 
     start, end = numbers(args.dft, int)
     kp_acq, ki_acq, kp_trk, ki_trk = numbers(args.gains, int)
@@ -1161,7 +1232,9 @@ def main(argv):
                   ta_fit=args.ta_fit, zero_step=args.zero_step, zero_hold=args.zero_hold,
                   zero_jump=args.zero_jump, short_step=args.short_step,
                   hang_bits=args.hang_bits, hang_lag=args.hang_lag, hang_blank=args.hang_blank,
-                  hang_step=args.hang_step)
+                  hang_step=args.hang_step, hang_misses=args.hang_misses,
+                  hang_gap=args.hang_gap, hang_limit=args.hang_limit, hold=bool(args.hold),
+                  zero_phase=args.zero_phase)
     pat_min, pat_max = numbers(args.pat_clamp, int)
     table = tuple(numbers(args.table, int))
     if len(table) != 64 or min(table) < 0 or max(table) > 15:
@@ -1215,7 +1288,7 @@ def main(argv):
           f"jump at clock {setup.jump_clock()} (word {setup.jump_word()}), gains {args.gains}, "
           f"gear {setup.track} step {setup.gear_step}, data {setup.data}")
     print_lock(channel, setup, numbers(args.ppm), args.trials, args.seed, args.omega_nom,
-               args.list_slips)
+               args.list_slips, args.list_reads)
     return 0
 
 

@@ -55,6 +55,7 @@ module tb_timing;
   localparam int HangBits = 32;
   localparam int HangBlank = 16;
   localparam int HangLag = 1;
+  localparam real HangNoise = 3.5;
 
   // FIR response angle out of the CORDIC: its tag and the tolerance in
   // 2^-16 turn (about twice the residual of 11 iterations)
@@ -232,6 +233,7 @@ module tb_timing;
 
   int bits[$];
   real noise_sigma = 0.0;
+  real case_noise = 0.0;
 
   // Box-Muller on two uniform draws
   function automatic real gaussian();
@@ -375,6 +377,8 @@ module tb_timing;
   int     hang_back                    [2] = '{0, 0};
   int     hang_count = 0;
   int     hang_vote = 0;
+  bit     hang_gap = 0;
+  bit     hang_done = 0;
   int     hang_blank = 0;
   int     hang_want                    [$];
   bit     hang_want_late               [$];
@@ -562,23 +566,31 @@ module tb_timing;
     void'(pd_ref_vote.pop_front());
   endfunction
 
-  // Hang-up rule on a word the loop takes: after HangBits bits of
-  // (L, 0, -L, 0) decisions following a zero jump, the NCO moves 3/8 of a
-  // bit later, or 5/8 when the zero decisions mostly have the sign of the
-  // level before them, and the loop leaves out the next HangBlank words
+  // Hang-up rule on a word the loop takes: after HangBits bits of hung
+  // words following a zero jump, with at most one other taken word among
+  // them, the NCO moves 3/8 of a bit later, or 5/8 when the zero decisions
+  // mostly have the sign of the level before them, and the loop leaves out
+  // the next HangBlank words. A fragment takes one move at most.
   function automatic void hang_word(bit taken, bit hung, int vote);
+    if (taken && !hung && hang_count > 0 && !hang_gap) begin
+      hang_gap = 1;
+      return;
+    end
     if (!taken || !hung) begin
       hang_count = 0;
       hang_vote  = 0;
+      hang_gap   = 0;
       return;
     end
     hang_count++;
     hang_vote += vote;
-    if (hang_count < HangBits / int'(Lanes) || !zps_reject_case) return;
+    if (hang_count < HangBits / int'(Lanes) || !zps_reject_case || hang_done) return;
     hang_want.push_back(pd_ref_cycle[0] + HangLag);
     hang_want_late.push_back(hang_vote > 0);
     hang_count = 0;
     hang_vote  = 0;
+    hang_gap   = 0;
+    hang_done  = 1;
     hang_blank = HangBlank;
     for (int i = 1; i < pd_ref_taken.size() && hang_blank > 0; i++) begin
       pd_ref_taken[i] = 0;
@@ -686,7 +698,10 @@ module tb_timing;
 
       // Phase detector word sums against the reference
       while (pd_ref_cycle.size() > 0 && pd_ref_cycle[0] < cycle - PdLatency) begin
-        if (pd_ref_rise[0]) norm_rise();
+        if (pd_ref_rise[0]) begin
+          norm_rise();
+          hang_done = 0;
+        end
         hang_word(0, 0, 0);
         pd_ref_drop();
       end
@@ -990,19 +1005,22 @@ module tb_timing;
             if (hang_blank > 0) hang_blank--;
             if (w.side.rise) hang_blank = 0;
 
-            // Hang-up pattern: each level is the negated one two lanes back
-            // and is zero exactly when the one before is not. A zero level
-            // votes +1 when y has the sign of the level before it.
+            // Hang-up pattern: a lane keeps it when its level is the negated
+            // one two lanes back and is zero exactly when the one before is
+            // not, and a word is hung when more than half of its lanes do. A
+            // zero level votes +1 when y has the sign of the level before it.
             begin
-              automatic bit hung = 1;
+              automatic int kept = 0;
+              automatic bit hung;
               automatic int vote = 0;
               for (int j = 0; j < Lanes; j++) begin
                 automatic int now = int'($signed(eq_yhat[j]));
-                if (now != -hang_back[1] || (now == 0) == (hang_back[0] == 0)) hung = 0;
+                if (now == -hang_back[1] && (now == 0) != (hang_back[0] == 0)) kept++;
                 if (now == 0) vote += (int'($signed(eq_y[j])) < 0) == (hang_back[0] < 0) ? 1 : -1;
                 hang_back[1] = hang_back[0];
                 hang_back[0] = now;
               end
+              hung = kept > int'(Lanes) / 2;
               pd_ref_hung.push_back(hung);
               pd_ref_vote.push_back(vote);
             end
@@ -1104,6 +1122,8 @@ module tb_timing;
     hang_back  = '{0, 0};
     hang_count = 0;
     hang_vote  = 0;
+    hang_gap   = 0;
+    hang_done  = 0;
     hang_blank = 0;
     hang_moves = 0;
     hang_prev  = 0;
@@ -1168,16 +1188,20 @@ module tb_timing;
     #0.5ns rst_n = 1'b1;
   endtask
 
-  // Sideband of an asperity whose words first .. first + over - 1 are over
-  // the threshold, in the fragment that rises at rise_word. By the
-  // frontend's rule hold covers them and the TA_RELEASE words after them,
-  // from ACQ_TA bits after the rise on, and ta rises after TA_ASSERT of
-  // them and falls with hold.
+  // Sideband of a square asperity whose words first .. first + over - 1 are
+  // over the threshold, in the fragment that rises at rise_word. Its words
+  // form one run from ACQ_TA bits after the rise on. By the frontend's rule
+  // hold covers the run from its TA_ASSERT-th word to the TA_RELEASE-th word
+  // after its last one, and ta rises one word after hold and falls with it.
   function automatic void flag_asperity(int rise_word, int first, int over);
+    int needed = cfg.ta_assert == 0 ? 1 : int'(cfg.ta_assert);
     int tail = cfg.ta_release == 0 ? 1 : int'(cfg.ta_release);
-    for (int w = first; w < first + over + tail; w++) begin
-      if ((w - rise_word) * int'(Lanes) >= int'(cfg.acq_ta)) word_side[w].hold = 1'b1;
-      if (over >= int'(cfg.ta_assert) && w >= first + int'(cfg.ta_assert)) word_side[w].ta = 1'b1;
+    int watched = rise_word + (int'(cfg.acq_ta) + int'(Lanes) - 1) / int'(Lanes);
+    int start = first > watched ? first : watched;
+    if (first + over - start < needed) return;
+    for (int w = start + needed - 1; w < first + over + tail; w++) begin
+      word_side[w].hold = 1'b1;
+      if (w >= start + int'(cfg.ta_assert)) word_side[w].ta = 1'b1;
     end
   endfunction
 
@@ -1304,6 +1328,7 @@ module tb_timing;
     bit  window_retry;
     int  window_last;
     reset_dut();
+    noise_sigma   = case_noise;
     cfg.omega_nom = OmegaWidth'(One);
     offset_now    = offset;
     omega_now     = omega;
@@ -1319,13 +1344,17 @@ module tb_timing;
     end
     for (int m = 0; m < total_words * Lanes; m++) samples.push_back(sample_at(m, offset, omega));
     for (int w = 0; w < total_words; w++) word_side.push_back(side_for(w, rise_word, end_word, 1));
-    // ta_from_bit and ta_bits give the words held, whose last TA_RELEASE
-    // ones are under the threshold
+    // ta_from_bit and ta_bits give the words held. The asperity starts
+    // TA_ASSERT - 1 words ahead of them and is held for at least TA_RELEASE
+    // words after the TA_ASSERT-th.
     if (ta_bits > 0) begin
-      int first = rise_word + (ta_from_bit + int'(Lanes) - 1) / int'(Lanes);
+      int needed = cfg.ta_assert == 0 ? 1 : int'(cfg.ta_assert);
+      int tail = cfg.ta_release == 0 ? 1 : int'(cfg.ta_release);
+      int held = rise_word + (ta_from_bit + int'(Lanes) - 1) / int'(Lanes);
       int last = rise_word + (ta_from_bit + ta_bits - 1) / int'(Lanes);
-      int over = last - first + 1 - int'(cfg.ta_release);
-      flag_asperity(rise_word, first, over < 1 ? 1 : over);
+      int first = held - needed + 1;
+      int over = last - tail - first + 1;
+      flag_asperity(rise_word, first, over < needed ? needed : over);
     end
     zps_run_seen     = -1;
     zps_last_seen    = -1;
@@ -1838,7 +1867,8 @@ module tb_timing;
       word_side.push_back(side);
     end
     if (frozen_window) begin
-      flag_asperity(rise_first, rise_first + int'(cfg.acq_dft_start) / int'(Lanes) + 3, 1);
+      flag_asperity(rise_first, rise_first + int'(cfg.acq_dft_start) / int'(Lanes) + 3,
+                    int'(cfg.ta_assert));
     end
     if (frozen_data) flag_asperity(rise_second, frozen_from, 20);
     frag_snr_code.push_back(snr_reference(rise_first, value));
@@ -2025,8 +2055,8 @@ module tb_timing;
     set_norm(0, 0, 0, 0);
 
     // Hold in the window: an asperity held from bit 176 for 32 bits, which
-    // leaves clean sub-windows on both sides, and one held just past the
-    // window whose first words lie inside it
+    // leaves clean sub-windows on both sides, and one held from the end of
+    // the window, whose look-ahead reaches into it
     ta_from_bit = 176;
     ta_bits     = 32;
     test_zps(0.3, 1.001, 320, 1600, 0);
@@ -2064,6 +2094,12 @@ module tb_timing;
     hang_case = 1;
     test_zps(0.6, 1.0, 1024, 1600, 0);
     test_zps(0.35, 1.0, 1024, 1600, 0);
+
+    // The same 0.3 T late with noise on the samples, which breaks the
+    // pattern on some lanes of most words
+    case_noise = HangNoise;
+    test_zps(0.7, 1.0, 1024, 1600, 0);
+    case_noise         = 0.0;
     hang_case          = 0;
     zps_reject_case    = 0;
 
