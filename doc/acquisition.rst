@@ -714,11 +714,15 @@ is described in section 9.
 
 An asperity in the preamble corrupts the phases of the sub-windows it
 touches. The frontend flags it with ``ta`` only after TA_ASSERT words over
-its threshold, and with ``hold`` from its first word over the threshold to
-TA_RELEASE words after its last one. The model adds the asperity of the
-channel model to the readback and sets ``ta`` and ``hold`` on the words that
-the frontend detector would flag (threshold 16 LSB, TA_ASSERT and
-TA_RELEASE of 4 words, no DC correction). The loop takes no word with
+its threshold. Words over the threshold also form runs of one sign, and
+``hold`` is set from the word that brings a run to TA_ASSERT words to the
+run's last word, and on every word with ``ta``. A run ends on the
+TA_RELEASE-th word in a row under the threshold, which still belongs to it,
+or before a word over the threshold of the other sign, which starts the next
+run. The model sets ``ta`` and ``hold`` on the words that the frontend
+detector would flag from the word means of the readback (threshold 16 LSB,
+TA_ASSERT and TA_RELEASE of 4 words, no DC correction), with the asperity of
+the channel model added where a read has one. The loop takes no word with
 ``hold``. A sub-window is dirty when ``hold`` is set on one of its words or
 on one of the five words after it (section 8.10). The line is then fitted through every clean
 sub-window, each clean phase unwrapped from the clean one before it, and
@@ -788,6 +792,30 @@ Bit     Slipped         Slipped         Preset RMS at
 160     0, 0            0, 0            292, 261
 200     0, 0            0, 0            371, 348
 ======  ==============  ==============  ==================
+
+A transition between the runs of the maximum-run pattern puts a word mean of
+18 to 20 LSB into one word on the PW50/T = 2 channel, so a rule that held
+every word over the threshold covered most data words of those reads. The
+runs of one sign rarely reach TA_ASSERT, because such words alternate in
+sign. The following table gives the maximum-run reads with ``hold`` in the
+loop and with ``ta`` alone, 40 reads at each of ±1,000 ppm around ω_nom
+1.0012 (``acquisition.py --data maxrun --trials 40 --ppm 1000,-1000 --snr S
+--hold H``, with ``--lanes 4 --ta-assert 8`` at P = 4). Each cell gives the
+locked and slipped reads at +1,000 and -1,000 ppm.
+
+===  ======  =====================  =====================
+P    SNR     ``hold`` in the loop   ``ta`` alone
+     (dB)
+===  ======  =====================  =====================
+8    23.6    24, 0 and 16, 0        24, 0 and 16, 0
+8    30.0    38, 0 and 40, 0        38, 0 and 40, 0
+4    23.6    27, 0 and 23, 0        27, 0 and 23, 0
+4    30.0    40, 0 and 40, 0        40, 0 and 40, 0
+===  ======  =====================  =====================
+
+No read slips either way, and the other figures of the two runs agree but
+for the settling of the reads at P = 8, 23.6 dB and -1,000 ppm (median 704
+bits with ``hold`` against 680), where a few data words are held.
 
 An asperity over the end of the window, from which the jump is extrapolated
 over four sub-windows, has the largest preset error but no longer slips.
@@ -987,6 +1015,26 @@ two. With a third asperity at preamble bit 330 and ``--sync-start 400`` it
 took the zero jump and slipped 19 of 72 reads at P = 8, against 6 for the
 first window alone, and none at P = 4.
 
+The tables of sections 8.9 and 8.10 were measured with ``ta``. Since
+``hold`` rises on the TA_ASSERT-th word over the threshold, one word ahead
+of ``ta``, the look-ahead of five words can mark one more sub-window ahead
+of an asperity. Over 8 reads at each of 0 and ±1,000 ppm at 23.6 dB on the
+partial-response channel with the 520-bit preamble (``acquisition.py
+--pr-channel --preamble 520 --data-bits 512 --trials 8 --ppm 0,1000,-1000
+--ta-preamble ... --lanes P --hold H``, with and without ``--sync-start
+400``), ``hold`` and ``ta`` give the same jump in every read of the layouts
+30, 110 and 190 and 20, 70 and 170, of the layout 70 and 170 with the
+second window, and of the asperity of 64 bits and 60 LSB at bit 16. They
+differ in every read of the layout 70 and 170 with the first window alone at
+P = 8, where sub-window 2 becomes dirty and the clean run ahead of the first
+asperity shrinks from 3 to 2, and in 19 of 24 reads at P = 4 with the
+asperity of 64 bits and 60 LSB at bit 160. In the first of these, over 24
+reads at each of ±1,000 ppm with 8,192 data bits at 23.6 dB, 18 of 48 reads
+slip with ``hold`` against 6 with ``ta`` (``acquisition.py --pr-channel
+--preamble 520 --data-bits 8192 --ta-preamble 70,48,30,square
+--ta-preamble 170,48,30,square --trials 24 --ppm 1000,-1000 --hold H``). A
+look-ahead of four words would give ``hold`` the marks that ``ta`` had.
+
 8.11 Hang-up Move after a Zero Jump
 -----------------------------------
 
@@ -1001,19 +1049,65 @@ swing far enough to corrupt data bits. The sequence cannot occur in
 noiseless data on this target, because a 0 needs an alternating bit triple,
 which contradicts the level before it.
 
-After a zero jump the model counts the words the loop takes whose decisions
-follow (L, 0, -L, 0) across the word boundary. After 32 bits of them the NCO
-moves later, 13 clocks after the NCO decision of the last such word, and the
-loop takes none of the next 16 words. Each zero decision votes +1 when y has
-the sign of the decision before it, and the move is 5/8 of a bit when the
-votes sum above 0 and 3/8 otherwise. This lands a phase between 1/4 and 1/2
-bit on either side within 1/8 bit of the centre. A fixed move of half a bit
-leaves no margin, because the restoring span is only about half the bit.
-With it 3 of 40 reads at P = 8 and 60 dB went from -0.25 to +0.25 T, moved
-again in the data field and slipped. The gains stay at KP_TRK and KI_TRK
-after the move. Starting the gear at step 0 there (``--hang-step 0``)
-slipped 1 of 40 reads at 0 ppm, P = 8 and 60 dB, and left one at a false
-frequency.
+After a zero jump the model checks every lane of the words the loop takes.
+A lane keeps the pattern when its decision is the negated one two lanes
+back and is zero exactly when the one before it is not, across the word
+boundary, and a word is hung when more than half of its lanes keep it. A
+run counts the hung words and may hold one other word the loop takes. When
+it reaches 32 bits of hung words the NCO moves later, 13 clocks after the
+NCO decision of the last of them, and the loop takes none of the next 16
+words. Each zero decision of a hung word votes +1 when y has the sign of the
+decision before it, and the move is 5/8 of a bit when the votes sum above 0
+and 3/8 otherwise. This lands a phase between 1/4 and 1/2 bit on either
+side within 1/8 bit of the centre. A fragment takes one move at most. A
+fixed move of half a bit leaves no margin, because the restoring span is
+only about half the bit. With it 3 of 40 reads at P = 8 and 60 dB went from
+-0.25 to +0.25 T, moved again in the data field and slipped. The gains stay
+at KP_TRK and KI_TRK after the move. Starting the gear at step 0 there
+(``--hang-step 0``) slipped 1 of 40 reads at 0 ppm, P = 8 and 60 dB, and
+left one at a false frequency.
+
+At 23.6 dB noise turns the small samples near the edge of the dead zone
+into levels, and one such decision breaks up to three lanes. With every lane
+required and no word excused, most reads closed 0.3 T off took no move, and
+some took it so late that it landed in the data field. The following table
+compares that rule with the present one and with no move. Every read has
+the three asperities of the next table, so its window gives a zero jump, and the loop
+closes at a phase forced to ±0.25, ±0.3, ±0.35, ±0.4, ±0.45 or 0.5 T (50
+reads each) or at the phase where it is (50 reads), at ω_nom 1.0 and 0 ppm
+with 2,048 data bits. A read is dead when its mean phase error over the
+last 16 preamble bits is above 0.25 T, and it ends worse than without the
+move when it slips only with the move or has more data bits beyond
+±0.25 T. The runs were ``acquisition.py --preamble 520 --data-bits 2048
+--ta-preamble 20,48,30,square --ta-preamble 70,48,30,square --ta-preamble
+170,48,30,square --ppm 0 --omega-nom 1.0 --zero-phase F --lanes P --snr S
+--trials 50 --list-reads`` (``--pr-channel`` for the target, no
+``--zero-phase`` for the free reads), with ``--hang-bits 0`` for no move and
+``--hang-misses 0 --hang-gap 0 --hang-limit 0`` for the strict rule. Each
+cell gives the dead reads of 550 forced and 50 free, then the reads that end
+worse.
+
+===  ======================  ====================  ====================  ====================
+P    Channel                 No move               Strict rule           Present rule
+===  ======================  ====================  ====================  ====================
+8    target, 23.6 dB         439, 24               72, 0, 9 worse        0, 0, 1 worse
+8    target, 60 dB           452, 28               0, 0, 0 worse         0, 0, 0 worse
+8    PW50/T = 2, 23.6 dB     445, 24               162, 4, 22 worse      7, 0, 5 worse
+4    target, 23.6 dB         374, 23               11, 0, 1 worse        0, 0, 0 worse
+4    target, 60 dB           454, 28               0, 0, 0 worse         0, 0, 0 worse
+4    PW50/T = 2, 23.6 dB     372, 22               77, 0, 8 worse        19, 0, 3 worse
+===  ======================  ====================  ====================  ====================
+
+The reads that end worse with the present rule slip because the run ends
+late in the preamble and the move lands after the sync mark (at 0.25 to
+0.4 T), except one free read at P = 8 on the PW50/T = 2 channel, whose move
+left 528 data bits beyond 0.25 T against none without it. Without the limit
+of one move (``--hang-limit 0``), 3 reads at each P on that channel moved
+twice, and the reads of the table had 841 and 665 data bits beyond 0.25 T
+in all at P = 8 and 4, against 617 and 589 with the limit. After a zero
+jump at a good phase (0, ±0.1 and ±0.2 T, 50 reads each, target at 23.6 dB,
+``--data random`` and ``--data maxrun``) no read moved at either P. A fitted
+or phase-only jump never sets the zero flag the rule needs.
 
 The following table gives the layout of three square asperities of 30 LSB
 and 48 bits at preamble bits 20, 70 and 170 on a 520-bit preamble, which
@@ -1032,26 +1126,23 @@ reads that moved.
 P    Channel                 Offset    Without the move       With the move
                              (ppm)
 ===  ======================  ========  =====================  ========================
-8    target, 60 dB           0         0 / 772 / 2,584        0 / 520 / 617, 24
+8    target, 60 dB           0         0 / 768 / 2,584        0 / 520 / 617, 24
 8    target, 60 dB           +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 26
-8    target, 60 dB           -1,000    39 / 2,584 / 2,584     39 / 2,584 / 2,584, 22
-8    PW50/T = 2, 23.6 dB     0         0 / 864 / 2,584        0 / 520 / 2,584, 17
-8    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 15
-8    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 13
-4    target, 60 dB           0         0 / 608 / 2,584        0 / 520 / 520, 24
-4    target, 60 dB           +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 21
-4    target, 60 dB           -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 23
-4    PW50/T = 2, 23.6 dB     0         2 / 692 / 2,584        0 / 520 / 728, 18
-4    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 15
-4    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 15
+8    target, 60 dB           -1,000    38 / 2,584 / 2,584     38 / 2,584 / 2,584, 24
+8    PW50/T = 2, 23.6 dB     0         0 / 868 / 2,584        0 / 520 / 2,584, 26
+8    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 27
+8    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 25
+4    target, 60 dB           0         0 / 598 / 2,584        0 / 520 / 520, 24
+4    target, 60 dB           +1,000    38 / 2,584 / 2,584     38 / 2,584 / 2,584, 21
+4    target, 60 dB           -1,000    37 / 2,584 / 2,584     36 / 2,584 / 2,584, 23
+4    PW50/T = 2, 23.6 dB     0         2 / 696 / 2,584        0 / 520 / 728, 19
+4    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 18
+4    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 18
 ===  ======================  ========  =====================  ========================
 
 At 0 ppm the move settles the median read at the preamble end at both P and
-on both channels, and it removes the two slips at P = 4. A read that settles
-after bit 520 with the move sits within 1/8 bit of the centre after it and
-is pulled in by the first corrections after the blanked words. At 23.6 dB
-noise breaks the pattern in some reads, which then take no move. At P = 8
-one read of 40 (seed 16) stayed near 0.3 T to the end of the data field. At
+on both channels, and it removes the two slips at P = 4. One read of 40 at
+P = 8 on the PW50/T = 2 channel does not settle within ±0.10 T. At
 ±1,000 ppm no read acquires with or without the move, because the loop
 closes at ω_nom and the tracking shifts cannot pull the frequency
 (section 8.9). The random-data lock run of section 5 has no zero jump and

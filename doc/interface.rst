@@ -1036,9 +1036,9 @@ lies on the line fitted through the φ_i, moved by the target and FIR phases
 at 1/(4T) and by ZPS_TRIM.
 
 A sub-window is dirty when ``hold`` is set on one of its words or on one of
-the five words after it. The frontend sets ``hold`` from the first word of
-an asperity over its threshold (section 10.2), and the first word of an
-asperity can stay under the threshold. With a
+the five words after it. The frontend sets ``hold`` from the word that
+brings a run of words over its threshold to TA_ASSERT (section 10.2), and
+the first word of an asperity can stay under the threshold. With a
 dirty sub-window in the window, the line is fitted through every clean
 sub-window, each clean φ_i unwrapped from the clean one before it, and
 extrapolated to the last word of the window. The jump keeps its clock.
@@ -1073,19 +1073,33 @@ window is fitted at any K from 2.
 After a zero jump the loop can close more than about a quarter bit from the
 bit centre, where the 2T preamble gives the decisions (L, 0, -L, 0), the
 masked word sum is 0 and the loop does not move. Within a fragment that took
-a zero jump, a word the loop takes is hung when each of its slicer
-decisions is the negated decision two bits earlier and is zero exactly when
-the decision one bit earlier is not, the earlier decisions reaching back
-into the previous word. Every zero decision votes +1 when its y has the sign
-of the decision before it and -1 otherwise. When 32/P consecutive words the
-loop takes are hung, the NCO instants move later by 5ω/8 samples when the
-votes of those words sum above 0 and by 3ω/8 otherwise, with ω the loop's
-step at the move. The move applies to the NCO decision 13 clocks after the
-NCO decision of the last hung word. The loop takes none of the next 16
-words at the phase detector, which hold every word interpolated before the
-move, and the count starts again after them. A fragment whose window was
-fitted or took a phase-only jump has no move. A move can shift the bit
-index of the instants, which the sync mark takes up.
+a zero jump, a lane of a word the loop takes keeps the pattern when its
+slicer decision is the negated decision two bits earlier and is zero exactly
+when the decision one bit earlier is not, the earlier decisions reaching
+back into the previous word. The word is hung when more than P/2 of its
+lanes keep the pattern. Every zero decision votes +1 when its y has the sign
+of the decision before it and -1 otherwise. A run counts the hung words the
+loop takes and adds their votes. It may hold one word the loop takes that
+is not hung, which adds nothing, and it ends at a second such word or at a
+word the loop does not take. When a run reaches 32/P hung words, the NCO
+instants move later by 5ω/8 samples when its votes sum above 0 and by 3ω/8
+otherwise, with ω the loop's step at the move. The move applies to the NCO
+decision 13 clocks after the NCO decision of the last hung word. The loop
+takes none of the next 16 words at the phase detector, which hold every word
+interpolated before the move. A fragment takes one move at most, and a
+fragment whose window was fitted or took a phase-only jump takes none.
+
+The move must land on the preamble. A move in the sync mark or the data
+field shifts the bit index of every later instant, which the framer does not
+take up. The loop takes its first word two words after the window's last
+word, so the earliest landing is 14P + 32 bits after the first bit of that
+word, and 15P + 32 bits (152 at P = 8, 92 at P = 4) when the run holds a
+word that is not hung. The preamble must therefore extend at least 15P + 32
+bits past the first bit of the last word of the window that gave the zero
+jump. Noise near the edge of the
+dead zone delays the run, and a longer preamble then still helps. The second
+window ends closer to the mark, and with the window ending at bit 392 and a
+520-bit preamble a move cannot land on the preamble at P = 8.
 
 K below 6, or ACQ_DFT_START below 16 bits, is outside the range for which
 the figures of this datasheet hold.

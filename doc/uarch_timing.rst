@@ -193,13 +193,19 @@ After a zero jump the loop can close more than about a quarter bit from the
 bit centre. On the 2T preamble the slicer then decides (L, 0, -L, 0), every
 pair of that sequence has the TIM_SLOPE weight 0, and the masked word sum is
 exactly 0, so the loop would stay there until data arrives. The hang-up
-detector watches the slicer levels ``eq_yhat_i`` of the used words. A word is
-hung when each level is the negated level two lanes back and is zero exactly
-when the level before it is not, with the last two levels of the previous
-valid word ahead of lane 0. Each zero level votes +1 when its y has the sign
+detector watches the slicer levels ``eq_yhat_i`` of the used words. A lane
+keeps the pattern when its level is the negated level two lanes back and is
+zero exactly when the level before it is not, with the last two levels of
+the previous valid word ahead of lane 0. A word is hung when more than half
+of its lanes keep the pattern (5 of 8, 3 of 4), because noise near the edge
+of the dead zone turns single zeros into levels and each such decision
+breaks up to three lanes. Each zero level votes +1 when its y has the sign
 of the level before it and -1 otherwise. While ``gear_zero_q`` is set, 32/P
-consecutive hung used words raise ``hang_o`` for one clock, and
-``rfl_timing`` feeds the NCO's jump input with 5/8 of ω when the votes of
+hung used words raise ``hang_o`` for one clock. The run may hold one used
+word that is not hung (``hang_gap_q``), which adds no vote, and any other
+word that is not hung or not used starts the count again. ``hang_done_q``
+allows one move per fragment, so a move that lands on the far edge of the
+dead zone is not undone by a second one. ``rfl_timing`` feeds the NCO's jump input with 5/8 of ω when the votes of
 those words sum above 0 and 3/8 of ω otherwise (two shifts and an add on the
 registered ω). Either move is later, which lands a phase of 1/4 to 1/2 bit
 on either side within 1/8 bit of the centre and never gives a word more than
@@ -364,8 +370,9 @@ left out (ρ·(τ - 1/2), the second order of ω - 1 and the instant count over
 the last two cycles) stay below 2·abs(ω - 1) UI.
 
 An asperity corrupts the phase of every sub-window it touches. The frontend
-sets ``hold`` from the first word over its threshold, and an asperity that
-starts late in a word can leave that word under the threshold, so a
+sets ``hold`` from the word that brings a run of words over its threshold
+to TA_ASSERT, and an asperity that starts late in a word can leave that
+word under the threshold, so a
 sub-window is dirty when ``hold`` is set on one of its words or on one of the
 five words after it (``TaLookahead``). The five words also cover ``ta``,
 which rises on the word after the TA_ASSERT-th word over the threshold at
@@ -706,20 +713,24 @@ early (hold from bit 112), 3 runs               ρ_ref the reference slope of th
                                                 to 48 used words
 Gear after a zero jump (hold over the window)   KP_TRK and KI_TRK on every used word, 207
                                                 sums at P = 8 and 396 at P = 4
-Hang-up move after a zero jump, 3 runs: loop    move clock, side and size (3/8 or 5/8 of
-closed 0.4 T late and 0.35 T early at ω 1       ω) against a reference that runs the rule
-with a 1,024-bit preamble, and the zero-jump    on the levels it feeds, the 16 words after
-run above                                       it left out, one move in each hang-up run
-                                                (none and one in the zero-jump run at
+Hang-up move after a zero jump, 4 runs: loop    move clock, side and size (3/8 or 5/8 of
+closed 0.4 T late, 0.35 T early and, with       ω) against a reference that runs the rule
+Gaussian noise of 3.5 LSB on the samples, 0.3 T on the levels it feeds, the 16 words after
+late at ω 1 with a 1,024-bit preamble, and the  it left out, one move in each hang-up run
+zero-jump run above                             (none and one in the zero-jump run at
                                                 P = 8 and 4), then within 0.023 T from 150
                                                 clocks after the move and ``lock_o`` set.
-                                                With the move disabled the two hang-up runs
-                                                fail the 0.06 T hold check
+                                                With the move disabled the first two
+                                                hang-up runs fail the 0.06 T hold check.
+                                                With every lane required and no word
+                                                excused, the noisy run moves too late for
+                                                ``lock_o`` and fails at P = 8, and passes
+                                                at P = 4
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule and the mask of section
-                                                3.5, 12,836 sums at P = 8 and 25,688 at
-                                                P = 4, 155 and 111 with a tie (ties
-                                                injected in one run), 51,089 and 40,444
+                                                3.5, 14,974 sums at P = 8 and 30,017 at
+                                                P = 4, 257 and 261 with a tie (ties
+                                                injected in one run), 55,976 and 44,707
                                                 nonzero lane terms masked
 Phase detector, PD_MASK clear                   bit-exact, 11,804 sums at P = 8 and 23,628
                                                 at P = 4 (``+pd_mask=0``)
