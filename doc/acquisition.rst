@@ -724,7 +724,7 @@ detector would flag from the word means of the readback (threshold 16 LSB,
 TA_ASSERT and TA_RELEASE of 4 words, no DC correction), with the asperity of
 the channel model added where a read has one. The loop takes no word with
 ``hold``. A sub-window is dirty when ``hold`` is set on one of its words or
-on one of the five words after it (section 8.10). The line is then fitted through every clean
+on one of the four words after it (section 8.10). The line is then fitted through every clean
 sub-window, each clean phase unwrapped from the clean one before it, and
 extrapolated to the jump. The longest run of clean sub-windows only decides
 whether there is a fit. Below the shortest run the preset is left out, as it
@@ -943,15 +943,16 @@ at 6.
 ------------------
 
 A first window that is not fitted leaves the loop open, and the unit
-measures a second window of K2 sub-windows from the sixth word after the
+measures a second window of K2 sub-windows from the fifth word after the
 first one's last word up to SYNC_WIN_START, where K2 is at least 6. The
-second window is judged and jumped as a first one would be. The sub-window look-ahead is five words,
-one more than TA_ASSERT. It was set when the marks came from ``ta``, which
-comes on the word after the TA_ASSERT-th word over the threshold, and an
+second window is judged and jumped as a first one would be. The sub-window
+look-ahead is four words, the reset TA_ASSERT. The marks come from
+``hold``, which rises on the TA_ASSERT-th word over the threshold, and an
 asperity that starts in the last samples of a word leaves that word under
-it. With four words such a
-sub-window counted clean, and with asperities at preamble bits 110 and 170
-its phase entered the fit and gave presets 1,100 to 2,800 ppm off.
+it. When the marks came from ``ta``, which rises one word later, a
+look-ahead of four words counted such a sub-window clean, and with
+asperities at preamble bits 110 and 170 its phase entered the fit and gave
+presets 1,100 to 2,800 ppm off.
 
 The following table compares the second window with the first window alone
 on the preamble of section 8.9 (520 bits, 8,192 data bits, the
@@ -1015,25 +1016,17 @@ two. With a third asperity at preamble bit 330 and ``--sync-start 400`` it
 took the zero jump and slipped 19 of 72 reads at P = 8, against 6 for the
 first window alone, and none at P = 4.
 
-The tables of sections 8.9 and 8.10 were measured with ``ta``. Since
-``hold`` rises on the TA_ASSERT-th word over the threshold, one word ahead
-of ``ta``, the look-ahead of five words can mark one more sub-window ahead
-of an asperity. Over 8 reads at each of 0 and ±1,000 ppm at 23.6 dB on the
-partial-response channel with the 520-bit preamble (``acquisition.py
---pr-channel --preamble 520 --data-bits 512 --trials 8 --ppm 0,1000,-1000
---ta-preamble ... --lanes P --hold H``, with and without ``--sync-start
-400``), ``hold`` and ``ta`` give the same jump in every read of the layouts
-30, 110 and 190 and 20, 70 and 170, of the layout 70 and 170 with the
-second window, and of the asperity of 64 bits and 60 LSB at bit 16. They
-differ in every read of the layout 70 and 170 with the first window alone at
-P = 8, where sub-window 2 becomes dirty and the clean run ahead of the first
-asperity shrinks from 3 to 2, and in 19 of 24 reads at P = 4 with the
-asperity of 64 bits and 60 LSB at bit 160. In the first of these, over 24
-reads at each of ±1,000 ppm with 8,192 data bits at 23.6 dB, 18 of 48 reads
-slip with ``hold`` against 6 with ``ta`` (``acquisition.py --pr-channel
---preamble 520 --data-bits 8192 --ta-preamble 70,48,30,square
---ta-preamble 170,48,30,square --trials 24 --ppm 1000,-1000 --hold H``). A
-look-ahead of four words would give ``hold`` the marks that ``ta`` had.
+The tables of sections 8.9 and 8.10 were measured with marks from ``ta``
+and a look-ahead of five words, which mark the same sub-windows of a square
+asperity as ``hold`` with four. In the layout of 70 and 170 with the first
+window alone, over 24 reads at each of ±1,000 ppm with 8,192 data bits at
+23.6 dB (``acquisition.py --pr-channel --preamble 520 --data-bits 8192
+--ta-preamble 70,48,30,square --ta-preamble 170,48,30,square --trials 24
+--ppm 1000,-1000 --hold H``), both give the same lines, with 6 of 48 reads
+slipped, and so do 24 reads at each offset with the asperity of 64 bits and
+60 LSB at bit 160 at P = 4 (``--ta-preamble 160,64,60 --lanes 4 --data-bits
+2048``, none slipped). With ``hold`` and a look-ahead of five words the
+first layout slipped 18 of 48 reads, because sub-window 2 became dirty.
 
 8.11 Hang-up Move after a Zero Jump
 -----------------------------------

@@ -597,9 +597,9 @@ counts against the limit of 16; and the frontend's two data-field limits
 against the datasheet's wording.
 
 The review of section 1.6 found the following to hold: the second window's
-start 16K + 5P bits after ACQ_DFT_START (bit 296 at P = 8 and 276 at P = 4
+start 16K + 4P bits after ACQ_DFT_START (bit 288 at P = 8 and 272 at P = 4
 with the reset window) and its size against the model, K2 = 0 at the reset
-SYNC_WIN_START, the decision at the sixth word after the first window ahead
+SYNC_WIN_START, the decision at the fifth word after the first window ahead
 of that window's fire and jump, the second jump 20 clocks after the window's
 last word as for the first, the gear when the second window ends as late as
 bit 528, asperities across the boundary between the windows, across the end

@@ -1086,7 +1086,7 @@ lies on the line fitted through the φ_i, moved by the target and FIR phases
 at 1/(4T) and by ZPS_TRIM.
 
 A sub-window is dirty when ``hold`` is set on one of its words or on one of
-the five words after it. The frontend sets ``hold`` from the word that
+the four words after it. The frontend sets ``hold`` from the word that
 brings a run of words over its threshold to TA_ASSERT (section 10.2), and
 the first word of an asperity can stay under the threshold. With a
 dirty sub-window in the window, the line is fitted through every clean
@@ -1095,9 +1095,9 @@ extrapolated to the last word of the window. The jump keeps its clock.
 
 A window with a dirty sub-window and no clean run of at least 6
 sub-windows is not fitted. It is then measured again, once per fragment, in
-a second window that starts with the sixth word after the last word of the
-first, that is 16K + 5P bits after ACQ_DFT_START. The second window holds
-K2 = min(K, floor((SYNC_WIN_START - ACQ_DFT_START - 16K - 5P)/16)) whole
+a second window that starts with the fifth word after the last word of the
+first, that is 16K + 4P bits after ACQ_DFT_START. The second window holds
+K2 = min(K, floor((SYNC_WIN_START - ACQ_DFT_START - 16K - 4P)/16)) whole
 sub-windows, with SYNC_WIN_START counted from the gate rise as the ACQ_DFT
 bounds are, and K2 = 0 when that difference is not positive. With K2 of 6
 or more the first window gives no preset and no jump, the loop stays open,

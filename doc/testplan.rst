@@ -696,7 +696,7 @@ zps_no_clean_run,     one 8,192-bit sector on the PR channel with a 520-bit
 zps_no_clean_run_b,   preamble, SYNC_WINDOW from 400 to 700 bits and square
 zps_no_clean_run_c    asperities of 30 LSB and 48 bits from preamble bits 70 and
                       170. They leave the zero-phase window no clean run of six
-                      sub-windows, so a second window is measured from bit 296
+                      sub-windows, so a second window is measured from bit 288
                       up to SYNC_WIN_START (interface datasheet, section 10.6).
                       The mark found and every data bit intact from the mark on
 zps_partial_word,     the same with asperities from preamble bits 110 and 170, whose

@@ -374,9 +374,8 @@ sets ``hold`` from the word that brings a run of words over its threshold
 to TA_ASSERT, and an asperity that starts late in a word can leave that
 word under the threshold, so a
 sub-window is dirty when ``hold`` is set on one of its words or on one of the
-five words after it (``TaLookahead``). The five words also cover ``ta``,
-which rises on the word after the TA_ASSERT-th word over the threshold at
-the reset TA_ASSERT of 4. Words are still watched for five words past the window. The dirty marks of a sub-window are complete six clocks before
+four words after it (``TaLookahead``), the reset TA_ASSERT. Words are still
+watched for four words past the window. The dirty marks of a sub-window are complete six clocks before
 its phase reaches the sums, provided ``valid_i`` stays high, and an
 assertion checks that no mark arrives late. A dirty phase is left out of
 the sums, and the next clean phase is unwrapped from the clean one before
@@ -393,7 +392,7 @@ model found no gain from also marking the words after ``hold`` falls, so they
 are not marked.
 
 A window that is not fitted is measured once more before either of those
-jumps is taken. The marks of the last sub-window are complete at the sixth
+jumps is taken. The marks of the last sub-window are complete at the fifth
 word after the window, and in that word the unit decides from the marks
 alone whether the window holds a clean run of six or none at all. If it
 holds neither and the second window of the interface datasheet (section
@@ -417,21 +416,21 @@ the centre phase is ``u_c = A / n``, and the centre lies
 8S + 1 - P for a whole window.
 
 n, Σy, Σy² and that numerator E depend on the dirty marks alone. Each
-sub-window adds to them five words after its end, once its marks are
-complete, so they are final at clock 8, seven clocks before the fit reads
+sub-window adds to them four words after its end, once its marks are
+complete, so they are final at clock 7, eight clocks before the fit reads
 its scales. A pipeline of five clocks beside the solve forms the two scales
 in that time, as listed in the following table.
 
 =====  ====================================================================
 Clock  Step
 =====  ====================================================================
-8      n·Σy², (Σy)², E times the mantissa of 1/n as two chunk products
-9      D, and the distance E/n in samples with 4 fraction bits
-10     leading ones of D and of the distance, 10-bit mantissas
-11     reciprocal of the mantissa of D read from its table
-12     reciprocal times the distance mantissa
-13     slope scale 1024/D and the extrapolation scale, each a 10-bit
-       mantissa and a shift, ready from clock 14
+7      n·Σy², (Σy)², E times the mantissa of 1/n as two chunk products
+8      D, and the distance E/n in samples with 4 fraction bits
+9      leading ones of D and of the distance, 10-bit mantissas
+10     reciprocal of the mantissa of D read from its table
+11     reciprocal times the distance mantissa
+12     slope scale 1024/D and the extrapolation scale, each a 10-bit
+       mantissa and a shift, ready from clock 13
 =====  ====================================================================
 
 The reciprocal table holds 2^19/(f + 1/2) for the 512 mantissas f of 10 bits

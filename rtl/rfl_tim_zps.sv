@@ -69,10 +69,10 @@ module rfl_tim_zps
   localparam int unsigned IndexWidth = $clog2(MaxSubs * SubWords + 32);
 
   // An asperity's first word can stay under the frontend's threshold, and
-  // ta comes on the word after the TA_ASSERT-th word over it, so the five
-  // words before a hold word are dirty too. The reset TA_ASSERT of 4 is
-  // taken, because the window must be known before ta is.
-  localparam int unsigned TaLookahead = 5;
+  // hold comes on the TA_ASSERT-th word over it, so the four words before a
+  // hold word are dirty too. The reset TA_ASSERT of 4 is taken, because the
+  // window must be known before hold is.
+  localparam int unsigned TaLookahead = 4;
 
   // The retry window starts on the word that completes the marks of the
   // first window, RetryGap bits after its end

@@ -43,8 +43,8 @@ MAX_RUN        = 16       # bits, longest run of equal bits the format allows
 # hold comes on the word that brings an asperity's run to TA_ASSERT words over
 # the threshold, and its first word can stay under it, so a sub-window is
 # dirty when hold is set on one of its words or on one of this many words
-# after it. The unit takes the reset TA_ASSERT of 4 and one word more.
-TA_LOOKAHEAD   = 5
+# after it. The unit takes the reset TA_ASSERT of 4.
+TA_LOOKAHEAD   = 4
 
 # A window that is not fitted is measured again from the word after the
 # look-ahead of its last sub-window, up to SYNC_WIN_START.

@@ -41,11 +41,11 @@ module tb_timing;
   localparam real JumpMin = 0.2;
   localparam real ProbeStep = 1.0 / 256.0;
 
-  // Zero-phase start under ta: words before a ta word that are dirty (the
-  // reset TA_ASSERT plus the word ta is set on), the shortest clean run that
+  // Zero-phase start under hold: words before a hold word that are dirty
+  // (the reset TA_ASSERT), the shortest clean run that
   // is fitted, and the clocks from the cycle the last word of the window is
   // fed to the cycle the NCO applies the jump
-  localparam int TaLookahead = 5;
+  localparam int TaLookahead = 4;
   localparam int ZpsMinRun = 6;
   localparam int ZpsJumpLag = 20;
 
@@ -2106,8 +2106,9 @@ module tb_timing;
     // Retry window. Hold over the first 184 bits leaves clean runs of at most
     // 3 sub-windows and over 240 bits none, and SYNC_WIN_START at 700 leaves
     // room for a retry window as long as the first one. At 400, as in the
-    // top-level setup with a 520-bit preamble, 48 bits of hold from bit 128
-    // leave runs of 4 or 5 on either side and room for 6 or 7 sub-windows.
+    // top-level setup with a 520-bit preamble, 56 bits over the threshold
+    // from bit 120 leave runs of 4 or 5 on either side and room for 6 or 7
+    // sub-windows.
     retry_origin       = (int'(cfg.acq_dft_end) - int'(cfg.acq_dft_start)) / 16;
     retry_origin       = int'(cfg.acq_dft_start) + 16 * retry_origin + TaLookahead * int'(Lanes);
 
@@ -2120,8 +2121,8 @@ module tb_timing;
     ta_bits = 240;
     test_zps(0.45, 0.999, 640, 1600, 0);
     cfg.sync_win_start = 16'd400;
-    ta_from_bit        = 128;
-    ta_bits            = 48;
+    ta_from_bit        = 120;
+    ta_bits            = 56;
     test_zps(0.5, 1.0, 520, 1600, 0);
     test_zps(0.3, 1.001, 520, 1600, 0);
 
