@@ -475,9 +475,30 @@ CR-73  ta_alt_run: an asperity right after an        lesser       None in the RT
        The run was decided shifted, with wrong bits
        up to 13 bits before the asperity against 8
        (C + 3)
-CR-74  ta_late_flag: asperities of -24 LSB and 24    data         None yet: an open defect whose cause was not  make test-top (ta_late_flag, xfail), make
-       to 39 words at TA_ASSERT 8 left 1,233 and     corruption   traced, listed among the known issues         test-targets (ta_late_flag_p4, xfail)
-       2,179 wrong bits up to 1,512 words past the
+CR-74  ta_late_flag: asperities of -24 LSB and 24    data         The frontend sets hold on runs of one sign    make test-top (ta_late_flag, _b, _pos,
+       to 39 words at TA_ASSERT 8 dipped under       corruption   from their TA_ASSERT-th word over the         _c), make test-targets (ta_late_flag_p4,
+       TA_THRESH, so ta rose on their last words                  threshold to TA_RELEASE words after the       _p4b, _p4_pos, _p4c)
+       only. The trim, the data-field DC and gain                 last, no loop takes a word with hold, and
+       loops, the LMS and the timing loop took the                the frontend restores DC and gain to their
+       unflagged words, the frontend restored only                values before the run (DR-29)
+       the words since the last restart of the
+       count, and the loops settled one target
+       level off: 1,233 and 2,179 wrong bits up to
+       1,512 words past the span's end
+CR-75  zps_zero_jump_450: asperities at preamble     data         After a zero jump, a run of hung words moves  make unit-timing, make test-top
+       bits 20, 70 and 170 left the window no clean  corruption   the NCO phase by 3/8 or 5/8 of a bit once     (zps_zero_jump_450, _550, _minus), make
+       run of two and no second window fitted, so                 per fragment (DR-33)                          test-targets (the same at P = 4)
+       the loop closed with a zero jump at 0.45 T,
+       where the detector gives no error on the 2T
+       preamble. It waited there until data came,
+       with 12 wrong bits, and a slip at -500 ppm
+CR-76  ta_unflagged_12: asperities of -12 LSB and    data         None yet: a hold threshold at TA_THRESH/2     make test-top (ta_unflagged_12, xfail),
+       20 to 36 words, under TA_THRESH, raise        corruption   mended it but broke the tracking of baseline  make test-targets (ta_unflagged_12_p4,
+       neither ta nor hold. The loops follow them,                wander (wander_6lsb 2,689 bit errors). An     xfail)
+       and afterwards the DC estimate runs on to                  open defect, listed among the known issues
+       about 8 ADC LSB off with the gain about 12 %
+       low, where the slicer decides one level off:
+       8,543 wrong bits up to 597 words past the
        span's end
 =====  ============================================  ===========  ============================================  ==========================================
 
@@ -574,6 +595,52 @@ DR-28  A third asperity at preamble bit 330 inside   data         None: the data
        of 72 model reads slipped against 6 at P = 8
 =====  ============================================  ===========  ============================================  ==========================================
 
+1.7 Review of the asperity hold and the hang-up move
+----------------------------------------------------
+
+A reading of the hold bit and the hang-up move after CR-74 and CR-75, which
+worked maximum-run data, preamble asperities, the reset format, the second
+window and noise through them in the floating-point model, gave the
+following cases.
+
+=====  ============================================  ===========  ============================================  ==========================================
+Id     Failing case                                  Severity     Fix                                           Covered by
+=====  ============================================  ===========  ============================================  ==========================================
+DR-29  A hold on every word over TA_THRESH and the   data         hold only on runs of one sign that reach      the acquisition model (--data maxrun
+       TA_RELEASE words after it: at PW50/T = 2 a    corruption   TA_ASSERT words over the threshold, because   --hold 1); make test-targets
+       transition between long runs puts a word                   the words of successive transitions           (maxrun_hold_plus, maxrun_hold_minus, 80
+       mean of 18 to 20 LSB over the reset                        alternate in sign and an asperity keeps one   slips in each read with the first rule)
+       threshold, hold covered 84 to 98 % of
+       maximum-run data words at P = 8, and 23 of
+       36 model reads slipped at 23.6 dB against
+       none without hold
+DR-30  Marks from hold with a five-word look-ahead,  data         A look-ahead of four words, which gives hold  the acquisition model (the same lines as
+       preamble asperities at bits 70 and 170 and    corruption   the marks that ta had with five. The second   with ta), make unit-timing, make test-top
+       the first window alone: hold rises one word                window starts one word earlier                (zps_no_clean_run, zps_partial_word)
+       ahead of ta, so one more sub-window was
+       dirty, and 18 of 48 model reads slipped
+       against 6 with ta
+DR-31  The reset format (256-bit preamble, reset     data         None in the RTL: the datasheet states the     no test; known issue
+       window and SYNC_WIN_START) with a zero jump:  corruption   preamble that the move needs after the
+       the jump lands on the last preamble word and               window, 15P + 32 bits
+       no 2T word is left for the hang-up move, so
+       a loop closed in the dead zone stays there
+       (638 to 1,025 wrong-phase bits in 1,024 data
+       bits at 40 dB)
+DR-32  A second window ending at bit 392 with a      data         None in the RTL: as DR-31, the move cannot    no test; known issue
+       520-bit preamble and a zero jump: the move    corruption   land on such a preamble at P = 8
+       lands after the start of the sync mark (bit
+       544 at P = 8), and the mark is decided at
+       the dead-zone phase
+DR-33  Noise at 23.6 dB broke the strict word        data         A word counts as hung when more than half of  make unit-timing (noisy stimulus), the
+       pattern of the first move rule: 17 of 30      corruption   its lanes keep the pattern, a run may hold    acquisition model (--zero-phase), make
+       model reads at 0.30 to 0.40 T got no move,                 one word that does not, and a fragment takes  test-top and make test-targets
+       and one read moved twice and ended at +0.295               one move at most. Of 550 forced model reads,  (zps_zero_jump rows)
+       T with 223 bad data bits                                   7 (P = 8) and 19 (P = 4) stay in the dead
+                                                                  zone at PW50/T = 2 and none on the target
+                                                                  channel
+=====  ============================================  ===========  ============================================  ==========================================
+
 2. Checked and found to hold
 ============================
 
@@ -605,3 +672,11 @@ last word as for the first, the gear when the second window ends as late as
 bit 528, asperities across the boundary between the windows, across the end
 of the second window and just after it, the preset limit, the timing probe's
 lane rule, the lock detector and the pattern blocks after the jump.
+
+The review of section 1.7 found the following to hold: on noiseless data
+on the [8, 16, 8] target the decided sequence ±L, 0, ∓L, 0 cannot occur, so
+the move cannot fire on data or the mark at a good phase; at 40 dB a move
+from 0.30 to 0.50 T lands between -0.21 and 0 T and locks before the mark;
+a DC offset at the gate rise takes the TA_MAX release and reload as before.
+It did not work the frontend, LMS and trim under the new rule (they are not
+in the model), asymmetric targets, or a move after a phase-only jump.
