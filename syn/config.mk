@@ -35,14 +35,16 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Adders stay generic, the ripple map is slower than the alternatives
 export ADDER_MAP_FILE       =
 
-# The equalizer shell is kept as a module, because the gate-level runs bind
-# their FIR check and gate shell to it. Its lanes, slicer, LMS and trim are
-# listed too, because Yosys sizes no module below one that is already kept
-# and would flatten them into the shell.
+# The equalizer shell of the whole block is kept as a module, because the
+# gate-level runs bind their FIR check and gate shell to it. Its lanes,
+# slicer, LMS and trim are listed too, because Yosys sizes no module below
+# one that is already kept and would flatten them into the shell.
+ifeq ($(RFL_UNIT),rfl_rdc)
 RFL_EQ                     := rfl_rdc.u_equalizer
 export SYNTH_KEEP_MODULES   = rfl_equalizer$$$(RFL_EQ) \
                               $(foreach l,0 1 2 3 4 5 6 7,rfl_eq_fir_lane$$$(RFL_EQ).g_lane[$(l)].u_fir_lane) \
                               $(foreach m,slicer lms trim,rfl_eq_$(m)$$$(RFL_EQ).u_$(m))
+endif
 
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
