@@ -707,6 +707,11 @@ zps_no_clean_pair,    the same with asperities from bits 30, 110 and 190 (48 bit
 zps_no_clean_pair_b   or 20, 100 and 180 (40 bits), which leave no clean run of
                       two, and the sampling phase at 0.5 T, where the detector
                       has no slope
+zps_zero_jump_350,    asperities from bits 20, 70 and 170 (48 bits) and
+zps_zero_jump_450,    SYNC_WINDOW from 256 to 700, so no second window fits and
+zps_zero_jump_550,    the jump is zero, with the sampling phase at 0.35, 0.45,
+zps_zero_jump_650,    0.55 and 0.65 T, and at 0.5 T with -500 ppm around ω_nom
+zps_zero_jump_minus   1.0012: every data bit intact from the mark on
 ta_unflagged_pos,     one 16,384-bit sector on the PR channel with a largest
 ta_unflagged_pos_b,   signal level of 13.6 LSB, which puts the gain near 2.35,
 ta_unflagged_neg,     TA_ASSERT 8 and a square asperity of 34 LSB that clips the
@@ -722,12 +727,15 @@ ta_alt_run_b          right after an alternating run of written bits, which the
                       the span intact, the span starting at the first bit of the
                       run (interface datasheet, section 10.2)
 ta_late_flag          five 8,192-bit sectors with asperities of -24 LSB and 24 to
-                      39 words at TA_ASSERT 8, every data bit outside the spans
-                      intact. Expected failure with its reason in the cases file
-ta_late_flag_b,       ta_late_flag with asperities of -20 and 24 LSB at TA_ASSERT 8,
-ta_late_flag_pos,     of -28 LSB at TA_ASSERT 12, and of -12 LSB in
-ta_late_flag_c,       ta_unflagged_12, which raise no ``ta``. Expected failures with
-ta_unflagged_12       their reasons in the cases file
+                      39 words at TA_ASSERT 8, whose word means dip under
+                      TA_THRESH so that ``ta`` rises late, every data bit outside
+                      the spans intact
+ta_late_flag_b,       ta_late_flag with asperities of -20 and 24 LSB at TA_ASSERT 8
+ta_late_flag_pos,     and of -28 LSB at TA_ASSERT 12
+ta_late_flag_c
+ta_unflagged_12       the same with asperities of -12 LSB, which raise neither
+                      ``ta`` nor ``hold``. Expected failure with its reason in
+                      the cases file
 ta_unflagged_short,   five 8,192-bit sectors with asperities too short (28 LSB and 3
 ta_unflagged_8        to 6 words at TA_ASSERT 8) or too weak (-8 LSB and 25 to 39
                       words) to raise ``ta``, every data bit outside the spans
@@ -1217,6 +1225,10 @@ slip_minus_236_rand    32 reads at -1,000 ppm and 23.6 dB of random data without
 slip_plus_236_rand     the same with 24 reads at +1,000 ppm on another such seed
 maxrun_plus,           two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
 maxrun_minus           only: every read locked, no slip, every bit right
+maxrun_hold_plus,      the same at a largest signal level of 30 and 24 LSB and
+maxrun_hold_minus      TA_ASSERT 8, where half or more of the words have a mean
+                       over TA_THRESH with alternating signs: no slip, every bit
+                       right
 ber_225, ber_230,      one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
 ber_235, ber_235b,     to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
 ber_235c, ber_240,     and STATUS.SYNC_ERRS equal to the distance that the specified
@@ -1251,9 +1263,8 @@ dibit_30db_p4          eight 32,768-bit sectors at 30 dB on the 4-lane build, no
                        lowered, and the rounding behind that swap is still open
 ta_erase_p4            case ta_erase on the 4-lane build, whose tail clears ``ta``
                        for 17 words, LLRs erased on every sure run of ``ta`` words,
-                       marked xfail with 7 bit errors in the tail after ``ta`` has
-                       cleared, the last of them 13 bits past the span of the
-                       interface datasheet, section 10.2
+                       every data bit outside the span of the interface datasheet
+                       (section 10.2) intact
 zps_tap_neg_p4,        the cases zps_tap_neg, zps_split_lms, ta_data_loops and
 zps_split_lms_p4,      rate_restart on the 4-lane build. ta_data_loops_p4 sets
 ta_data_loops_p4,      TA_ASSERT to 8, so that the words that set ``ta`` span 32
@@ -1273,13 +1284,18 @@ zps_no_clean_pair_p4,  with the second asperity from bit 190 in the first and th
 zps_no_clean_pair_p4b  phase at 0.52 T in the last, every data bit intact from the
                        mark on
 ta_alt_run_p4,         ta_alt_run and ta_late_flag on the 4-lane build, with
-ta_alt_run_p4b,        asperities of 34 and -24 LSB behind alternating runs, and
-ta_late_flag_p4        ta_late_flag_p4 marked xfail with its reason
+ta_alt_run_p4b,        asperities of 34 and -24 LSB behind alternating runs
+ta_late_flag_p4
+zps_zero_jump_350_p4,  the zps_zero_jump cases on the 4-lane build, with the
+zps_zero_jump_450_p4,  sampling phase at 0.35, 0.45, 0.55 and 0.65 T, and at 0.4 T
+zps_zero_jump_550_p4,  with -500 ppm
+zps_zero_jump_650_p4,
+zps_zero_jump_minus_p4
 ta_late_flag_p4b,      ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c,
 ta_late_flag_p4_pos,   ta_unflagged_12, ta_unflagged_8 and ta_unflagged_short on
 ta_late_flag_p4c,      the 4-lane build, with their own layouts and the opposite sign
-ta_unflagged_12_p4,    in the last four. The first four are marked xfail with their
-ta_unflagged_8_p4,     reasons
+ta_unflagged_12_p4,    in the last four. ta_unflagged_12_p4 is marked xfail with
+ta_unflagged_8_p4,     its reason
 ta_unflagged_short_p4
 agc_ramp_up,           one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
 agc_ramp_down,         across the data field, or a 0.5 dB step at its middle: no bit
@@ -1425,6 +1441,8 @@ slip_minus_236_rand    no slip in 32 reads                                    me
 slip_plus_236_rand     no slip in 24 reads                                    met
 maxrun_plus            both reads locked, no slip, no bit error               met
 maxrun_minus           both reads locked, no slip, no bit error               met
+maxrun_hold_plus       no slip, no bit error                                  met
+maxrun_hold_minus      no slip, no bit error                                  met
 ta_preamble_236        no slip in 20 reads, preset error 277 ppm RMS          met
 ta_preamble_300        no slip in 20 reads, preset error 235 ppm RMS          met
 ber                    BER 1e-3 at 24.234 dB (RTL) and 23.951 dB (model),     missed
