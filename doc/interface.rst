@@ -909,11 +909,12 @@ outside that span is wrong, except where the asperity's own tail goes on
 below TA_THRESH after ``ta`` clears. Such a tail can leave wrong bits past
 the span while it lasts. This is the span that the testbench leaves unchecked
 in the data-field asperity cases of ``make test-top`` (ta, ta_data_loops,
-the four ta_unflagged cases, the two ta_alt_run cases and ta_late_flag) and
-``make test-targets`` (ta_data_loops_p4, ta_erase_p4 and the same cases at
-P = 4), and every one of them passes. In the two late-flag cases the word
-means of asperities of -24 LSB and 24 to 39 words dip under TA_THRESH several
-times, so ``ta`` rises only on their last few words at TA_ASSERT 8. An
+the ta_unflagged cases, the two ta_alt_run cases and the four ta_late_flag
+cases) and ``make test-targets`` (ta_data_loops_p4, ta_erase_p4 and the same
+cases at P = 4), and every one of them passes except ta_unflagged_12 and
+ta_unflagged_12_p4 (below). In the late-flag cases the word means of
+asperities of ±20 to ±28 LSB and 20 to 40 words dip under TA_THRESH several
+times, so ``ta`` rises only on their last few words at TA_ASSERT 8 or 12. An
 asperity that outlasts TA_MAX has no stated span. After the forced
 release the DC estimate is wrong when the asperity ends, ``ta`` can rise
 again for another TA_MAX words, and data bits can stay wrong to the end of
