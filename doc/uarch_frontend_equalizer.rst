@@ -394,16 +394,20 @@ The sign decides which words are held on data. At PW50/T = 2 a transition
 between long runs puts most of its pulse into one word, whose mean can pass
 the reset TA_THRESH on maximum-run data at P = 8. The transitions alternate in
 sign, so such words start new runs instead of adding to one, while the words
-of an asperity keep one sign. Case maxrun_plus of ``make test-targets`` does
-not exercise this, because at its amplitude none of its words is over the
-threshold. This count was read once from a scratch build of the
-testbench, which cannot be repeated.
+of an asperity keep one sign. Cases maxrun_hold_plus and maxrun_hold_minus
+of ``make test-targets`` run maximum-run reads at largest signal levels of
+30 and 24 LSB, where half or more of the words are over the threshold. With
+a hold on every word over the threshold they slipped 80 times in each read.
 
 Each accumulator has a mark. The mark takes the accumulator on every output
 word outside a run and on the first word of each run, so through a run it
 keeps the value from before the run's first word. In the clock in which
-``hold`` rises, both accumulators are loaded from their marks, and gain steps
-are dropped for 6 clocks after the load, as after a gain load. A rise of
+``hold`` rises, both accumulators are loaded from their marks, the DC step
+still in flight is dropped, and gain steps are dropped for 6 clocks after
+the load, as after a gain load. Without the dropped DC step, the step of a
+preamble word of the run landed on the restored estimate and moved it by
+about 1.7 LSB, which the decision-directed loop then carried into the data
+field. A rise of
 ``ta`` inside a held run loads nothing. A DC load at a forced release also
 loads the DC mark, and the read start loads both marks with the values that
 the accumulators take.

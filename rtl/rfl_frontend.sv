@@ -448,12 +448,14 @@ module rfl_frontend
                >>> (dc_pre_s3_q ? cfg_i.dc_mu_pre : cfg_i.dc_mu_dd);
   end
 
+  // The step still in flight when hold rises belongs to the run, and would land on the
+  // restored estimate, so it is dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_valid_s4_q <= 1'b0;
       dc_pre_s4_q   <= 1'b0;
     end else begin
-      dc_valid_s4_q <= dc_valid_s3_q & ~read_start & ~dc_reload;
+      dc_valid_s4_q <= dc_valid_s3_q & ~read_start & ~dc_reload & ~hold_restore;
       dc_pre_s4_q   <= dc_pre_s3_q;
     end
   end

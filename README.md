@@ -12,10 +12,10 @@ fragment.
 The block is not yet released as 1.0, and its ID register reads version 01.
 A release needs no known data corruption. No read slips in the maximum-run,
 random-data and preamble-asperity cases at the BER operating point any more,
-but at 30 dB a read can still swap two adjacent bits with LLRs of ±1, long
-asperities just over the TA threshold can leave wrong bits past their
-stated span, and a random soak on the other parameter builds found further
-bit errors (see the known issues).
+but at 30 dB a read can still swap two adjacent bits with LLRs of ±1,
+asperities below the TA threshold that shift the signal by about one target
+level can leave wrong bits past their stated span, and a random soak on the
+other parameter builds found further bit errors (see the known issues).
 
 ```
               clk domain                                                        
@@ -37,14 +37,18 @@ bit errors (see the known issues).
   preamble power estimate that leaves out the residual DC, a zero-forcing
   gain loop on the decisions through the data field, a fast DC trim of the
   equalizer output beside the data DC loop, and thermal-asperity detection
-  from 16 bits after the gate rise that freezes the loops and takes back
-  what they learned from the asperity before it was flagged.
+  from 16 bits after the gate rise. A run of words of one sign over the
+  threshold holds every loop from its TA_ASSERT-th word on, also where the
+  asperity dips under the threshold, and the frontend takes back what its
+  loops learned from the run before that word.
 - Interpolated timing recovery: NCO over P + 2 candidate positions, cubic
   Lagrange Farrow interpolator, Mueller-Muller phase detector that takes the
   midpoint at a slicer tie, second-order loop whose gains step down every
   256 bits counted at the phase detector, and a zero-phase start that fits a
   least-squares line to the preamble phase through every sub-window that an
-  asperity left clean, and applies phase and frequency in one clock.
+  asperity left clean, and applies phase and frequency in one clock. A loop
+  closed without a fitted phase is moved once off the phases near T/2 where
+  the detector gives no error on the preamble.
 - Loop normalization: an SNR code measured on each fragment's preamble
   lowers the loop gain above the operating point, and a pattern code from
   the slope that the decided levels predict raises it on low-density data,
@@ -278,13 +282,25 @@ same reasons.
   (seed 23092). The cases files run only the default and the four-lane
   builds, so these have no case row, and they were not rerun on the present
   RTL.
-- The equalizer's DC trim, the LMS and the timing loop still take the words
-  of an asperity that come before its TA flag, and the words of one too
-  short to raise `ta`, because they have no restore. The trim's clamp limits
-  its step to TA_ASSERT/4 LSB of y, and the step is not taken back. A
-  clipping asperity of 7 words with no flag moved the adapted taps by 4 to
-  6 LSB, most of which came back within about 2,000 words. No case shows
-  bit errors from it.
+- The loops take the words of an asperity's run before its TA_ASSERT-th
+  word over the threshold, at most (TA_ASSERT - 1)·TA_RELEASE words, and
+  every word of a run that stops short of TA_ASSERT. The frontend takes its
+  share back when `hold` rises, but the LMS and the DC trim keep theirs
+  (the trim at most 0.25 Y LSB per word, 3 Y LSB at the reset values). A
+  held run has no limit like TA_MAX, so an offset whose words stay over the
+  threshold with short dips holds every loop until it ends. No case runs
+  such an offset.
+- Asperities below TA_THRESH that still shift y by about one target level
+  leave wrong bits past the span of the interface datasheet (section 10.2),
+  an open data-corruption defect. ta_unflagged_12 (`make test-top`, xfail)
+  has 8,543 wrong bits up to 597 words past the span's end after -12 LSB
+  asperities of 20 to 36 words, and ta_unflagged_12_p4 (`make
+  test-targets`, xfail) 3,093 up to 1,351 words at P = 4. The loops follow
+  such an asperity, and after it the DC estimate settles about 8 ADC LSB
+  off with the gain about 12 % low, where the slicer decides one level off
+  with a small error, for about 1,000 to 1,500 words. A hold from TA_THRESH/2
+  mended these cases in a trial build but broke the tracking of baseline
+  wander (wander_6lsb 2,689 bit errors), so it was not kept.
 - An asperity that outlasts TA_MAX has no bound on the data bits it leaves
   wrong. After the forced release the DC estimate is wrong when the
   asperity ends, so `ta` can rise again, and the read can stay wrong to its
@@ -300,34 +316,28 @@ same reasons.
   and loses sectors. An assertion flags it, and no case reaches it.
 - A window of the zero-phase start with no clean run of six sub-windows
   is measured again in a second window only where a second window of six
-  sub-windows or more fits before SYNC_WIN_START. Otherwise it keeps the phase-only jump
-  from its last clean sub-window or, with no clean run of two, the zero
-  jump. In the floating-point model the phase-only jump slips 16 of 288
-  reads at P = 8 and ±500 to ±1,000 ppm, and the zero jump slips every read
-  at ±1,000 ppm and hangs near ±T/2 at 0 ppm (Riffle-RDC Timing Acquisition
-  Note, section 8.10). This holds at the reset SYNC_WIN_START of 256 bits,
-  so a read whose preamble asperities leave no clean run of six in the
-  reset window is not protected. No top-level case runs that layout. An
+  sub-windows or more fits before SYNC_WIN_START. Otherwise it keeps the
+  phase-only jump from its last clean sub-window or, with no clean run of
+  two, the zero jump. In the floating-point model the phase-only jump slips
+  16 of 288 reads at P = 8 and ±500 to ±1,000 ppm, and the zero jump slips
+  nearly every read at ±1,000 ppm, because the tracking shifts cannot pull
+  in the frequency (Riffle-RDC Timing Acquisition Note, sections 8.10 and
+  8.11). This holds at the reset SYNC_WIN_START of 256 bits, so a read
+  whose preamble asperities leave no clean run of six in the reset window
+  is not protected at a frequency offset. At ω_nom the hang-up move takes a
+  loop that closed near ±T/2 off that point, but only with 15P + 32
+  preamble bits after the window's last word. With the reset 256-bit
+  preamble, or a second window that ends late, the move lands in the sync
+  mark or after it (Riffle-RDC Design Review Log, DR-31 and DR-32). Of 550
+  model reads closed at 0.25 to 0.5 T at 23.6 dB on the PW50/T = 2 channel,
+  7 at P = 8 and 19 at P = 4 still end in the dead zone. STATUS.LOCK stays
+  set while the loop sits there, because the detector's sums are zero. An
   asperity inside the second window can leave it no clean run of two, and
   it then takes the zero jump, which slipped 19 of 72 model reads at 23.6 dB
-  and P = 8 against 6 for the first window alone (Riffle-RDC Design Review
-  Log, DR-28). While the loop stays open for a second window, the
-  decision-directed gain loop runs from ACQ_TRACK on an unlocked preamble;
-  its effect was not measured, and the top-level cases end the second window
-  at bit 400.
-- Asperities of about 24 LSB, just over TA_THRESH 16, lasting 20 to 40
-  words at TA_ASSERT 8 can leave wrong bits far past the span of the
-  interface datasheet (section 10.2), which is an open data-corruption
-  defect. ta_late_flag (`make test-top`, xfail) has 1,233 wrong bits up to
-  513 words past the span's end at P = 8, and ta_late_flag_p4 (`make
-  test-targets`, xfail) 2,179 up to 1,512 words at P = 4. A probe of 540
-  reads outside the make targets found 16 such reads, all at ±24 LSB and
-  TA_ASSERT 8, none at ±34 LSB or at TA_ASSERT 4. The cause was not traced.
-- ta_erase_p4 (`make test-targets`, xfail) has 7 wrong bits in the tail of a
-  decaying asperity of 60 LSB, after `ta` has cleared and up to 13 bits past
-  the span that the interface datasheet states (section 10.2). Such a tail
-  stays below TA_THRESH and is not flagged, and the datasheet gives no bound
-  on the bits it leaves wrong. The sector carries the TA flag.
+  and P = 8 against 6 for the first window alone (DR-28). While the loop
+  stays open for a second window, the decision-directed gain loop runs from
+  ACQ_TRACK on an unlocked preamble; its effect was not measured, and the
+  top-level cases end the second window at bit 400.
 - The rst_format and reads kinds of the testbench wait 20,000 clocks after
   the waveform for the port to drain, so a refused backlog of more than
   about 22,500 beats fails such a case for the testbench's own reason. Their
