@@ -167,6 +167,9 @@ reaches BER 1e-3 with ideal timing.
 | Zero-phase window left with no clean run of six sub-windows by two square asperities of +30 LSB and 48 bits at preamble bits 70 and 170, clean PR channel at ω 1, reset registers, P 8 and 4, three seeds each | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_no_clean_run, zps_no_clean_run_b, zps_no_clean_run_c), `make test-targets` (zps_no_clean_run_p4, zps_no_clean_run_p4b, zps_no_clean_run_p4c) |
 | Preamble asperities of +30 LSB and 48 bits at bits 110 and 170, whose first samples fall in the last word of a sub-window, and at 30, 110 and 190 with the sampling phase at 0.5 T, SYNC_WINDOW 400 to 700, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_partial_word, zps_partial_word_b, zps_no_clean_pair, zps_no_clean_pair_b), `make test-targets` (zps_partial_word_p4, zps_no_clean_pair_p4, zps_no_clean_pair_p4b) |
 | Clipping asperities of ±34 LSB lasting 7 and 6 words in the data field, one or two words short of TA_ASSERT 8, so `ta` never rises, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_unflagged_pos, ta_unflagged_pos_b, ta_unflagged_neg, ta_unflagged_6w), `make test-targets` (ta_unflagged_pos_p4, ta_unflagged_pos_p4b, ta_unflagged_neg_p4, ta_unflagged_6w_p4) |
+| Square asperities of ±20 to ±28 LSB lasting 20 to 40 words in the data field, whose word means dip under TA_THRESH so that `ta` rises late, TA_ASSERT 8 and 12, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_late_flag, ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c), `make test-targets` (ta_late_flag_p4, ta_late_flag_p4b, ta_late_flag_p4_pos, ta_late_flag_p4c) |
+| Asperities too short (28 LSB, 3 to 6 words) or too weak (8 LSB) to raise `ta` at TA_ASSERT 8, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_unflagged_short, ta_unflagged_8), `make test-targets` (ta_unflagged_short_p4, ta_unflagged_8_p4) |
+| Zero jump (asperities at preamble bits 20, 70 and 170, no second window) with the loop closed at 0.35 to 0.65 T, and near T/2 with -500 ppm, clean PR channel, 520-bit preamble, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_zero_jump_350, _450, _550, _650, _minus), `make test-targets` (the same with _p4) |
 | Asperities of 24 and 34 LSB right after an alternating run of written bits, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2), which starts at the first bit of the run | 0 | `make test-top` (ta_alt_run, ta_alt_run_b), `make test-targets` (ta_alt_run_p4, ta_alt_run_p4b) |
 | Two restart reads after each of two RATE_ERR aborts at ω 0.995, P 8 and 4 | every restart read intact with READ_DONE | 0 | `make test-top` (rate_restart, rate_restart_b), `make test-targets` (rate_restart_p4) |
 | Ten reads ending under an LDPC stall, and ten SYNC_TIMEOUT reads behind one held sector, P 8 and 4 | every read end reported, the lock open once the last sector has left | no event lost | `make test-top` (ends_held, ends_held_timeout), `make test-builds` at P = 4 |
@@ -182,6 +185,7 @@ reaches BER 1e-3 with ideal timing.
 | ADC word to last beat of a sector, LDPC ready | 258 clocks at most | 320 | `make test-top` (throughput_4kib) |
 | Frequency offset ±1,000 ppm, 512-bit preamble | 0 bit errors | 0 | `make test-top` (offset_plus, offset_minus) |
 | Bit slips at ±1,000 ppm, 30 dB, 40 reads each with 18-bit runs mixed in, and two 40,960-bit reads of maximum runs | no slip, 0 bit errors | no slip | `make test-targets` (slip_plus, slip_minus, maxrun_plus, maxrun_minus) |
+| The two maximum-run reads at largest signal levels of 30 and 24 LSB with TA_ASSERT 8, where half or more of the words have a mean over TA_THRESH | no slip, 0 bit errors | no slip | `make test-targets` (maxrun_hold_plus, maxrun_hold_minus) |
 | Bit slips at ±1,000 ppm, 23.6 dB, 40 reads each with 18-bit runs mixed in | no slip | no slip | `make test-targets` (slip_plus_236, slip_minus_236) |
 | Bit slips in random data at 23.6 dB, two seeds that slipped before the lane mask, 32 reads at -1,000 ppm and 24 at +1,000 ppm | no slip | no slip | `make test-targets` (slip_minus_236_rand, slip_plus_236_rand) |
 | Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 256 and 249 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
