@@ -500,6 +500,14 @@ CR-76  ta_unflagged_12: asperities of -12 LSB and    data         None yet: a ho
        low, where the slicer decides one level off:
        8,543 wrong bits up to 597 words past the
        span's end
+CR-77  zps_no_clean_pair, zps_zero_jump_350 and      data         The DC step in flight when hold rises is      make test-top (zps_no_clean_run,
+       others with the run-based hold: the DC step   corruption   dropped                                       zps_no_clean_pair, zps_zero_jump rows),
+       of the run's word behind the hold word                                                                   make test-targets (the same at P = 4)
+       landed on the restored estimate and moved it
+       by about 1.7 LSB, which the
+       decision-directed loop carried into the data
+       field. Marks were missed in 94 of 130 probe
+       reads with preamble asperities at P = 8
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
