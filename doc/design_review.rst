@@ -506,8 +506,9 @@ CR-77  zps_no_clean_pair, zps_zero_jump_350 and      data         The DC step in
        landed on the restored estimate and moved it
        by about 1.7 LSB, which the
        decision-directed loop carried into the data
-       field. Marks were missed in 94 of 130 probe
-       reads with preamble asperities at P = 8
+       field. 94 of 130 probe reads with preamble
+       asperities at P = 8 failed, 43 of them with
+       the mark missed
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
