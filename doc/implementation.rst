@@ -149,8 +149,12 @@ each unit against its area budget to ``cells.txt`` and the timing to
 ``sta.log``, both in its build folder. It fails when a unit is missing from
 the netlist, when a setup slack at the slow corner, a clock-gate check, a
 crossing bound or a reset release check (section 2.3) is negative, or when a
-section of the report is missing. The run of the present RTL took 32
-minutes on one thread while layouts and simulations shared the machine.
+section of the report is missing. The equalizer, its FIR lanes, slicer, LMS
+and trim are kept as modules (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``),
+because the gate-level runs bind to the equalizer, and the flow would
+otherwise dissolve its shell into the top level. The run of the present RTL
+took 56 minutes on three threads while layouts and the CI run shared the
+machine.
 
 The figures are listed in the following table. Slacks are at the slow corner
 unless the row names the fast one.
@@ -158,19 +162,19 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          614,446
+cells, whole block                          616,039
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
-worst setup slack                           +381.8 ps, sequencer ``side_o``
-worst setup slack, fast corner              +1,358.8 ps, output buffer ``sent_seq_q``
-recursions: NCO, loop filter, ACS, LMS,     +1,361.2, +1,267.4, +1,278.1, +1,418.7 and
+worst setup slack                           +353.6 ps, sequencer ``side_o``
+worst setup slack, fast corner              +1,358.3 ps, output buffer ``sent_seq_q``
+recursions: NCO, loop filter, ACS, LMS,     +682.7, +1,267.4, +1,278.1, +1,348.1 and
 output buffer pointers                      +1,880.4 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
 clock gate enable, setup                    +2,132.3 ps, +2,335.6 ps at the fast corner
 clock gate enable, hold                     +114.3 ps, +52.4 ps at the fast corner
 worst crossing, ``clk`` to ``pclk``         +2,333.4 ps against the 2,500 ps bound, into the
                                             descriptor FIFO's read-pointer synchronizer
-worst crossing, ``pclk`` to ``clk``         +1,648.1 ps against the 2,500 ps bound, from a
+worst crossing, ``pclk`` to ``clk``         +1,660.8 ps against the 2,500 ps bound, from a
                                             descriptor FIFO entry into the sequencer
 reset release to unit ports, ``rst_ni``     +528.8 ps against 750 ps, +648.4 ps at the
                                             fast corner, 36 port buffers, worst at the LMS
@@ -188,6 +192,10 @@ earliest reset release at a unit port       36.3 ps (``rst_ni``) and 39.8 ps
                                             not checked (section 2.3)
 ==========================================  ==================================================
 
+The NCO recursion has lost about 680 ps of slack to the hang-up move, whose
+step of 3ω/8 or 5ω/8 is formed from the loop filter's ω by a shift-add ahead
+of the NCO's jump input.
+
 The budget of each unit is set in section 9 of the Riffle-RDC Interface
 Datasheet, and a unit more than 10 % over it carries the reason in its
 microarchitecture note. The cells and the worst setup slack of each unit at
@@ -196,24 +204,24 @@ both corners are given below, with the worst endpoint at the slow corner.
 ===============  ========  ========  =======  ========  ========  ==================================
 Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
 ===============  ========  ========  =======  ========  ========  ==================================
-frontend         16,184    17,780    +9.9 %   +1,351.6  +1,743.7  ``agc_level_square_q``
-timing           64,406    104,478   +62.2 %  +657.5    +1,625.0  least-squares solve
-                                                                  ``moment_hi_q``
-equalizer        75,287    82,056    +9.0 %   +769.9    +1,686.6  FIR lane product register
-SOVA             343,925   366,633   +6.6 %   +840.9    +1,741.4  branch metric ``error_q`` of an
+frontend         16,184    18,164    +12.2 %  +1,237.6  +1,743.7  ``agc_level_square_q``
+timing           64,406    106,248   +65.0 %  +674.1    +1,624.6  least-squares solve
+                                                                  ``moment_lo_q``
+equalizer        75,287    82,410    +9.5 %   +727.6    +1,668.7  FIR lane product register
+SOVA             343,925   366,717   +6.6 %   +752.9    +1,704.7  branch metric ``error_q`` of an
                                                                   engine
-framer           4,300     4,209     -2.1 %   +596.5    +1,585.2  ``beats_left_q``
-output buffer    8,000     15,726    +96.6 %  +930.6    +1,358.8  ``sent_seq_q``
-registers        11,500    15,454    +34.4 %  +658.6    +1,611.2  ``flushed_reads_q``
-sequencer        5,700     7,310     +28.2 %  +381.8    +1,440.4  ``side_o``
-top level                  800
-ports                                         +1,599.0  +1,680.3  ``axis_req_o``
-total            530,646   614,446   +15.8 %
+framer           4,300     4,107     -4.5 %   +406.5    +1,495.3  ``sync_errs_o``
+output buffer    8,000     15,421    +92.8 %  +929.6    +1,358.3  ``sent_seq_q``
+registers        11,500    15,454    +34.4 %  +613.6    +1,592.9  ``flushed_reads_q``
+sequencer        5,700     7,111     +24.8 %  +353.6    +1,455.6  ``side_o``
+top level                  407
+ports                                         +1,611.3  +1,686.5  ``axis_req_o``
+total            530,646   616,039   +16.1 %
 ===============  ========  ========  =======  ========  ========  ==================================
 
-Four units are more than 10 % over their budgets, and the block 15.8 %
-over its own. The reasons are in section 7 of the Riffle-RDC Timing
-Recovery Unit note, section 9 of the Riffle-RDC Output Buffer
+Five units are more than 10 % over their budgets, and the block 16.1 %
+over its own. The reasons are in section 1.10 of the Riffle-RDC Frontend
+and Equalizer Microarchitecture, section 7 of the Riffle-RDC Timing Recovery Unit note, section 9 of the Riffle-RDC Output Buffer
 Microarchitecture, section 9 of the Riffle-RDC Register Block and Clock
 Crossings note and section 4 of the Riffle-RDC Framer and Sequencer
 Datasheet. The budgets of the four smaller units are the rounded figures of
@@ -342,14 +350,14 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_sova_dispatch``        746      45 %   +1,113.9  +20.4    +1,429.7  +16.9    321
 ``rfl_framer``               4,390    43 %   +534.3    +33.0    +855.6    +26.6    0
 ``rfl_outbuf``               15,205   51 %   +250.8    +67.6    +965.0    -22.4    726
-``rfl_sequencer``            7,152    27 %   +449.2    +41.5    +685.8    +35.5    0
-``rfl_tim_zps``              29,766   41 %   +265.3    +55.7    +1,093.9  +25.6    440
+``rfl_sequencer``            7,097    27 %   +427.1    +37.9    +679.4    +35.4    0
+``rfl_tim_zps``              29,718   41 %   +364.8    +62.5    +1,151.4  +26.3    457
 ``rfl_tim_lsq``              22,625   40 %   +380.1    +40.4    +1,144.0  +45.1    31
 ``rfl_tim_subfilt``          8,817    43 %   +1,195.7  +25.4    +1,507.2  +28.4    196
 ``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356
 ``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    2
 ``rfl_tim_repack``           2,718    41 %   +1,113.5  +12.9    +1,460.7  +38.2    158
-``rfl_tim_pd``               14,928   41 %   +194.2    +36.4    +700.7    +30.6    163
+``rfl_tim_pd``               15,340   41 %   +167.7    +34.7    +617.0    +28.2    235
 ``rfl_tim_pattern``          5,579    42 %   +525.8    +12.2    +1,184.3  +30.8    0
 ``rfl_tim_snr``              6,855    41 %   +832.7    +22.0    +929.8    +30.6    1
 ``rfl_tim_norm``             200      48 %   +1,312.4  +51.4    +1,555.1  +50.6    0
@@ -359,7 +367,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_eq_fir_lane``          7,907    41 %   +832.7    +74.7    +1,336.2  +58.9    0
 ``rfl_eq_slicer``            4,523    43 %   +1,154.9  +15.8    +1,490.1  +26.2    131
 ``rfl_eq_lms``               13,629   42 %   +545.2    +28.5    +791.5    +30.2    121
-``rfl_eq_trim``              766      45 %   +749.9    +20.5    +894.2    +30.6    1
+``rfl_eq_trim``              713      47 %   +730.2    +7.9     +887.0    +32.8    0
 ``rfl_regs``                 14,244   46 %   +97.5     +37.2    +723.1    +24.4    3
 ===========================  =======  =====  ========  =======  ========  =======  ========
 

@@ -527,6 +527,17 @@ DC loop delay, in words                     5
 AGC loop delay, in words                    7
 ==========================================  ======
 
+1.10 Area
+---------
+
+The frontend synthesizes to 18,164 cells in ``make synth``, 12.2 % over its
+budget of 16,184 cells, the count of the first complete synthesis. It grew
+by parts that were each added to remove a failure seen in simulation: the
+restore of both accumulators when an asperity is held and the marks it
+loads, the limits of the data-field DC and gain errors, and the run
+tracking of ``hold`` (sign, count and quiet count of a run), which removed
+the wrong bits after asperities whose ``ta`` rose late.
+
 2. Equalizer
 ============
 

@@ -872,7 +872,7 @@ Riffle-RDC Top-Level Test Plan.
 7. Area
 =======
 
-The timing unit synthesizes to 104,478 cells in ``make synth``, 62.2 % over
+The timing unit synthesizes to 106,248 cells in ``make synth``, 65.0 % over
 its budget of 64,406 cells, the count of the first complete synthesis. The
 growth comes from parts that were each added to remove a failure seen in
 simulation:
@@ -892,7 +892,11 @@ simulation:
   absolute values, a difference, five compares and a decision multiplexer),
   which removed the slips of long reads at a frequency offset,
 * the delay line into the interpolator, which grew from 11 to 16 words to
-  cover the longer solve.
+  cover the longer solve,
+* the phase detector's hang-up detector and move after a zero jump (the
+  phase detector grew by 915 cells, and the unit top level, which holds the
+  move's multiplexer into the NCO, by 483), which takes the loop out of the
+  detector's dead zone on the preamble.
 
 The cells of each submodule in the same run are given in the following
 table.
@@ -900,19 +904,19 @@ table.
 =========================  ========
 Submodule                  Cells
 =========================  ========
-Farrow (``u_horner``)      22,450
-least-squares solve        22,437
-phase detector             14,892
+Farrow (``u_horner``)      22,880
+least-squares solve        22,381
+phase detector             15,807
 sub-filters                9,069
 SNR code                   6,887
-pattern code               5,471
-zero-phase start           5,468
+pattern code               5,511
 NCO                        5,390
+zero-phase start           5,312
 CORDIC                     5,251
-unit top level             2,550
-repacker                   2,509
+unit top level             3,033
+repacker                   2,623
 loop filter                2,104
-total                      104,478
+total                      106,248
 =========================  ========
 
 The normalization's code register and gain fold sit in the unit top level.

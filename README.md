@@ -221,12 +221,12 @@ reaches BER 1e-3 with ideal timing.
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
 | RTL line and branch coverage over the top-level cases | 96.7 % (803 of 830) and 95.7 % (915 of 956), all 15 cover points of the test plan hit | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted | 614,446 (SOVA 366,633, timing 104,478, equalizer 82,056, frontend 17,780, output buffer 15,726, registers 15,454, sequencer 7,310, framer 4,209) | the first complete synthesis per unit plus 10 %: timing, output buffer, registers and sequencer over (+62.2, +96.6, +34.4 and +28.2 %), block +15.8 % | `make synth` |
+| ASAP7 cells after synthesis, default build, macros not counted | 616,039 (SOVA 366,717, timing 106,248, equalizer 82,410, frontend 18,164, output buffer 15,421, registers 15,454, sequencer 7,111, framer 4,107) | the first complete synthesis per unit plus 10 %: frontend, timing, output buffer, registers and sequencer over (+12.2, +65.0, +92.8, +34.4 and +24.8 %), block +16.1 % | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
-| Worst setup slack before placement, 2,500 ps | +381.8 ps at the slow corner (sequencer `side_o`), +1,358.8 ps at the fast corner, every unit positive | 0 or more | `make synth` |
-| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,361.2, +1,267.4, +1,278.1, +1,418.7 and +1,880.4 ps of slack | 0 or more | `make synth` |
+| Worst setup slack before placement, 2,500 ps | +353.6 ps at the slow corner (sequencer `side_o`), +1,358.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
+| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +682.7, +1,267.4, +1,278.1, +1,348.1 and +1,880.4 ps of slack | 0 or more | `make synth` |
 | Clock-gate enables (37 ICGx1 cells) | setup +2,132.3 ps (WC), +2,335.6 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
-| Worst clock-domain crossing against its 2,500 ps bound | +1,648.1 ps (pclk to clk), +2,333.4 ps (clk to pclk) | 0 or more | `make synth` |
+| Worst clock-domain crossing against its 2,500 ps bound | +1,660.8 ps (pclk to clk), +2,333.4 ps (clk to pclk) | 0 or more | `make synth` |
 | Layout of the frontend (17,701 cells), 42 % utilization | every net routed, 0 DRC violations, setup +657.8 ps (WC), +1,277.4 ps (BC), hold +38.8 ps (WC), +30.0 ps (BC), 795 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Layout of one SOVA engine (28,188 cells), 43 % utilization | every net routed, 0 DRC violations, setup +681.0 ps (WC), +855.1 ps (BC), hold +56.0 ps (WC), +5.6 ps (BC), 2,225 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
 | Layout of the SOVA sideband FIFO (352 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
@@ -234,14 +234,14 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the SOVA dispatcher (746 cells), 45 % utilization | every net routed, 0 DRC violations, setup +1,113.9 ps (WC), +1,429.7 ps (BC), hold +20.4 ps (WC), +16.9 ps (BC), 321 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_dispatch` |
 | Layout of the framer (4,390 cells), 43 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +534.3 ps (WC), +855.6 ps (BC), hold +33.0 ps (WC), +26.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_framer` |
 | Layout of the output buffer (15,205 cells), 51 % utilization, 9 macros, port clocks with its tree latency | every net routed, 0 DRC violations, setup +250.8 ps (WC), +965.0 ps (BC), hold +67.6 ps (WC), -22.4 ps (BC), 726 hold buffers | routed, clean, 0 or more: hold missed at BC | `make pnr UNIT=rfl_outbuf` |
-| Layout of the sequencer (7,152 cells), 27 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +449.2 ps (WC), +685.8 ps (BC), hold +41.5 ps (WC), +35.5 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
-| Layout of the zero-phase start (29,766 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +265.3 ps (WC), +1,093.9 ps (BC), hold +55.7 ps (WC), +25.6 ps (BC), 440 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
+| Layout of the sequencer (7,097 cells), 27 % utilization, port clocks with its tree latency | every net routed, 0 DRC violations, setup +427.1 ps (WC), +679.4 ps (BC), hold +37.9 ps (WC), +35.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sequencer` |
+| Layout of the zero-phase start (29,718 cells), 41 % utilization, with its CORDIC and least-squares solve | every net routed, 0 DRC violations, setup +364.8 ps (WC), +1,151.4 ps (BC), hold +62.5 ps (WC), +26.3 ps (BC), 457 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_zps` |
 | Layout of the least-squares solve (22,625 cells), 40 % utilization | every net routed, 0 DRC violations, setup +380.1 ps (WC), +1,144.0 ps (BC), hold +40.4 ps (WC), +45.1 ps (BC), 31 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_lsq` |
 | Layout of the timing sub-filters (8,817 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,195.7 ps (WC), +1,507.2 ps (BC), hold +25.4 ps (WC), +28.4 ps (BC), 196 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_subfilt` |
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
 | Layout of the NCO (5,332 cells), 42 % utilization | every net routed, 0 DRC violations, setup +671.7 ps (WC), +1,249.0 ps (BC), hold +28.1 ps (WC), +32.3 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_nco` |
 | Layout of the repacker (2,718 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,113.5 ps (WC), +1,460.7 ps (BC), hold +12.9 ps (WC), +38.2 ps (BC), 158 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_repack` |
-| Layout of the phase detector (14,928 cells), 41 % utilization | every net routed, 0 DRC violations, setup +194.2 ps (WC), +700.7 ps (BC), hold +36.4 ps (WC), +30.6 ps (BC), 163 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
+| Layout of the phase detector (15,340 cells), 41 % utilization, with the hang-up detector | every net routed, 0 DRC violations, setup +167.7 ps (WC), +617.0 ps (BC), hold +34.7 ps (WC), +28.2 ps (BC), 235 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
 | Layout of the pattern code (5,579 cells), 42 % utilization | every net routed, 0 DRC violations, setup +525.8 ps (WC), +1,184.3 ps (BC), hold +12.2 ps (WC), +30.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pattern` |
 | Layout of the SNR code (6,855 cells), 41 % utilization | every net routed, 0 DRC violations, setup +832.7 ps (WC), +929.8 ps (BC), hold +22.0 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_snr` |
 | Layout of the normalization code (200 cells), 48 % utilization | every net routed, 0 DRC violations, setup +1,312.4 ps (WC), +1,555.1 ps (BC), hold +51.4 ps (WC), +50.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_norm` |
@@ -251,7 +251,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of one FIR lane (7,907 cells), 41 % utilization | every net routed, 0 DRC violations, setup +832.7 ps (WC), +1,336.2 ps (BC), hold +74.7 ps (WC), +58.9 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_fir_lane` |
 | Layout of the slicer (4,523 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,154.9 ps (WC), +1,490.1 ps (BC), hold +15.8 ps (WC), +26.2 ps (BC), 131 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_slicer` |
 | Layout of the LMS (13,629 cells), 42 % utilization | every net routed, 0 DRC violations, setup +545.2 ps (WC), +791.5 ps (BC), hold +28.5 ps (WC), +30.2 ps (BC), 121 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_lms` |
-| Layout of the DC trim (766 cells), 45 % utilization | every net routed, 0 DRC violations, setup +749.9 ps (WC), +894.2 ps (BC), hold +20.5 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
+| Layout of the DC trim (713 cells), 47 % utilization | every net routed, 0 DRC violations, setup +730.2 ps (WC), +887.0 ps (BC), hold +7.9 ps (WC), +32.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
 | Layout of the register block on pclk and clk (14,244 cells), 46 % utilization | every net routed, 0 DRC violations, setup +97.5 ps (WC), +723.1 ps (BC), hold +37.2 ps (WC), +24.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Whole netlist from X in Icarus, 614,446 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 58,383 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
@@ -457,18 +457,19 @@ same reasons.
 - The zero-phase start's solve (`rfl_tim_lsq`) splits one product into two
   13 x 6 products, forms n·Σy² as a 6 x 14 product and uses 32-bit adds,
   past the plan's one-stage rule of a 10 x 10 multiply or two 16-bit adds.
-- Area: the block synthesizes to 614,446 cells against 530,646 (+15.8 %),
-  and the timing unit (+62.2 %), the output buffer (+96.6 %), the register
-  block (+34.4 %) and the sequencer (+28.2 %) are more than 10 % over their
-  budgets (`make synth`), each with its reason in its note. The timing unit
-  grew by the loop normalization, the zero-phase start's clean-set fit and
-  the detector's tie rule and lane mask. The output buffer grew by the
-  sixteen read-end records and the fifteen spill entries of its sector
-  queue, which keep every read end, length and TRUNCATED flag through a
-  stall of up to sixteen waiting reads. The register block grew by the
-  configuration registers added since the budget was set and by the
-  descriptor FIFO's one-clock flush, and the sequencer by its captured
-  configuration.
+- Area: the block synthesizes to 616,039 cells against 530,646 (+16.1 %),
+  and the frontend (+12.2 %), the timing unit (+65.0 %), the output buffer
+  (+92.8 %), the register block (+34.4 %) and the sequencer (+24.8 %) are
+  more than 10 % over their budgets (`make synth`), each with its reason in
+  its note. The frontend grew by its restore and the run tracking of
+  `hold`. The timing unit grew by the loop normalization, the zero-phase
+  start's clean-set fit, the detector's tie rule and lane mask, and the
+  hang-up move. The output buffer grew by the sixteen read-end records and
+  the fifteen spill entries of its sector queue, which keep every read end,
+  length and TRUNCATED flag through a stall of up to sixteen waiting reads.
+  The register block grew by the configuration registers added since the
+  budget was set and by the descriptor FIFO's one-clock flush, and the
+  sequencer by its captured configuration.
 - Layout: `make pnr UNIT=rfl_outbuf` fails its hold check at the BC corner
   by 22.4 ps at `axis_req_o[46]`, an output straight from a flop, so the
   output buffer is not signed off. Its port clocks carry the latency of its
