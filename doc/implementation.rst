@@ -343,7 +343,7 @@ hold check at the BC corner (below).
 ===========================  =======  =====  ========  =======  ========  =======  ========
 Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold BC  Hold buf
 ===========================  =======  =====  ========  =======  ========  =======  ========
-``rfl_frontend``             17,701   42 %   +657.8    +38.8    +1,277.4  +30.0    795
+``rfl_frontend``             17,753   42 %   +706.7    +37.5    +1,287.8  +25.2    791
 ``rfl_sova_engine``          28,188   43 %   +681.0    +56.0    +855.1    +5.6     2,225
 ``rfl_sova_side_fifo``       352      43 %   +1,185.3  +10.9    +1,409.0  +2.4     0
 ``rfl_sova_collect``         510      24 %   +1,366.4  +29.7    +1,471.2  +29.0    0
@@ -371,19 +371,19 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_regs``                 14,244   46 %   +97.5     +37.2    +723.1    +24.4    3
 ===========================  =======  =====  ========  =======  ========  =======  ========
 
-The frontend, the output buffer, the sequencer, the register block, the
-zero-phase start, the least-squares solve and the SOVA's sideband FIFO,
-collector and dispatcher were laid out on the present RTL. The repacker and
-the phase detector were laid out on RTL that has not changed since. The SNR
-code has changed since its layout only in the declaration of two signed
-arrays, and a Yosys equivalence check proves it equal to the RTL laid out.
-Every other unit was laid out from RTL that has not changed since. The runs
-of the present RTL took from 32 minutes (sequencer, register block) to 46
-minutes (least-squares solve) of flow steps while up to three layouts, a
-synthesis and the test runs shared the machine, and the register block was
-taken up again from its global routing after a stop to free memory. The
-zero-phase start peaked at 10.0 GB and the output buffer at 15.0 GB, both
-in detailed routing on four threads. The worst setup path of the register
+The frontend, the sequencer, the zero-phase start, the phase detector, the
+LMS and the DC trim were laid out on the present RTL, and the output buffer,
+the register block, the least-squares solve and the SOVA's sideband FIFO,
+collector and dispatcher on RTL that has not changed since. The sideband bit
+that carries ``hold`` from the frontend on held ``ta_en`` before, at the same
+position, and none of the units laid out earlier reads it. The SNR code
+has changed since its layout only in the declaration of two signed arrays,
+and a Yosys equivalence check proves it equal to the RTL laid out. Every
+other unit was laid out from RTL that has not changed since. The layouts of
+the present RTL ran beside a synthesis, other layouts and the CI run, and
+the zero-phase start peaked at 8.6 GB in detailed routing on three threads.
+The output buffer peaked at 15.0 GB in detailed routing on four threads in
+its last run. The worst setup path of the register
 block at WC, +97.5 ps, ends at the descriptor output ``desc_o`` of the
 FIFO, whose read side now steps over an abort's descriptors in one clock.
 
@@ -511,15 +511,15 @@ the following table.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             614,446 standard cells and 50 macros, whole block
+cells simulated                             616,039 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             34 s, 6.6 GB
-run                                         54 s, 2.4 GB
+compile, Icarus                             93 s, 6.7 GB
+run                                         130 s, 2.4 GB
 result                                      passes
 ==========================================  ==================================================
 
@@ -548,24 +548,24 @@ netlist of section 3.
 =======================  ==========  ===========================================
 Unit (``GLS_UNITS``)     Cells       Note
 =======================  ==========  ===========================================
-``rfl_frontend``         17,780      the gain probe binds to the shell
-``rfl_equalizer``        none        the FIR output check binds to the shell,
-                                     dissolved into the top in this netlist
-``rfl_framer``           4,209       with ``rfl_framer_sync``
-``rfl_outbuf``           15,726      with ``rfl_ob_data``, 9 fakeram7_2048x39
-``rfl_sequencer``        7,310
+``rfl_frontend``         18,164      the gain probe binds to the shell
+``rfl_equalizer``        82,410      the FIR output check binds to the shell,
+                                     with its lanes, slicer, LMS and trim
+``rfl_framer``           4,107       with ``rfl_framer_sync``
+``rfl_outbuf``           15,421      with ``rfl_ob_data``, 9 fakeram7_2048x39
+``rfl_sequencer``        7,111
 ``rfl_regs_file``        9,332       with ``rfl_regs_cfg``
 ``rfl_regs_counters``    1,095
 ``rfl_regs_snapshot``    2,931
-total                    58,383      without the equalizer
+total                    140,571
 =======================  ==========  ===========================================
 
 The testbench's FIR output check reads the trim of each input word
 (``trim_used``) and its gain probe reads the gain accumulator
 (``gain_acc_q``), both inside the RTL. The equalizer shell takes the trim
-from the D inputs of the first stage of the netlist's trim pipeline, and the
-frontend shell takes the gain from the inverted outputs of the accumulator
-flops. Both are hierarchical references to cell names of the netlist, so a
+from the ``trim_used_o`` port of the netlist's trim module, and the frontend
+shell takes the gain from the inverted outputs of the accumulator flops.
+The gain is a hierarchical reference to cell names of the netlist, so a
 synthesis that renames those flops stops the build rather than the check.
 
 The timing unit, the SOVA and the top level run as RTL. The timing unit
@@ -584,24 +584,18 @@ RTL, run by hand outside the make targets, found the netlist one clock ahead
 on most output bits with the UDP models and no difference with the plain
 models. Icarus runs keep the platform models.
 
-The hierarchical synthesis of section 3 keeps the equalizer's lanes, slicer,
-LMS and trim as modules but dissolves the equalizer's own shell into the top,
-so the default unit list stops on the present netlist. The run below sets
-``GLS_UNITS`` to the other seven units on the command line, and the
-equalizer runs as RTL. Its results are given in the following table.
+The results on the netlist of section 3 are given in the following table.
 
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             58,383 standard cells and 9 macros as gates
-                                            (frontend, framer, output buffer, sequencer,
-                                            register file, counters, snapshot), the rest as
-                                            RTL
+cells simulated                             140,571 standard cells and 9 macros as gates
+                                            (the eight units above), the rest as RTL
 simulated time                              10,494 ``clk_i`` cycles
-Verilator build                             180 s, 2.4 GB
-case, with planning and waveform            2.0 s, 0.2 GB
+Verilator build                             1,056 s, 3.1 GB
+case, with planning and waveform            6.0 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
 FIR output check                            7,382 words checked, no lane differs
 result                                      passes

@@ -1429,7 +1429,7 @@ as locked as defined in section 8.1.
 Case                   Figure                                                 Target
 =====================  =====================================================  ========
 lock_plus              73 of 100 locked, no read slipped                      missed
-lock_minus             66 of 100 locked, no read slipped                      missed
+lock_minus             65 of 100 locked, no read slipped                      missed
 jitter_zero            0.0280 T over 30 reads, none slipped                   met
 jitter_plus            0.0244 T over 30 reads, none slipped                   met
 jitter_minus           0.0284 T over 30 reads, none slipped                   met

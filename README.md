@@ -126,10 +126,10 @@ The following targets run outside `make ci`.
 | `make test-lock-snr` | lock_plus and lock_minus at 24.5, 25 and 26 dB, failing if no SNR locks 99 of 100 reads at both offsets | 600 reads, a measurement |
 | `make sync-mark` | the sync mark's least distance to the windows before it, and the reads lost or misframed at each SYNC_TOL | needs the BER case folders of `make test-targets` |
 | `make ber-loss` | the BER gap over 36 reads with its 90 % interval, and the loss table stage by stage | about 9 minutes of simulation and 25 minutes of analysis on three slots, fails while the gap is over 0.25 dB |
-| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 51 minutes on two threads of a shared machine |
+| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 56 minutes on three threads of a shared machine |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
-| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 180 s with seven units |
+| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 18 minutes |
 | `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 9 GB and about 20 minutes |
 
 ## Parameter builds
@@ -191,7 +191,7 @@ reaches BER 1e-3 with ideal timing.
 | Thermal asperity of 64 bits at preamble bit 160, 20 reads at +1,000 ppm, 23.6 and 30 dB | no slip, preset error 256 and 249 ppm RMS | no slip | `make test-targets` (ta_preamble_236, ta_preamble_300) |
 | Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads | no slip | `make test-maxrun` |
 | The same at 30 dB | no slip in 400 reads | no slip | `make test-maxrun-300` |
-| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 73 and 66 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
+| Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 73 and 65 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
 | The same at P = 4 | 87 and 88 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0280 T, 0.0244 T and 0.0284 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
 | Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.234 dB in the RTL and 23.951 dB in the model, 0.282 dB apart, 90 % interval 0.230 to 0.330 dB over sectors | 0.25 dB | `make test-targets` (ber) |
@@ -220,14 +220,14 @@ reaches BER 1e-3 with ideal timing.
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 96.7 % (803 of 830) and 95.7 % (915 of 956), all 15 cover points of the test plan hit | 90 % | `make coverage` |
+| RTL line and branch coverage over the top-level cases | 96.7 % (831 of 859) and 96.2 % (960 of 998), all 15 cover points of the test plan hit | 90 % | `make coverage` |
 | ASAP7 cells after synthesis, default build, macros not counted | 616,039 (SOVA 366,717, timing 106,248, equalizer 82,410, frontend 18,164, output buffer 15,421, registers 15,454, sequencer 7,111, framer 4,107) | the first complete synthesis per unit plus 10 %: frontend, timing, output buffer, registers and sequencer over (+12.2, +65.0, +92.8, +34.4 and +24.8 %), block +16.1 % | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, 2,500 ps | +353.6 ps at the slow corner (sequencer `side_o`), +1,358.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
 | Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +682.7, +1,267.4, +1,278.1, +1,348.1 and +1,880.4 ps of slack | 0 or more | `make synth` |
 | Clock-gate enables (37 ICGx1 cells) | setup +2,132.3 ps (WC), +2,335.6 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
 | Worst clock-domain crossing against its 2,500 ps bound | +1,660.8 ps (pclk to clk), +2,333.4 ps (clk to pclk) | 0 or more | `make synth` |
-| Layout of the frontend (17,701 cells), 42 % utilization | every net routed, 0 DRC violations, setup +657.8 ps (WC), +1,277.4 ps (BC), hold +38.8 ps (WC), +30.0 ps (BC), 795 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
+| Layout of the frontend (17,753 cells), 42 % utilization | every net routed, 0 DRC violations, setup +706.7 ps (WC), +1,287.8 ps (BC), hold +37.5 ps (WC), +25.2 ps (BC), 791 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
 | Layout of one SOVA engine (28,188 cells), 43 % utilization | every net routed, 0 DRC violations, setup +681.0 ps (WC), +855.1 ps (BC), hold +56.0 ps (WC), +5.6 ps (BC), 2,225 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_engine` |
 | Layout of the SOVA sideband FIFO (352 cells), 43 % utilization | every net routed, 0 DRC violations, setup +1,185.3 ps (WC), +1,409.0 ps (BC), hold +10.9 ps (WC), +2.4 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_side_fifo` |
 | Layout of the SOVA collector (510 cells), 24 % utilization | every net routed, 0 DRC violations, setup +1,366.4 ps (WC), +1,471.2 ps (BC), hold +29.7 ps (WC), +29.0 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_sova_collect` |
@@ -253,8 +253,8 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the LMS (13,629 cells), 42 % utilization | every net routed, 0 DRC violations, setup +545.2 ps (WC), +791.5 ps (BC), hold +28.5 ps (WC), +30.2 ps (BC), 121 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_lms` |
 | Layout of the DC trim (713 cells), 47 % utilization | every net routed, 0 DRC violations, setup +730.2 ps (WC), +887.0 ps (BC), hold +7.9 ps (WC), +32.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
 | Layout of the register block on pclk and clk (14,244 cells), 46 % utilization | every net routed, 0 DRC violations, setup +97.5 ps (WC), +723.1 ps (BC), hold +37.2 ps (WC), +24.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
-| Whole netlist from X in Icarus, 614,446 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
-| main_4k with seven units as gates (frontend, framer, output buffer, sequencer, register file, counters, snapshot; 58,383 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` with `GLS_UNITS` set to those seven |
+| Whole netlist from X in Icarus, 616,039 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
+| main_4k with eight units as gates (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot; 140,571 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
@@ -364,7 +364,7 @@ same reasons.
   which is not made. Before placement the release reaches the first port
   36.3 ps after the clock at the fast corner (`make synth`), against the
   125 ps that the units assume.
-- Timing lock within 256 preamble bits is missed at 23.6 dB: 73 and 66 of 100
+- Timing lock within 256 preamble bits is missed at 23.6 dB: 73 and 65 of 100
   RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
   lock_plus and lock_minus), 87 and 88 at P = 4 (`make test-targets-long`,
   lock_plus_p4 and lock_minus_p4), and
@@ -487,22 +487,12 @@ same reasons.
   clock-tree latency in the table of port clocks. Hold repair still adds
   2,225 buffers at the SOVA engine's inputs, whose run with its latency was
   not made.
-- Gate level: `make gls-reset` passes on the netlist of the present RTL. The
-  hierarchical synthesis now keeps the equalizer's lanes, slicer, LMS and
-  trim as modules but flattens the equalizer's own shell into the top, so
-  `make gls-test` with its default units and `make gls-top`, whose gate
-  shell and FIR check bind to `rfl_equalizer`, stop on this netlist. `make
-  gls-test` was run with the other seven units (`GLS_UNITS` set on the
-  command line, 58,383 cells) and passes main_4k. `make gls-top` last passed
-  on the netlist of the RTL before this release's changes, and two builds of
-  it on the present netlist were killed for memory (about 10 GB) while
-  layouts ran. Keeping `rfl_equalizer` as a module in synthesis (the flow's
-  SYNTH_KEEP_MODULES) would restore both and was not done. The timing, gain
-  and sync-mark probes bind to RTL module names and are left out of the
-  gate-level runs, so no case that needs them has run on gates. Verilator
-  runs use the project's own models of the sequential cells
-  (`dv/gls/rfl_gls_seq_cells.sv`). No run used delays (SDF) or a routed
-  netlist.
+- Gate level: the timing, gain and sync-mark probes bind to RTL module
+  names and are left out of `make gls-top`, and `make gls-test` keeps the
+  timing unit and the SOVA as RTL, so no case that needs those probes has
+  run on gates, and only main_4k has. Verilator runs use the project's own
+  models of the sequential cells (`dv/gls/rfl_gls_seq_cells.sv`). No run
+  used delays (SDF) or a routed netlist.
 - The reset of one FIFO side asserting inside the running side's setup
   window (review finding DR-17) is covered only in part: the edge cases
   sweep the reset over ten clock offsets around a pop, and a zero-delay
