@@ -408,7 +408,10 @@ same reasons.
   no top-level case has an asperity early in the preamble. The reset ACQ_TA
   of 16 bits, which flags such an asperity, rests on the floating-point
   model (timing acquisition note, section 8.8). Nine ta_sync seeds of the
-  soak were refused the same way.
+  soak were refused the same way, and so were 20 of 200 layouts of a probe
+  of data-field asperities of ±18 to ±29 LSB outside the make targets,
+  mostly at TA_ASSERT 12, so those asperities near the threshold were not
+  judged.
 - A DC offset that appears in the data field so close to TA_THRESH that
   some of its words fall under it is not reloaded at TA_MAX, because the
   reload now needs a run of words all over the threshold, so `ta` recurs on
