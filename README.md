@@ -130,7 +130,7 @@ The following targets run outside `make ci`.
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
 | `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 18 minutes |
-| `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 9 GB and about 20 minutes |
+| `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 10 GB and about 25 minutes |
 
 ## Parameter builds
 
@@ -255,6 +255,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the register block on pclk and clk (14,244 cells), 46 % utilization | every net routed, 0 DRC violations, setup +97.5 ps (WC), +723.1 ps (BC), hold +37.2 ps (WC), +24.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Whole netlist from X in Icarus, 616,039 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
 | main_4k with eight units as gates (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot; 140,571 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
+| main_4k on the whole netlist, 616,039 cells and 50 macros, timing, gain and sync-mark probes not bound | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
