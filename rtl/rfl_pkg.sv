@@ -143,7 +143,7 @@ package rfl_pkg;
   } rfl_seq_side_t;
 
   // From the frontend on. The loops take no word with hold, which the frontend
-  // sets from an asperity's first word on, ahead of ta.
+  // sets from the TA_ASSERT-th word of a run over the threshold, and on ta.
   typedef struct packed {
     logic rg;
     logic rise;
