@@ -6,12 +6,12 @@ Riffle-RDC Timing Acquisition Note
 ============
 
 Timing acquisition measures the phase and frequency of the 2T preamble once,
-or twice when an asperity spoils the first window (section 8.10), applies both to the NCO in a single clock and then closes the Mueller-Muller
-loop. The floating-point model ``dv/py/acquisition.py`` runs the schedule
-below clock by clock at P = 8. Every figure in this note names the make
-target or the model command that produced it. The commands are run from
-``dv/py``, and ``make test-acq`` is the only make target that runs the
-model.
+or twice when an asperity spoils the first window (section 8.10), applies
+both to the NCO in a single clock and then closes the Mueller-Muller loop.
+The floating-point model ``dv/py/acquisition.py`` runs the schedule below
+clock by clock at P = 8. Every figure in this note names the make target or
+the model command that produced it. The commands are run from ``dv/py``, and
+``make test-acq`` is the only make target that runs the model.
 
 1.1 Measurement
 ---------------
@@ -228,7 +228,7 @@ loop normalization     section 9        TIM_NORM, TIM_SNR_THRESH, TIM_SNR_GAIN, 
 detector lane mask     on, section 9.8  TIM_NORM[2] = 1 (PD_MASK)
 =====================  ===============  ================================================
 
-2. Model Conditions
+2. Model conditions
 ===================
 
 The channel is the project's readback model with PW50/T = 2, the 8 16 8
@@ -248,11 +248,12 @@ seeds 1 to 100, and ``make test-acq`` uses seeds 5001 to 5100.
 The following are modelled exactly: the clock of every NCO decision, the
 16-clock loop latency as a delay of 16 words, the repacking into words of P
 interpolants, blanking, the gear steps by the word's bit count, the loop
-normalization of section 9 and the cubic Lagrange Farrow. The frontend is ideal (trained gain, no DC), the FIR
-is fixed with LMS off, and the NCO, Farrow, FIR and loop filter are in
-floating point. The CORDIC and the 8-bit frontend output are modelled only
-with ``--cordic N``. A run with 12 iterations, one more than the timing
-unit's 11, left the lock counts within one trial.
+normalization of section 9 and the cubic Lagrange Farrow. The frontend is
+ideal (trained gain, no DC), the FIR is fixed with LMS off, and the NCO,
+Farrow, FIR and loop filter are in floating point. The CORDIC and the 8-bit
+frontend output are modelled only with ``--cordic N``. A run with 12
+iterations, one more than the timing unit's 11, left the lock counts within
+one trial.
 
 Sections 4 and 6 and the first table of section 7 were measured with the
 earlier 13-clock estimator, one gain switch at 1,024 bits and a tracking KI
@@ -300,7 +301,7 @@ scaling multiplies by constants of the sub-window count as 10-bit mantissa
 products, which takes four of those clocks. The delay line adds 16 clocks to
 the latency from the ADC to the AXI4-Stream port.
 
-4. Measurement Site
+4. Measurement site
 ===================
 
 The jump must land on word 31. The comparison below was made with the
@@ -323,7 +324,7 @@ The rows were measured with ``acquisition.py --site farrow --delay 0 --dft
 16,88 --ppm 1000,-1000``, ``acquisition.py --delay 0 --dft 16,152 --ppm
 1000,-1000`` and ``acquisition.py``.
 
-5. Lock Statistics
+5. Lock statistics
 ==================
 
 The table gives the lock statistics at the chosen settings and 23.6 dB
@@ -343,7 +344,7 @@ No trial slipped. The jitter mean includes the trials that did not lock.
 The median peak is close to the lock limit because of the phase noise of
 the acquisition gains, and no unlocked trial peaks above 0.20 T.
 
-6. Residual Phase Error against SNR
+6. Residual phase error against SNR
 ===================================
 
 The table gives the RMS phase error over the data field of the locked trials
@@ -425,8 +426,8 @@ equalizer and 3 of the detector, but the jump lands on word 31 of the
 As an upper bound for any shorter path, the model was run with a loop
 latency of 10 clocks and no blanking after the jump (``acquisition.py --seed
 5001 --trials 100 --ppm 1000,-1000 --latency 10 --blank 0``). It locked
-89 and 90 of 100. Even that path misses 99, so no detector change was carried into the RTL,
-and ``make test-acq`` stays an expected failure.
+89 and 90 of 100. Even that path misses 99, so no detector change was
+carried into the RTL, and ``make test-acq`` stays an expected failure.
 
 8. Slips
 ========
@@ -465,12 +466,13 @@ The requirement of no slip is met at 30 dB and missed at the operating
 point by 14 reads of 400. Every slipped read is listed by
 ``acquisition.py --list-slips``. They slip between bits 1,428 and 4,190
 after preset errors of -662 to +480 ppm, 12 of the 14 below the true ω. The
-earlier setting (768 bits, tracking KI 9) slipped 3 and 3 reads. A run of 16 bits carries no timing information, and at 23.6 dB the
-detector slope is already half of that at 30 dB, so a residual frequency
-error from the preset drifts the phase through the runs until it passes
-the peak of the S-curve. The acquisition gains of KP 6 and KI 7 slipped 30
-and 15 reads of 200 at 23.6 dB, and the settings before them (KP 6, KI 8 to
-KP 7, KI 12 in one switch at 1,024 bits) slipped 58 and 45.
+earlier setting (768 bits, tracking KI 9) slipped 3 and 3 reads. A run of 16
+bits carries no timing information, and at 23.6 dB the detector slope is
+already half of that at 30 dB, so a residual frequency error from the preset
+drifts the phase through the runs until it passes the peak of the S-curve.
+The acquisition gains of KP 6 and KI 7 slipped 30 and 15 reads of 200 at
+23.6 dB, and the settings before them (KP 6, KI 8 to KP 7, KI 12 in one
+switch at 1,024 bits) slipped 58 and 45.
 
 8.3 Pull-in
 -----------
@@ -724,16 +726,16 @@ detector would flag from the word means of the readback (threshold 16 LSB,
 TA_ASSERT and TA_RELEASE of 4 words, no DC correction), with the asperity of
 the channel model added where a read has one. The loop takes no word with
 ``hold``. A sub-window is dirty when ``hold`` is set on one of its words or
-on one of the four words after it (section 8.10). The line is then fitted through every clean
-sub-window, each clean phase unwrapped from the clean one before it, and
-extrapolated to the jump. The longest run of clean sub-windows only decides
-whether there is a fit. Below the shortest run the preset is left out, as it
-is for every asperity in the window without the fit, and the jump is taken
-as given in section 8.9.
-Reads without a dirty sub-window are fitted over the whole window as before,
-and the random-data lock run (``acquisition.py`` with its defaults) gives
-the same figures as before the change. ``--ta-fit run`` restores the fit
-over the longest clean run alone.
+on one of the four words after it (section 8.10). The line is then fitted
+through every clean sub-window, each clean phase unwrapped from the clean
+one before it, and extrapolated to the jump. The longest run of clean
+sub-windows only decides whether there is a fit. Below the shortest run the
+preset is left out, as it is for every asperity in the window without the
+fit, and the jump is taken as given in section 8.9. Reads without a dirty
+sub-window are fitted over the whole window as before, and the random-data
+lock run (``acquisition.py`` with its defaults) gives the same figures as
+before the change. ``--ta-fit run`` restores the fit over the longest clean
+run alone.
 
 The following table compares the fits with the behaviour before them and
 with the same reads without an asperity. Every read has a 64-bit asperity
@@ -819,9 +821,9 @@ bits with ``hold`` against 680), where a few data words are held.
 
 An asperity over the end of the window, from which the jump is extrapolated
 over four sub-windows, has the largest preset error but no longer slips.
-Marking the 8 words after ``ta`` falls as dirty too (``--ta-settle 8``) changed no figure over 20 reads at
-each offset at 30 dB, because the fitted run lies ahead of the asperity, so
-those words are not marked.
+Marking the 8 words after ``ta`` falls as dirty too (``--ta-settle 8``)
+changed no figure over 20 reads at each offset at 30 dB, because the fitted
+run lies ahead of the asperity, so those words are not marked.
 
 The shortest run was chosen from the estimate alone. A long asperity
 (1,024 bits of 60 LSB) from bit 16 + 16R leaves a single clean run of R
@@ -854,7 +856,7 @@ test-targets`` slipped whatever the fit (20 of 20 at 30 dB), also with a
 detector lane mask of section 9.8, neither case slips a read (section 3.8 of
 the Riffle-RDC Timing Recovery Unit note).
 
-8.9 Short Clean Runs
+8.9 Short clean runs
 --------------------
 
 A window with a dirty sub-window and no clean run of 6 is measured again in
@@ -939,7 +941,7 @@ full fit with its preset through the same clean set (``--ta-min-run 3``)
 gave a preset error of 480 to 850 ppm RMS, so the shortest fitted run stays
 at 6.
 
-8.10 Second Window
+8.10 Second window
 ------------------
 
 A first window that is not fitted leaves the loop open, and the unit
@@ -957,18 +959,20 @@ presets 1,100 to 2,800 ppm off.
 The following table compares the second window with the first window alone
 on the preamble of section 8.9 (520 bits, 8,192 data bits, the
 partial-response channel). Square asperities of 30 LSB and 48 bits sit at
-preamble bits 70 and 170, or at 30, 110 and 190, which leaves the first
-window no clean run of two. With SYNC_WIN_START at 400 the second window
-holds 6 sub-windows at P = 8 and 7 at P = 4 and is clean in both layouts,
-and in the layout with asperities at 110 and 170, so the three give the same
-reads. The first window alone is the model at the reset SYNC_WIN_START of
-256, which leaves no room for a second window. The runs were
-``acquisition.py --pr-channel --preamble 520 --data-bits 8192
+preamble bits 70 and 170, which leaves the first window no clean run of six,
+or at 30, 110 and 190, which leaves it no clean run of two. With
+SYNC_WIN_START at 400 the second window of these runs holds 6 sub-windows at
+P = 8 and 7 at P = 4 (7 and 8 with the look-ahead of four words) and is
+clean in both layouts, and in the layout with asperities at 110 and 170, so
+the three give the same reads. The first window alone is the model at the
+reset SYNC_WIN_START of 256, which leaves no room for a second window. The
+runs were ``acquisition.py --pr-channel --preamble 520 --data-bits 8192
 --ta-preamble B,48,30,square ... --lanes P --snr S --sync-start 400`` (or
 without ``--sync-start``) with ω_nom 1.0012, 48 reads at 0 ppm and 24 at
-each offset, with ``ta`` in place of ``hold`` and without the hang-up move. Each cell gives the slipped reads, then the median and the
-largest bit from the preamble start after which the phase error stays
-within ±0.10 T (8,728 is the end of the data field).
+each offset, with ``ta`` in place of ``hold`` and without the hang-up move.
+Each cell gives the slipped reads, then the median and the largest bit from
+the preamble start after which the phase error stays within ±0.10 T (8,728
+is the end of the data field).
 
 ===  ======  ========  ====================  ====================  ====================
 P    SNR     Offset    Second window         First window          First window
@@ -1028,7 +1032,7 @@ slipped, and so do 24 reads at each offset with the asperity of 64 bits and
 2048``, none slipped). With ``hold`` and a look-ahead of five words the
 first layout slipped 18 of 48 reads, because sub-window 2 became dirty.
 
-8.11 Hang-up Move after a Zero Jump
+8.11 Hang-up move after a zero jump
 -----------------------------------
 
 On the noiseless 2T preamble with the target (8, 16, 8), the masked word sum
@@ -1141,7 +1145,7 @@ closes at ω_nom and the tracking shifts cannot pull the frequency
 (section 8.9). The random-data lock run of section 5 has no zero jump and
 gives the same figures as before.
 
-9. Loop Normalization
+9. Loop normalization
 =====================
 
 The detector slope changes with the SNR and with the data pattern, while
@@ -1404,11 +1408,11 @@ A code from the first 32 words removes most of the slips that follow a
 large preset error. The remaining slip of each PAT_WINDOW 0 row comes from
 a different read. In reads 64 and 115 of those rows, traced once with a
 scratch script that no make target repeats, the phase error rested between
-0.2 and 0.48 T for more than 1,000 bits before it slipped. The noise of a lane's detector output grows with the
-decisions it multiplies, and maximum runs hold mostly decisions of ±32, so
-a higher gain on them also raises their phase noise. The maximum-run jitter
-at 23.6 dB is 0.037 and 0.038 T at the chosen setting against 0.032 T at
-PAT_REF 0x3E.
+0.2 and 0.48 T for more than 1,000 bits before it slipped. The noise of a
+lane's detector output grows with the decisions it multiplies, and maximum
+runs hold mostly decisions of ±32, so a higher gain on them also raises
+their phase noise. The maximum-run jitter at 23.6 dB is 0.037 and 0.038 T at
+the chosen setting against 0.032 T at PAT_REF 0x3E.
 
 9.7 Thermal asperity in the preamble
 ------------------------------------
@@ -1417,16 +1421,17 @@ The model adds an asperity to the readback (``--ta BIT,LENGTH,LSB``, from
 the start of the preamble) and sets ``ta`` on the words after four words
 whose mean exceeds 16 ADC LSB from bit 16 on, as the frontend does with
 its reset values (from bit 128 before ACQ_TA's reset was lowered, when the
-figures of this section were taken). The asperity of 48 LSB at bit 130, 96 bits long, sets
-``ta`` in the DFT window. The SNR code then falls back to 0 at 30 dB (10
-reads per offset, ``acquisition.py --codes --ta 130,96,48 --trials 10
---ppm 1000,-1000 --snr 30``), and the measure itself is 0 because the
-asperity dominates E. As in the timing unit the jump and the frequency
-preset are then skipped, and the loop must acquire the phase and the full
-offset alone. Because the first bit is then left to the framer, only steps
-of the bit index count as slips. The slipped reads of 50 per offset
-(``acquisition.py --ta 130,96,48 --trials 50 --ppm 1000,0,-1000 --snr S``,
-and the same with ``--snr-norm 0 --pat-norm 0``) are listed below.
+figures of this section were taken). The asperity of 48 LSB at bit 130, 96
+bits long, sets ``ta`` in the DFT window. The SNR code then falls back to 0
+at 30 dB (10 reads per offset, ``acquisition.py --codes --ta 130,96,48
+--trials 10 --ppm 1000,-1000 --snr 30``), and the measure itself is 0
+because the asperity dominates E. As in the timing unit the jump and the
+frequency preset are then skipped, and the loop must acquire the phase and
+the full offset alone. Because the first bit is then left to the framer,
+only steps of the bit index count as slips. The slipped reads of 50 per
+offset (``acquisition.py --ta 130,96,48 --trials 50 --ppm 1000,0,-1000
+--snr S``, and the same with ``--snr-norm 0 --pat-norm 0``) are listed
+below.
 
 ======  ===============  ============  ============  ============
 SNR     Normalization    +1,000 ppm    0 ppm         -1,000 ppm
@@ -1563,9 +1568,9 @@ mask. A scratch script ran the model's trials of these command lines in
 three processes. The rows of the mask were run again with
 ``acquisition.py`` itself, all cells at latency 17 and the 23.6 dB cells,
 lock and jitter at latency 16, and gave the same figures. The row of the
-doubled first block slips 3 and 2 random reads at latencies 17 and 16. Random data at 30 dB locks 85, 100 and 100
-reads with the mask at latency 17, against 77, 100 and 100 with the mask
-off.
+doubled first block slips 3 and 2 random reads at latencies 17 and 16.
+Random data at 30 dB locks 85, 100 and 100 reads with the mask at latency
+17, against 77, 100 and 100 with the mask off.
 
 The detector mask is the chosen fix. It removes every maximum-run slip of
 the table, and also of seeds 201 to 400 at both latencies, and it raises

@@ -59,10 +59,10 @@ DR-8   A descriptor pushed while an aborted read's   data         Without an act
        flush was in progress framed sectors of a     corruption   first are discarded and counted               rg_drop)
        read that no longer existed
 DR-9   The last U core bits of each SOVA block were  lesser       Window tail of D + U with U = D/2             make unit-sova-ref, no LLR differs at 23.5
-       decided on unsettled states                                                                              dB; tolerance in the datasheet
-DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA 361,041 cells against
-       buffers in enable flops put the SOVA over                  wrappers or clock-gated storage. The first    343,925 + 10 %
-       its cell budget                                            budgets were replaced by the figures of the
+       decided on unsettled states                                                                              dB, tolerance in the datasheet
+DR-10  Multipliers per branch metric and engine      budget       Shift or shift-add weights, storage in RAM    make synth, SOVA within 10 % of its budget
+       buffers in enable flops put the SOVA over                  wrappers or clock-gated storage. The first    (Riffle-RDC Synthesis and Layout, section
+       its cell budget                                            budgets were replaced by the figures of the   3)
                                                                   first complete synthesis
 DR-11  At the default the engine count has no        missed       Engines move between windows with no idle     make test-top (throughput_4kib), make
        slack, so one idle clock per window breaks    target       clock                                         test-targets (throughput_p4)
@@ -98,7 +98,7 @@ DR-16  The configuration lock stays closed after a   hang or      Flushed and di
                                                                   not counted
 DR-17  An asynchronous reset of the far FIFO side    corruption   The other domain's reset asserts              partly: make test-top (apb_edge, chan_edge
        changes the running side's inputs inside                   synchronously in the running domain and       and their late forms sweep the reset over
-       their setup window                                         blocks push and pop, pointers pass one more   ten clock offsets around a pop); a
+       their setup window                                         blocks push and pop, pointers pass one more   ten clock offsets around a pop). A
                                                                   stage                                         zero-delay simulation cannot show a setup
                                                                                                                 violation
 =====  ============================================  ===========  ============================================  ==========================================
@@ -126,10 +126,11 @@ CR-2   23.6 dB, ±1,000 ppm, 4,096-bit reads: reads   data         Acquisition g
        slip in the data field, and a preset error    corruption   (LOOP_GAINS 0x9765). In the float model       lock_minus, both xfail, while jitter_zero
        of 900 ppm is not pulled in                                max-run slips fell from 45 to 6 of 400 reads  and jitter_minus pass), make test-acq (an
                                                                   and 900 ppm pull-in slips from 40 to 15 of    expected failure)
-                                                                  40. The rest needs a shorter loop path; open
+                                                                  40. The rest needs a shorter loop path and
+                                                                  is open
 CR-3   At P = 4 the loop's proportional shift was    data         The proportional shift is 14 - log2(P), so P  make unit-timing. Not met: make
        the same as at P = 8, which halved the phase  corruption   = 8 is unchanged                              test-targets-long (lock_plus_p4 and
-       correction per bit: 70 of 100 reads locked                                                               lock_minus_p4, both xfail, 87 and 88 of
+       correction per bit: 70 of 100 reads locked                                                               lock_minus_p4, both xfail, 87 and 89 of
        and 9 slipped at 23.6 dB                                                                                 100 locked, none slipped)
 CR-4   The data-mode AGC was held once the LMS ran,  missed       The decision-directed AGC runs through the    make test-targets (agc_ramp_up,
        so an amplitude change in a long read was     target       data field, and the LMS holds C - 1 as well   agc_ramp_down, agc_step: 0 errors, tap
@@ -144,28 +145,29 @@ CR-6   Synthesis built the gated clocks from a       lesser       The flow defin
        generic latch and an AND gate, because the                 netlist holds 37 ICGx1 cells and no latch,
        library's clock-gate cell was only used                    and the enable setup and hold checks are
        under a define that the flow did not set                   reported at both corners
-CR-7   The clock crossings were only declared        data         Every path between the domains is bounded to  make synth (worst crossing +1,661.4 ps)
-       asynchronous, so after placement the bits of  corruption   2,500 ps with the clock latency ignored, and
-       a Gray pointer or a handshake bus could                    hold is not checked across the clocks
+CR-7   The clock crossings were only declared        data         Every path between the domains is bounded to  make synth, every crossing within its
+       asynchronous, so after placement the bits of  corruption   2,500 ps with the clock latency ignored, and  2,500 ps bound (Riffle-RDC Synthesis and
+       a Gray pointer or a handshake bus could                    hold is not checked across the clocks         Layout, section 3)
        arrive more than one period apart
-CR-8   The SOVA dispatcher's tick drove the delay    missed       Every engine has its own delay RAM address    make synth (SOVA +825.7 ps), make
-       RAM address of all 12 engines and the ring    target       counter, and its read address is taken from   unit-sova-ref
-       read slots through one net of 2,460 ps,                    the same counter
+CR-8   The SOVA dispatcher's tick drove the delay    missed       Every engine has its own delay RAM address    make synth, SOVA setup slack positive at
+       RAM address of all 12 engines and the ring    target       counter, and its read address is taken from   both corners (Riffle-RDC Synthesis and
+       read slots through one net of 2,460 ps,                    the same counter                              Layout, section 3), make unit-sova-ref
        leaving the ring read address 1,178 ps short
        of the clock before placement
-CR-9   The first form of the per-engine address      lesser       The read address is derived from the          make test-top (sync_err2, overflow and 10
-       counters kept read and write addresses in                  engine's own write counter                    more that had failed)
+CR-9   The first form of the per-engine address      lesser       The read address is derived from the          make test-top (every case, each starting
+       counters kept read and write addresses in                  engine's own write counter                    from a random power-up state)
        two registers, which met in the first clock
        from a random power-up state and tripped the
        RAM's read-during-write assertion
 CR-10  make test reported the expected failure of    lesser       Expected failures are counted and listed      make test summary
        the acquisition check as a pass, and a case                apart, and a case marked xfail that passes
        marked xfail that passed went unnoticed                    fails its target
-CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   not met: make synth (601,481 cells against
-       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      530,646 + 10 %, and the timing unit,
-       arithmetic was sized, so every complete                    past its figure by at most 10 % with a        output buffer, registers and sequencer
-       synthesis missed them                                      reason in its microarchitecture note          more than 10 % over, each with its
-                                                                                                                reason), known issue
+CR-11  The per-unit area budgets of the plan         budget       The figures of the first complete synthesis   not met: make synth, the block and the
+       (240,000 cells in all) were set before the                 stand as the budget, and a unit may grow      frontend, timing unit, output buffer,
+       arithmetic was sized, so every complete                    past its figure by at most 10 % with a        registers and sequencer more than 10 %
+       synthesis missed them                                      reason in its microarchitecture note          over, each unit with its reason
+                                                                                                                (Riffle-RDC Synthesis and Layout, section
+                                                                                                                3), known issue
 CR-12  Nothing compared the equalizer output with    lesser       Bound FIR checker on the equalizer's ports    make test-top (every case)
        the FIR rule, so a rounding fault (mutant
        m02) passed every case
@@ -209,7 +211,7 @@ CR-20  The frontend's data-mode gain loop settles    lesser       Zero forcing o
 CR-21  wander_fast: a baseline drift of 3 LSB over   data         A DC trim of y in the equalizer with an       make test-top (wander_fast,
        4,096 T gave 213 bit errors, because the      corruption   8-word loop, half of it added back to the     wander_fast_neg, wander_3k, ta, events_ta,
        data DC loop closes through the 33-word path               frontend's data DC error, held in the         ta_erase), make test-builds (ta and
-       of the zero-phase start's delay line                       preamble and for 255 words after an asperity  events_ta at P = 4); wander_2k and
+       of the zero-phase start's delay line                       preamble and for 255 words after an asperity  events_ta at P = 4). wander_2k and
                                                                                                                 wander_6lsb still fail (xfail)
 CR-22  ber_240b at 24.0 dB: two detector errors      missed       Reset SYNC_TOL 2, see CR-25                   make test-targets (ber_240b, and ber,
        fell in the 16-bit mark, which the reset      target                                                     xfail)
@@ -246,10 +248,10 @@ CR-27  Maximum-run data (alternating 16-bit runs)    data         SNR and patter
        preset errors of -728 to +508 ppm (the float
        model 14)
 CR-28  A 64-bit asperity at preamble bit 160,        data         The zero-phase start fits its line over the   make unit-timing (ta in the window at P 8
-       inside the DFT span: no jump and no preset,   corruption   clean sub-windows. The slips that remained    and 4); make test-targets
+       inside the DFT span: no jump and no preset,   corruption   clean sub-windows. The slips that remained    and 4), make test-targets
        and the loop does not acquire on the 2T                    came from the frontend's DC loop (CR-42) and  (ta_preamble_236, ta_preamble_300)
-       preamble (30 dB: 9 of 20 reads slip, every                 from the preset error of the run ahead of
-       mark lost; 23.6 dB: 16 of 18 slip)                         the asperity (CR-43)
+       preamble (9 of 20 reads slip at 30 dB with                 from the preset error of the run ahead of
+       every mark lost, and 16 of 18 at 23.6 dB)                  the asperity (CR-43)
 CR-29  make ber-loss compared model and RTL LLRs on  test defect  Each model piece starts with the block ahead  make ber-loss (0 of 18,022,400 differ, on
        87 (in a rerun 102) of 18,022,400 bits                     of it, the block phase comes from the         the RTL of CR-26), make unit-sova-ref
        apart: the model ran in pieces that                        record, and any difference or missing model   (model run in pieces, fails with the
@@ -266,24 +268,21 @@ CR-32  The LMS adapted one lane per word, and the    missed       A four-lane LM
        loss table put 0.170 dB of the 0.333 dB gap   target       gradients took the gap to 0.224 dB, but gave
        on the LMS (lanes 0.079, held taps 0.045,                  bit errors at P = 4 (CR-41) and was taken
        leak 0.044, start 0.029 dB)                                out. The one-lane LMS stays
-CR-41  throughput_p4 (64 sectors of 32,768 bits at   data         The four-lane LMS was taken out               make test-targets (throughput_p4)
-       P = 4, 30 dB) with the four-lane LMS: 2 bit   corruption
-       errors in sector 23, none with the one-lane
-       LMS or with the former PDNP metric scale
-       alone
 CR-33  The output buffer's tready reached            lesser       The read end fires from the registered count  make formal-outbuf, make unit-outbuf, make
-       read_end_o and the sector statistics without               of sent sectors, one clock after the tlast    test-top (36 cases of read ends and
-       a register (+59.2 ps at WC in its layout)                  handshake, and the statistics are registered  backpressure); layout not rerun
-CR-34  rd_gate_i reached the descriptor FIFO's read  lesser       The pop is registered, one clock after the    make test-top (36 cases), three
-       pointer in the register block through the                  rise. A skip or flush of an abort in the      assertions; no directed case
+       read_end_o and the sector statistics without               of sent sectors, one clock after the tlast    test-top (every case), make pnr
+       a register (+59.2 ps at WC in its layout)                  handshake, and the statistics are registered  UNIT=rfl_outbuf (setup met, hold missed at
+                                                                                                                BC, known issue)
+CR-34  rd_gate_i reached the descriptor FIFO's read  lesser       The pop is registered, one clock after the    make test-top (every case), three
+       pointer in the register block through the                  rise. A skip or flush of an abort in the      assertions. No case is directed at it
        sequencer's pop within one clock                           clock of the pop counts the popped
                                                                   descriptor among those that it drops (CR-67)
-CR-35  Unit layouts took their port delays from the  lesser       A virtual port clock per unit with the        make pnr UNIT=rfl_framer and
-       clock at the port, so hold repair added                    unit's tree latency as source latency, from   UNIT=rfl_sequencer (0 and 2 hold buffers);
-       2,136 buffers at the output buffer's inputs                a table in the constraints                    the other units have no table entry yet
-       and 135 at the framer's
+CR-35  Unit layouts took their port delays from the  lesser       A virtual port clock per unit with the        make pnr UNIT=rfl_framer,
+       clock at the port, so hold repair added                    unit's tree latency as source latency, from   UNIT=rfl_sequencer and UNIT=rfl_outbuf
+       2,136 buffers at the output buffer's inputs                a table in the constraints                    (Riffle-RDC Synthesis and Layout, sections
+       and 135 at the framer's                                                                                  4.2 and 4.3). The other units have no
+                                                                                                                entry
 CR-36  The mantissa of the normalization had a       missed       The phase detector's last stage forms (4 +    make unit-timing (16 clocks at codes 0 and
-       stage of its own, which added a loop clock    target       frac) times the word sum with two more LSBs,  3, P 8 and 4, bit-exact); make
+       stage of its own, which added a loop clock    target       frac) times the word sum with two more LSBs,  3, P 8 and 4, bit-exact), make
        (17 with a factor on). jitter_zero rose from               the code is registered ahead of it and the    test-targets (jitter_zero)
        0.0291 to 0.0311 T                                         loop filter's shifts drop the two bits, so
                                                                   the loop keeps 16 clocks. A new pattern code
@@ -292,9 +291,10 @@ CR-37  A fragment's SNR code was written while the   data         Two code slots
        previous fragment's words were still in the   corruption
        loop
 CR-38  The coherent SNR measure loses tone power to  lesser       None yet. A sum of sub-window powers would    not met: no make target measures the
-       the frequency offset, so at +1,000 ppm and                 remove the offset from the measure            offset's effect; make unit-timing checks
+       the frequency offset, so at +1,000 ppm and                 remove the offset from the measure            offset's effect. make unit-timing checks
        30 dB the factor stays at 0 or -1 in the                                                                 the SNR code bit-exact
-       model (timing acquisition note, section 9.2)
+       model (Riffle-RDC Timing Acquisition Note,
+       section 9.2)
 CR-39  With the PDNP metric fixed at 20 units per    lesser       The training caps the weight, now at 1.0      make test-py (PDNP weights)
        nat, classes with a variance below 6.7 LSB²                (CR-46), and the self-check expects the cap
        need a weight above the format's 1.5
@@ -304,20 +304,25 @@ CR-40  The RTL's LLRs at 23.6 dB overstate their     missed       None yet      
        implies, because the PDNP tables are trained
        on a record with less noise than the RTL's
        equalizer output
+CR-41  throughput_p4 (64 sectors of 32,768 bits at   data         The four-lane LMS was taken out               make test-targets (throughput_p4)
+       P = 4, 30 dB) with the four-lane LMS: 2 bit   corruption
+       errors in sector 23, none with the one-lane
+       LMS or with the former PDNP metric scale
+       alone
 CR-42  ta_preamble_300: 20 of 20 reads slipped at    data         When ta rises, the DC estimate and the gain   make test-targets (ta_preamble_300,
-       30 dB (127 slips). Over the TA_ASSERT words   corruption   are loaded back with their values from        ta_preamble_236); assertion a_ta_restores
+       30 dB (127 slips). Over the TA_ASSERT words   corruption   are loaded back with their values from        ta_preamble_236), assertion a_ta_restores
        before ta rose, the preamble DC loop                       before the first word over the threshold
        followed the asperity by 5.35 LSB, and the
        data DC loop, driven by the decisions, then
        held the error beyond the decision margin
 CR-43  ta_preamble_236: 4 of 20 reads slipped at     data         The zero-phase start fits one line through    make unit-timing (clean-set slope against
-       23.6 dB after presets 577 ppm RMS off,        corruption   every clean sub-window, with the reciprocal   a floating-point fit); make test-targets
+       23.6 dB after presets 577 ppm RMS off,        corruption   every clean sub-window, with the reciprocal   a floating-point fit), make test-targets
        fitted over the 9 clean sub-windows ahead of               of its denominator from a 512-entry table     (ta_preamble_236)
-       the asperity                                               and one product; the jump keeps its clock
+       the asperity                                               and one product. The jump keeps its clock
 CR-44  Maximum-run reads at 23.6 dB slipped 4 of     data         TIM_NORM.PD_MASK, set at reset: a lane whose  make test-maxrun and make test-maxrun-300
-       400 with the 16-clock loop (5 with the        corruption   level pair has TIM_SLOPE weight 0 adds        (0 of 400 each); make test-targets
-       17-clock loop of CR-36), and soak seeds                    nothing to the word sum                       (slip_minus_236_rand, slip_plus_236_rand);
-       slipped random-data reads at ±1,000 ppm. The                                                             make unit-timing (mask on and off)
+       400 with the 16-clock loop (5 with the        corruption   level pair has TIM_SLOPE weight 0 adds        (0 of 400 each), make test-targets
+       17-clock loop of CR-36), and soak seeds                    nothing to the word sum                       (slip_minus_236_rand, slip_plus_236_rand),
+       slipped random-data reads at ±1,000 ppm. The                                                             make unit-timing (mask set)
        integrator kept 215 to 520 ppm past bit
        1,024, and the lanes of a level pair of
        weight 0 add noise and no slope, so the
@@ -325,9 +330,10 @@ CR-44  Maximum-run reads at 23.6 dB slipped 4 of     data         TIM_NORM.PD_MA
 CR-45  An asperity before preamble bit 128, the      data         Reset ACQ_TA of 16 bits                       no make target: the testbench's model
        former reset ACQ_TA, was never flagged, so    corruption                                                 refuses such an asperity, so no top-level
        its phases entered the fit: at bit 16, 148                                                               case has one. The acquisition model slips
-       and 145 of 200 model reads slipped at 23.6                                                               no read with it at bits 16 to 200 (timing
-       dB                                                                                                       acquisition note, section 8.8)
-CR-46  dibit_30db: above about 25.5 dB the training  data         The training caps the weight at 1.0           make test-top (dibit_30db); make test-py
+       and 145 of 200 model reads slipped at 23.6                                                               no read with it at bits 16 to 200
+       dB                                                                                                       (Riffle-RDC Timing Acquisition Note,
+                                                                                                                section 8.8)
+CR-46  dibit_30db: above about 25.5 dB the training  data         The training caps the weight at 1.0           make test-top (dibit_30db), make test-py
        gave PDNP weights of 1.5, so the branch       corruption                                                 (PDNP weights)
        metric reached its limit of 255 from a 13
        LSB error, inside the 16 LSB of a swapped
@@ -340,11 +346,11 @@ CR-47  dibit_30db_b: the taps are trained at the     data         None yet (trai
        floating-point detector on the same y
 CR-48  dibit_30db_p4: at P = 4 and 30 dB the         data         None yet (fraction bits in the prediction     make test-targets (dibit_30db_p4, passes
        integer prediction and the 8-bit BRANCH_M     corruption   and in BRANCH_M)                              since the reset ACQ_TA was lowered and
-       turn a pair that the floating-point detector                                                             changed its read); the rounding is not
+       turn a pair that the floating-point detector                                                             changed its read). The rounding is not
        keeps by 10 LSB² into a swap by 27 LSB²                                                                  fixed, known issue
 CR-49  dc_offset_b: random data set ta at TA_THRESH  data         The reload is made only after a run of words  make test-top (dc_offset, dc_offset_b,
-       8, and the TA_MAX release reloaded the DC     corruption   all over the threshold, otherwise the         dc_offset_c); assertion
-       estimate from one data word's mean, 9.62 LSB               estimate is kept; the testbench model         a_dc_kept_at_release
+       8, and the TA_MAX release reloaded the DC     corruption   all over the threshold, otherwise the         dc_offset_c), assertion
+       estimate from one data word's mean, 9.62 LSB               estimate is kept. The testbench model         a_dc_kept_at_release
        off, so ta cascaded and the loop lost lock                 follows the same rule
        (87 bit errors in make test-top before the
        fix)
@@ -354,17 +360,17 @@ CR-50  dc_offset_c checked no data bit, and          test defect  The model free
        the last possible ta word
 CR-51  ta_twice and ta_erase_p4: an asperity's tail  test defect  The model runs the rule at every 1/16 LSB     make test-top (ta_twice), make
        cleared ta and set it again, as the                        within 2 LSB of TA_THRESH and keeps each run  test-targets (ta_erase_p4)
-       datasheet's rule requires, and the model,                  of sure words apart; the datasheet says
+       datasheet's rule requires, and the model,                  of sure words apart. The datasheet says
        run at three thresholds and with one sure                  every rise is a TA event
        span, expected one event and erased words in
        the gap
 CR-52  ram_init: the RAM read-during-write           lesser       The RAM wrapper takes its driver's reset for  make test-top (ram_init), make unit-sova,
-       assertion fired at the first clock in reset,               the assertion only; the survivor delay RAM    make unit-sova-ref
+       assertion fired at the first clock in reset,               the assertion only. The survivor delay RAM    make unit-sova-ref
        because the channel reset synchronizer can                 keeps the check on in reset
        power up low and the SOVA flops behind it
        saw no reset edge before that clock
 CR-53  reset_sync_early: the testbench released      test defect  The start-up releases are nonblocking and     make test-top (reset_sync_early, regs,
-       rst_ni exactly at a clock edge, which raced                land after the edge; the assertion still      rst_chan)
+       rst_ni exactly at a clock edge, which raced                land after the edge. The assertion still      rst_chan)
        the first synchronizer stage                               catches a one-stage synchronizer
 CR-54  The sequencer's layout had 2,802 port pins,   lesser       The sequencer is laid out at 20 %             make pnr UNIT=rfl_sequencer
        more than its die edge held at 25 %                        utilization
@@ -374,22 +380,22 @@ CR-55  With PD_MASK set and both normalization       missed       None yet      
        750 ppm preset error holds 0.071 and 0.067 T
 CR-56  zps_tap_neg: FIR_TAP[C+1] and FIR_TAP[C+2]    data         The class sums are held in an array of a      make unit-timing (FIR angle against atan2
        at -1/256 made two tap class sums negative,   corruption   signed element type, so each select           of the taps), make test-top (zps_tap_neg,
-       and the zero-phase start took the FIR angle                sign-extends into the CORDIC; every signed    zps_split_lms), make test-targets
-       as +136° for -89.8°, so the jump missed by                 select of the RTL was checked                 (zps_tap_neg_p4, zps_split_lms_p4)
-       about half a bit; split reads whose LMS had
+       and the zero-phase start took the FIR angle                sign-extends into the CORDIC. Every signed    zps_split_lms), make test-targets
+       as +136° for -89.8°, so the jump missed by                 select of the RTL was read for the same       (zps_tap_neg_p4, zps_split_lms_p4)
+       about half a bit. Split reads whose LMS had                fault
        left negative class sums did the same at
        their second fragment
 CR-57  ta_data_loops: the equalizer feedback of the  data         Every data-field DC and gain step is dropped  make test-top (ta_data_loops), make
        words ahead of a TA flag reached the          corruption   for 46 clocks after a restore in the data     test-targets (ta_data_loops_p4)
        frontend about 34 clocks later, after the                  field, which covers the feedback latency
        restore, and moved the data-field DC and                   with margin whatever the asperity's length
-       gain loops; at P = 4 with TA_ASSERT 8 the
+       gain loops. At P = 4 with TA_ASSERT 8 the
        gain fell and bits were wrong to the end of
        the read
 CR-58  ends_held: ten one-sector reads under a       lost event   The output buffer keeps one read-end record   make formal-outbuf (ends task, depth 15),
        stall wrote ten read-end records into a FIFO               for each of the reads_waiting reads that may  make unit-outbuf, make test-top
        of eight, so one READ_DONE was lost and the                be open (CR-69)                               (ends_held, ends_held_timeout), make
-       configuration lock stayed closed; ten reads                                                              test-builds (the same at P = 4)
+       configuration lock stayed closed. Ten reads                                                              test-builds (the same at P = 4)
        ending in SYNC_TIMEOUT behind one held
        sector did the same
 CR-59  rst_format: after presetn_ni alone with the   protocol     Spill entries take a run of a new length      make formal-outbuf (sectors task), make
@@ -411,7 +417,7 @@ CR-62  rst_pulse: after a presetn_ni pulse of two    lesser       The assertion 
        read-pointer synchronizer held the old
        pointer during the combined reset
 CR-63  Timing of make synth cut every path from the  missed       The cut is removed. The release from each     make synth (reset release +528.8 ps WC,
-       reset synchronizers, and no run timed the     check        synchronizer to a stand-in port buffer of     shell removal +98.2 ps BC); not met in
+       reset synchronizers, and no run timed the     check        synchronizer to a stand-in port buffer of     shell removal +98.2 ps BC). Not met in
        top-level release of the synchronized resets               every laid-out unit is bounded by the units'  part, known issue
        or the SOVA tick clock-gate enable                         30 % input budget, and the reset loads of
                                                                   the shells keep recovery, removal, setup and
@@ -425,16 +431,17 @@ CR-64  zps_split_lms_p4b: at the reset registers     data         AGC_TARGET res
        and y moved by -6 LSB: 8 bits wrong at P = 4
 CR-65  zps_no_clean_run: two asperities of 30 LSB    data         A window without a clean run of six takes a   make test-top (zps_no_clean_run, _b, _c),
        and 48 bits at preamble bits 70 and 170 left  corruption   phase-only jump from its last clean           make test-targets (zps_no_clean_run_p4,
-       no clean run of six sub-windows, the loop                  sub-window, extrapolated at OMEGA_NOM, and    _p4b, _p4c), make unit-timing; at
-       closed at its old phase with the acquisition               the gear starts one step in; with no clean    ±1,000 ppm such reads still slip (model,
-       shifts and settled at a false frequency, and               run of two the jump is zero and the loop      known issue)
+       no clean run of six sub-windows, the loop                  sub-window, extrapolated at OMEGA_NOM, and    _p4b, _p4c), make unit-timing. At ±1,000
+       closed at its old phase with the acquisition               the gear starts one step in. With no clean    ppm such reads still slip (model, known
+       shifts and settled at a false frequency, and               run of two the jump is zero and the loop      issue)
        a third to a half of the data bits were                    keeps the tracking shifts
        wrong with no flag
-CR-66  ta_unflagged: a clipping asperity of ±34      data         The data-field DC error is limited to a word  make test-top (four ta_unflagged cases),
-       LSB one word too short to raise ta moved the  corruption   mean of e of 8 Y LSB and the gain error to    make test-targets (four ta_unflagged cases
-       data-field DC and gain loops into a false                  8P(\|G0\| + \|G1\| + \|G2\|)                  at P = 4)
-       lock, and a quarter of the bits were wrong
-       to the end of the read
+CR-66  ta_unflagged: a clipping asperity of ±34 LSB  data         The data-field DC error is limited to a word  make test-top (ta_unflagged_pos,
+       one word too short to raise ta moved the      corruption   mean of e of 8 Y LSB and the gain error to    ta_unflagged_pos_b, ta_unflagged_neg,
+       data-field DC and gain loops into a false                  8P(\|G0\| + \|G1\| + \|G2\|)                  ta_unflagged_6w), make test-targets
+       lock, and a quarter of the bits were wrong                                                               (ta_unflagged_pos_p4,
+       to the end of the read                                                                                   ta_unflagged_pos_p4b, ta_unflagged_neg_p4,
+                                                                                                                ta_unflagged_6w_p4)
 CR-67  abort_rise: a restart descriptor pushed 4     data         Every abort drops its descriptors in its own  make unit-seq-abort (pclk 631 to 9,700 ps),
        to 11 clk cycles before a rise that met the   corruption   clock by moving the FIFO head, and a rise in  make test-top (abort_rise,
        CTRL.ABORT flush was left in the FIFO and                  that clock is judged in the state the abort   abort_rise_four, abort_rise_short)
@@ -448,9 +455,9 @@ CR-69  trunc_runs: ten reads each ending inside a    flag lost    A refused sect
        truncated tags, and one sector left without                open more than reads_waiting (16) reads
        TRUNCATED                                                  raises NO_DESC and, with no read active,
                                                                   keeps its descriptor (DR-23)
-CR-70  zps_partial_word: asperities from preamble    data         The look-ahead is five words, one more than   make test-top (zps_partial_word, _b), make
-       bits 110 and 170, the first one starting in   corruption   the reset TA_ASSERT                           test-targets (zps_partial_word_p4), make
-       the last samples of a sub-window, whose last                                                             unit-timing
+CR-70  zps_partial_word: asperities from preamble    data         A look-ahead of one word more than the reset  make test-top (zps_partial_word, _b), make
+       bits 110 and 170, the first one starting in   corruption   TA_ASSERT, five words while the marks came    test-targets (zps_partial_word_p4), make
+       the last samples of a sub-window, whose last               from ta (four on hold since DR-30)            unit-timing
        word stayed under TA_THRESH. ta came on the
        fifth word after it, the four-word
        look-ahead counted the sub-window clean, and
@@ -458,12 +465,12 @@ CR-70  zps_partial_word: asperities from preamble    data         The look-ahead
        2,800 ppm off, and every read slipped
 CR-71  zps_no_clean_pair: asperities from bits 30,   data         A window that is not fitted is measured       make test-top (zps_no_clean_pair, _b),
        110 and 190 left no clean run of two, and     corruption   again in a second window up to                make test-targets (zps_no_clean_pair_p4,
-       the zero jump from a sampling phase of 0.5 T               SYNC_WIN_START and solved and jumped as a     _p4b), make unit-timing; where no second
+       the zero jump from a sampling phase of 0.5 T               SYNC_WIN_START and solved and jumped as a     _p4b), make unit-timing. Where no second
        hung near ±T/2 with the tracking shifts, so                first one                                     window fits the slips remain (known issue)
        the read was lost, also with a 1,200-bit
        preamble
 CR-72  A CTRL.ABORT written less than about 3.25     protocol     None in the RTL: the datasheet gives the      a probe of 1,065 cases outside the make
-       clk cycles before a gate rise with a first                 take-up of CTRL.ABORT, one pclk cycle and     targets; make test-top (abort_rise cases)
+       clk cycles before a gate rise with a first                 take-up of CTRL.ABORT, one pclk cycle and     targets, make test-top (abort_rise cases)
        descriptor waiting: the rise popped that                   three to four clk cycles, and the refused     from 4.1 cycles
        descriptor and the abort then ended its read               push to a full FIFO before it
        with no NO_DESC. With eight waiting, the
@@ -509,6 +516,22 @@ CR-77  zps_no_clean_pair, zps_zero_jump_350 and      data         The DC step in
        field. 94 of 130 probe reads with preamble
        asperities at P = 8 failed, 43 of them with
        the mark missed
+CR-78  zps_zero_jump_325: the loop closed with a     data         None yet. An open defect, listed among the    make test-top (zps_zero_jump_300,
+       zero jump at 0.325 T, near the lower edge of  corruption   known issues                                  zps_zero_jump_325, both xfail)
+       the dead zone, where the hung pattern breaks
+       up, so the run of hung words completed late
+       and the move landed 56 bits into the data
+       field, a one-bit slip with 4,100 wrong bits
+       and no flag. In zps_zero_jump_300 the move
+       landed in the sync mark, which was lost
+CR-79  ta_unflagged_20_p4: a +20 LSB asperity of 25  data         None yet. An open defect, listed among the    make test-targets (ta_unflagged_20_p4,
+       words at P = 4 and TA_ASSERT 12 stayed over   corruption   known issues                                  xfail)
+       TA_THRESH for at most 9 words before 4 words
+       under it ended each run, so it raised
+       neither hold nor ta. Every loop took it, and
+       the read slipped one bit and did not
+       recover, 14,230 wrong bits from 5 bits past
+       the span's end
 =====  ============================================  ===========  ============================================  ==========================================
 
 1.4 Review of the loop normalization and the reliability scale
@@ -516,8 +539,8 @@ CR-77  zps_no_clean_pair, zps_zero_jump_350 and      data         The DC step in
 
 A later reading of the plan's two new decisions, the timing loop normalized
 by a measured detector slope and the SOVA reliability brought to LLR units
-before its saturation, gave the following cases. The fix is in the plan and
-the datasheet, and the last column names the test or run that covers it.
+before its saturation, gave the following cases. The fix is in the interface datasheet, and the
+last column names the test or run that covers it.
 
 =====  ============================================  ===========  ============================================  ==========================================
 Id     Failing case                                  Severity     Fix                                           Covered by
@@ -564,12 +587,11 @@ DR-23  Read 16 active with 15 reads waiting: a       protocol     The datasheet 
        was said to stay in the FIFO, but the                      it would have started needs a restart
        NO_DESC abort of the next clock flushes it
 DR-24  Two CTRL.ABORT writes, eight pushes and a     lesser       The mark is compared on read and write        make unit-seq-abort, make test-top
-       RATE_ERR: the flush carried the head                       positions four bits wider than the FIFO       (abort_rise, abort_rise_four); the race
-       exactly eight entries past the second                      pointer, and a passed mark moves nothing      itself is not reached by any test
-       mark, which the FIFO pointers read as eight
-       ahead, so eight later descriptors would be
-       dropped
-DR-25  A stall of 65,536 refused sectors behind one  data         None: the datasheet states the limit (84 ms   no test, an assertion flags it; known
+       RATE_ERR: the flush carried the head exactly               positions four bits wider than the FIFO       (abort_rise, abort_rise_four). The race
+       eight entries past the second mark, which                  pointer, and a passed mark moves nothing      itself is not reached by any test
+       the FIFO pointers read as eight ahead, so
+       eight later descriptors would be dropped
+DR-25  A stall of 65,536 refused sectors behind one  data         None: the datasheet states the limit (84 ms   no test, an assertion flags it, known
        stored sector wraps its 16-bit run count      corruption   of 4,096-bit sectors), and an assertion       issue
                                                                   flags a longer run
 =====  ============================================  ===========  ============================================  ==========================================
@@ -586,7 +608,7 @@ floating-point model, gave the following cases.
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
 DR-26  SYNC_WIN_START 328 at P = 8 (308 at P = 4)    data         A second window is measured only when it      make unit-timing (room for 6 and for 5
-       with the reset window and asperities at       corruption   holds at least 6 sub-windows, and otherwise   sub-windows); the acquisition model
+       with the reset window and asperities at       corruption   holds at least 6 sub-windows, and otherwise   sub-windows), the acquisition model
        preamble bits 70 and 170: a clean second                   the first window is used as it is
        window of 2 sub-windows was fitted in full,
        with presets 1,761 to 2,500 ppm RMS off, and
@@ -597,7 +619,7 @@ DR-27  A 384-bit preamble with SYNC_WIN_START at     data         The datasheet 
        second window took in the first 8 bits of                  where a second window can be measured
        the sync mark, and 18 of 72 model reads
        slipped
-DR-28  A third asperity at preamble bit 330 inside   data         None: the datasheet states the case. Keeping  no test; known issue
+DR-28  A third asperity at preamble bit 330 inside   data         None: the datasheet states the case. Keeping  no test, known issue
        the second window left it no clean run of     corruption   the first window's last clean phase as a
        two, so it took the zero jump where the                    fallback still slipped 17 and 16 of 24 reads
        first window alone had a phase-only one: 19                at -1,000 ppm in the model
@@ -616,7 +638,7 @@ following cases.
 Id     Failing case                                  Severity     Fix                                           Covered by
 =====  ============================================  ===========  ============================================  ==========================================
 DR-29  A hold on every word over TA_THRESH and the   data         hold only on runs of one sign that reach      the acquisition model (--data maxrun
-       TA_RELEASE words after it: at PW50/T = 2 a    corruption   TA_ASSERT words over the threshold, because   --hold 1); make test-targets
+       TA_RELEASE words after it: at PW50/T = 2 a    corruption   TA_ASSERT words over the threshold, because   --hold 1), make test-targets
        transition between long runs puts a word                   the words of successive transitions           (maxrun_hold_plus, maxrun_hold_minus, 80
        mean of 18 to 20 LSB over the reset                        alternate in sign and an asperity keeps one   slips in each read with the first rule)
        threshold, hold covered 84 to 98 % of
@@ -625,18 +647,18 @@ DR-29  A hold on every word over TA_THRESH and the   data         hold only on r
        none without hold
 DR-30  Marks from hold with a five-word look-ahead,  data         A look-ahead of four words, which gives hold  the acquisition model (the same lines as
        preamble asperities at bits 70 and 170 and    corruption   the marks that ta had with five. The second   with ta), make unit-timing, make test-top
-       the first window alone: hold rises one word                window starts one word earlier                (zps_no_clean_run, zps_partial_word)
-       ahead of ta, so one more sub-window was
-       dirty, and 18 of 48 model reads slipped
+       the first window alone: hold rises one word                window starts with the fifth word after the   (zps_no_clean_run, zps_partial_word)
+       ahead of ta, so one more sub-window was                    first window's last, 16K + 4P bits after
+       dirty, and 18 of 48 model reads slipped                    ACQ_DFT_START
        against 6 with ta
-DR-31  The reset format (256-bit preamble, reset     data         None in the RTL: the datasheet states the     no test; known issue
+DR-31  The reset format (256-bit preamble, reset     data         None in the RTL: the datasheet states the     no test, known issue
        window and SYNC_WIN_START) with a zero jump:  corruption   preamble that the move needs after the
        the jump lands on the last preamble word and               window, 15P + 32 bits
        no 2T word is left for the hang-up move, so
        a loop closed in the dead zone stays there
        (638 to 1,025 wrong-phase bits in 1,024 data
        bits at 40 dB)
-DR-32  A second window ending at bit 392 with a      data         None in the RTL: as DR-31, the move cannot    no test; known issue
+DR-32  A second window ending at bit 392 with a      data         None in the RTL: as DR-31, the move cannot    no test, known issue
        520-bit preamble and a zero jump: the move    corruption   land on such a preamble at P = 8
        lands after the start of the sync mark (bit
        544 at P = 8), and the mark is decided at
@@ -661,31 +683,39 @@ split sectors, the order-matched sideband FIFO beside the SOVA, the 2T tone
 cancelling in the DC word mean, and the output buffer in fakeram7_2048x39
 macros.
 
-The review of section 1.5 found the following to hold: 16 read-end records
-and 23 queue entries for 16 open reads, with a refused sector of a new length
-at every spill entry in use needing a 17th open read, which is refused at its
-rise; the open count across a ``presetn_ni``-alone reset and across ``rst_ni``
-alone; an abort in the clock of a rise with the FIFO full; a CTRL.ABORT mark
-still in flight passed by one to seven entries; a DESC_PUSH refused as full
-while the released pointer catches up; the configuration lock's count of
-flushed first descriptors across a descriptor FIFO reset; the 8-bit read
-counts against the limit of 16; and the frontend's two data-field limits
-against the datasheet's wording.
+The review of section 1.5 found the following to hold:
+
+* 16 read-end records and 23 queue entries for 16 open reads. A refused
+  sector of a new length at every spill entry in use needs a 17th open read,
+  which is refused at its rise.
+* The open count across a ``presetn_ni``-alone reset and across ``rst_ni``
+  alone.
+* An abort in the clock of a rise with the FIFO full.
+* A CTRL.ABORT mark still in flight passed by one to seven entries.
+* A DESC_PUSH refused as full while the released pointer catches up.
+* The configuration lock's count of flushed first descriptors across a
+  descriptor FIFO reset.
+* The 8-bit read counts against the limit of 16.
+* The frontend's two data-field limits against the datasheet's wording.
 
 The review of section 1.6 found the following to hold: the second window's
-start 16K + 4P bits after ACQ_DFT_START (bit 288 at P = 8 and 272 at P = 4
-with the reset window) and its size against the model, K2 = 0 at the reset
-SYNC_WIN_START, the decision at the fifth word after the first window ahead
-of that window's fire and jump, the second jump 20 clocks after the window's
-last word as for the first, the gear when the second window ends as late as
-bit 528, asperities across the boundary between the windows, across the end
-of the second window and just after it, the preset limit, the timing probe's
-lane rule, the lock detector and the pattern blocks after the jump.
+start and size against the model, K2 = 0 at the reset SYNC_WIN_START, the
+decision ahead of the first window's fire and jump, the second jump 20
+clocks after the window's last word as for the first, the gear when the
+second window ends as late as bit 528, asperities across the boundary
+between the windows, across the end of the second window and just after it,
+the preset limit, the timing probe's lane rule, the lock detector and the
+pattern blocks after the jump.
 
-The review of section 1.7 found the following to hold: on noiseless data
-on the [8, 16, 8] target the decided sequence ±L, 0, ∓L, 0 cannot occur, so
-the move cannot fire on data or the mark at a good phase; at 40 dB a move
-from 0.30 to 0.50 T lands between -0.21 and 0 T and locks before the mark;
-a DC offset at the gate rise takes the TA_MAX release and reload as before.
+The review of section 1.7 found the following to hold:
+
+* On noiseless data on the [8, 16, 8] target the decided sequence
+  ±L, 0, ∓L, 0 cannot occur, so the move cannot fire on data or the mark at
+  a good phase.
+* At 40 dB a move from 0.30 to 0.50 T lands between -0.21 and 0 T and locks
+  before the mark.
+* A DC offset at the gate rise takes the TA_MAX release and reload as
+  before.
+
 It did not work the frontend, LMS and trim under the new rule (they are not
 in the model), asymmetric targets, or a move after a phase-only jump.

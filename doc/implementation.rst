@@ -92,10 +92,11 @@ A unit laid out on its own has no reset synchronizer, because its reset comes
 from one at the top. Its reset port is timed like any other input, within the
 port budget of section 2.1, and the flow puts a buffer on the port. The
 layout's timing at both corners therefore includes recovery and removal at
-every flop of the unit. That OpenROAD reports these checks by default was
-confirmed on a small netlist, not on a finished unit. The synchronizers, the nets from them to the units
-and the reset logic of the shells that are not laid out (section 4.4) lie in
-no unit run, so ``make synth`` times them.
+every flop of the unit. That OpenROAD reports both checks by default was
+seen in a run of the flow on a small netlist outside the make targets, not
+in the report of a finished unit. The synchronizers, the nets from them to
+the units and the reset logic of the shells that are not laid out (section
+4.4) lie in no unit run, so ``make synth`` times them.
 
 Before it times the netlist, ``make synth`` puts the reset loads of each
 laid-out unit behind one BUFx2, as the unit's layout puts a buffer on its
@@ -221,12 +222,12 @@ total            530,646   616,039   +16.1 %
 
 Five units are more than 10 % over their budgets, and the block 16.1 %
 over its own. The reasons are in section 1.10 of the Riffle-RDC Frontend
-and Equalizer Microarchitecture, section 7 of the Riffle-RDC Timing Recovery Unit note, section 9 of the Riffle-RDC Output Buffer
-Microarchitecture, section 9 of the Riffle-RDC Register Block and Clock
-Crossings note and section 4 of the Riffle-RDC Framer and Sequencer
-Datasheet. The budgets of the four smaller units are the rounded figures of
-the datasheet. The counts leave out the 50 macros (41 in the SOVA, 9 in the
-output buffer).
+and Equalizer Microarchitecture, section 7 of the Riffle-RDC Timing Recovery
+Unit note, section 9 of the Riffle-RDC Output Buffer Microarchitecture,
+section 9 of the Riffle-RDC Register Block and Clock Crossings note and
+section 4 of the Riffle-RDC Framer and Sequencer Datasheet. The budgets of
+the four smaller units are the rounded figures of the datasheet. The counts
+leave out the 50 macros (41 in the SOVA, 9 in the output buffer).
 
 4. Layout
 =========
@@ -234,16 +235,16 @@ output buffer).
 4.1 Unit runs
 -------------
 
-The whole block, about 601,000 cells after synthesis, is beyond the build
-machine's memory for layout, so it is laid out unit by unit. ``make pnr
-UNIT=<unit>`` runs the stock flow from synthesis to the final report on one
-module, with ``DESIGN_NAME`` set to that module and the same
+The whole block, about 616,000 cells after synthesis (section 3), is beyond
+the build machine's memory for layout, so it is laid out unit by unit.
+``make pnr UNIT=<unit>`` runs the stock flow from synthesis to the final
+report on one module, with ``DESIGN_NAME`` set to that module and the same
 ``syn/config.mk`` and ``syn/constraints.sdc`` as the whole block. It then
 loads the finished unit with its extracted parasitics (OpenRCX) and fails
-unless every net is routed, the router reports no DRC violation, and no setup
-or hold slack is negative at the WC or the BC corner. Every run uses 40 %
-core utilization and a placement density of 0.55 unless section 4.3 says
-otherwise.
+unless every net is routed, the router reports no DRC violation, and no
+setup or hold slack is negative at the WC or the BC corner. Every run uses
+40 % core utilization and a placement density of 0.55 unless section 4.3
+says otherwise.
 
 A unit too large for the machine is laid out by its submodules. The
 equalizer is taken as its window, one FIR lane, slicer, LMS and DC trim
@@ -374,18 +375,17 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 The frontend, the sequencer, the zero-phase start, the phase detector, the
 LMS and the DC trim were laid out on the present RTL, and the output buffer,
 the register block, the least-squares solve and the SOVA's sideband FIFO,
-collector and dispatcher on RTL that has not changed since. The sideband bit
-that carries ``hold`` from the frontend on held ``ta_en`` before, at the same
-position, and none of the units laid out earlier reads it. The SNR code
-has changed since its layout only in the declaration of two signed arrays,
-and a Yosys equivalence check proves it equal to the RTL laid out. Every
-other unit was laid out from RTL that has not changed since. The layouts of
-the present RTL ran beside a synthesis, other layouts and the CI run, and
-the zero-phase start peaked at 8.6 GB in detailed routing on three threads.
-The output buffer peaked at 15.0 GB in detailed routing on four threads in
-its last run. The worst setup path of the register
-block at WC, +97.5 ps, ends at the descriptor output ``desc_o`` of the
-FIFO, whose read side now steps over an abort's descriptors in one clock.
+collector and dispatcher on RTL that has not changed since. From the
+frontend on, ``hold`` takes the sideband position that ``ta_en`` had, and
+none of the units laid out earlier reads it. The SNR code has changed since
+its layout only in the declaration of two signed arrays, and a Yosys
+equivalence check proves it equal to the RTL laid out. Every other unit was
+laid out from RTL that has not changed since. The layouts of the present RTL
+ran beside a synthesis, other layouts and the CI run, and the zero-phase
+start peaked at 8.6 GB in detailed routing on three threads. The worst setup
+path of the register block at WC, +97.5 ps, ends at the descriptor output
+``desc_o`` of the FIFO, whose read side now steps over an abort's
+descriptors in one clock.
 
 The framer is laid out with the port clocks of section 4.2 and has 5,961
 routed nets. Hold repair found no violation and added no buffer. A run of
@@ -439,10 +439,10 @@ leaves the port 260.6 ps after the clock, against the 283 ps that the entry
 requires (the late figure of 408 ps less the 125 ps earliest hold), because
 the unit's own tree reaches its sinks from 178.2 ps (BC) to 378.4 ps (WC)
 and the late figure is that of the WC corner. With no margin, a first run
-of the same RTL failed the same check by 25.4 ps at ``stat_o[2]``. The miss is listed among the known
-issues of the README. Detailed routing took 24 minutes and peaked at
-15.0 GB on four threads, and a run beside two other layouts and the test
-runs was stopped by the kernel for memory in detailed routing.
+of the same RTL failed the same check by 25.4 ps at ``stat_o[2]``. The miss
+is listed among the project's known issues. Detailed routing took 24 minutes
+and peaked at 15.0 GB on four threads, and a run beside two other layouts
+and the test runs was stopped by the kernel for memory in detailed routing.
 
 4.4 Units not laid out
 ----------------------

@@ -299,13 +299,14 @@ spans are checked.
 
 In any other read, such as one with an asperity in the preamble or over the
 mark or one with a DC offset, bit signs are not checked from the asperity's
-first word until its tail has decayed below 2 LSB over 16 words, and for at
-least 256 words after the last possible ``ta`` word, because the DC loop
-only starts to follow the tail when ``ta`` falls. A DC offset released by
-TA_MAX leaves no tail, so only the possible ``ta`` words and 4 words after
-them are left unchecked, starting from the first run of possible ``ta``
-words that reaches the data field. With ``+check_from_mark`` this range is
-checked as well, so every data bit from the mark on is compared.
+first word until its tail has decayed below 2 LSB over 16 words or until
+256 words after the last possible ``ta`` word, whichever is later, and for
+64 words beyond that, because the DC loop only starts to follow the tail
+when ``ta`` falls. A DC offset released by TA_MAX leaves no tail, so only
+the possible ``ta`` words and 4 words after them are left unchecked,
+starting from the first run of possible ``ta`` words that reaches the data
+field. With ``+check_from_mark`` this range is checked as well, so every
+data bit from the mark on is compared.
 
 Asperities placed with ``+ta_data`` or ``+ta_pre_square`` are square pulses.
 With several of them in the data field the detection rule is applied to each
@@ -314,10 +315,10 @@ before it to halfway to the start of the next, so that each gets its own
 ``ta`` prediction. With ``+check_ta_gain`` the mean frontend gain over the 64
 words after the last possible ``ta`` word of each asperity must lie within
 0.2 dB of its mean over the 64 words that end a word before the pulse. The
-DC estimate and the gain are loaded back when ``ta`` rises and hold while it
-is set (interface datasheet, section 10.2), so the asperity must leave the
-gain where it was, and 0.2 dB is the bound of the settled gain after a step
-in section 10.1.
+DC estimate and the gain are loaded back when ``hold`` rises, and no loop
+takes a word with ``hold`` (interface datasheet, section 10.2), so the
+asperity must leave the gain where it was, and 0.2 dB is the bound of the
+settled gain after a step in section 10.1.
 
 3. Checks
 =========
@@ -702,7 +703,8 @@ zps_no_clean_run_c    asperities of 30 LSB and 48 bits from preamble bits 70 and
 zps_partial_word,     the same with asperities from preamble bits 110 and 170, whose
 zps_partial_word_b    first samples fall in the last word of a sub-window and leave
                       it under TA_THRESH, the sampling phase at 0.75 T in the
-                      second case. The five-word look-ahead marks that sub-window
+                      second case. The four-word look-ahead on ``hold`` marks
+                      that sub-window
 zps_no_clean_pair,    the same with asperities from bits 30, 110 and 190 (48 bits)
 zps_no_clean_pair_b   or 20, 100 and 180 (40 bits), which leave no clean run of
                       two, and the sampling phase at 0.5 T, where the detector
@@ -712,6 +714,10 @@ zps_zero_jump_450,    SYNC_WINDOW from 256 to 700, so no second window fits and
 zps_zero_jump_550,    the jump is zero, with the sampling phase at 0.35, 0.45,
 zps_zero_jump_650,    0.55 and 0.65 T, and at 0.5 T with -500 ppm around ω_nom
 zps_zero_jump_minus   1.0012: every data bit intact from the mark on
+zps_zero_jump_300,    the same at 0.300 and 0.325 T, near the lower edge of the
+zps_zero_jump_325     dead zone, where the hang-up move comes late. Expected
+                      failures: the move lands in the sync mark and in the
+                      data field
 ta_unflagged_pos,     one 16,384-bit sector on the PR channel with a largest
 ta_unflagged_pos_b,   signal level of 13.6 LSB, which puts the gain near 2.35,
 ta_unflagged_neg,     TA_ASSERT 8 and a square asperity of 34 LSB that clips the
@@ -850,33 +856,8 @@ x_split_stalled       split by stalled
 ====================  ==================================================================
 
 ``make coverage`` is part of ``make ci``. On the present RTL it reached
-96.7 % of the RTL lines (803 of 830) and 95.7 % of the branches (915 of
-956), with 82 property lines excluded, and every bin of these points was
-hit. The following table lists the files below 100 % in that run.
-
-=====================  ===============  ===============
-RTL file               Lines            Branches
-=====================  ===============  ===============
-rfl_eq_fir_lane.sv     6 of 7           3 of 4
-rfl_eq_lms.sv          17 of 19         14 of 14
-rfl_eq_slicer.sv       22 of 23         30 of 34
-rfl_eq_trim.sv         17 of 19         14 of 14
-rfl_frontend.sv        76 of 80         76 of 78
-rfl_ob_data.sv         9 of 9           25 of 26
-rfl_regs.sv            16 of 16         23 of 24
-rfl_regs_cfg.sv        105 of 106       8 of 8
-rfl_sova_acs.sv        15 of 15         24 of 26
-rfl_sova_side_fifo.sv  3 of 3           8 of 10
-rfl_tim_horner.sv      11 of 11         4 of 6
-rfl_tim_loop.sv        6 of 6           6 of 8
-rfl_tim_lsq.sv         25 of 38         58 of 68
-rfl_tim_norm.sv        9 of 9           6 of 8
-rfl_tim_pattern.sv     24 of 26         22 of 24
-rfl_tim_pd.sv          32 of 32         35 of 36
-rfl_tim_repack.sv      17 of 17         19 of 20
-rfl_tim_zps.sv         48 of 49         96 of 102
-rfl_timing.sv          14 of 14         34 of 36
-=====================  ===============  ===============
+96.7 % of the RTL lines (831 of 859) and 96.2 % of the branches (960 of
+998), and every bin of these points was hit.
 
 The report itself takes seconds. The line and branch points add about 5 %
 to the compile time of the default build (102 s of processor time against
@@ -1106,7 +1087,7 @@ Status      Rows
 killed      m01, m05 to m07, m09, m10, m12 to m22, m24,
             m26 to m29, m31, m32, m34, m36
 equivalent  m03, m04, m08
-waived      m33
+survived    m33, waived (below)
 ==========  =====================================================
 
 A ``make mutants`` step of ``make ci`` on a clean clone, pinned to two cores
@@ -1127,9 +1108,7 @@ equiv              4     none             2 to 20
 Every copy of a top-level row spends most of its time building the
 testbench, so narrowing those rows to fewer cases saves little.
 
-Row m33 survives and is waived with the reason given in the table. It was
-also run against the rst_chan and offset cases, and Yosys's
-equivalence passes did not prove it.
+Row m33 survives and is waived with the reason given in the table.
 
 8. Target measurements
 ======================
@@ -1206,110 +1185,115 @@ the best match were missed, and an open mark that is the best match was
 found. The cases are
 described in the following table.
 
-=====================  ===============================================================
-Case                   Scenario and check
-=====================  ===============================================================
-lock_plus,             100 reads of 4,096 bits, 256-bit preamble, ω_nom 1.0012, medium
-lock_minus             at ±1,000 ppm, 23.6 dB: at least 99 reads locked
-jitter_zero,           30 such reads at 0 and ±1,000 ppm: jitter below 0.03 T
+======================  ===============================================================
+Case                    Scenario and check
+======================  ===============================================================
+lock_plus,              100 reads of 4,096 bits, 256-bit preamble, ω_nom 1.0012, medium
+lock_minus              at ±1,000 ppm, 23.6 dB: at least 99 reads locked
+jitter_zero,            30 such reads at 0 and ±1,000 ppm: jitter below 0.03 T
 jitter_plus,
 jitter_minus
-slip_plus,             40 reads at ±1,000 ppm and 30 dB whose random data carries a
-slip_minus             pair of 18-bit runs every 128 bits: no slip, every bit right
-slip_plus_236,         the same 40 reads at 23.6 dB, bit errors counted and every
-slip_minus_236         mark either found or missed: no slip
-slip_minus_236_rand    32 reads at -1,000 ppm and 23.6 dB of random data without
-                       forced runs, bit errors counted and every mark either found
-                       or missed, on a seed that slipped before the detector lane
-                       mask: no slip
-slip_plus_236_rand     the same with 24 reads at +1,000 ppm on another such seed
-maxrun_plus,           two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
-maxrun_minus           only: every read locked, no slip, every bit right
-maxrun_hold_plus,      the same at a largest signal level of 30 and 24 LSB and
-maxrun_hold_minus      TA_ASSERT 8, where half or more of the words have a mean
-                       over TA_THRESH with alternating signs: no slip, every bit
-                       right
-ber_225, ber_230,      one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
-ber_235, ber_235b,     to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
-ber_235c, ber_240,     and STATUS.SYNC_ERRS equal to the distance that the specified
-ber_240b,              search finds on the decisions probed at the framer's input.
-ber_240c, ber_245,     The cases with a letter are further seeds of their point
+slip_plus,              40 reads at ±1,000 ppm and 30 dB whose random data carries a
+slip_minus              pair of 18-bit runs every 128 bits: no slip, every bit right
+slip_plus_236,          the same 40 reads at 23.6 dB, bit errors counted and every
+slip_minus_236          mark either found or missed: no slip
+slip_minus_236_rand     32 reads at -1,000 ppm and 23.6 dB of random data without
+                        forced runs, bit errors counted and every mark either found
+                        or missed, on a seed that slipped before the detector lane
+                        mask: no slip
+slip_plus_236_rand      the same with 24 reads at +1,000 ppm on another such seed
+maxrun_plus,            two 40,960-bit reads at ±1,000 ppm and 30 dB made of 18-bit runs
+maxrun_minus            only: every read locked, no slip, every bit right
+maxrun_hold_plus,       the same at a largest signal level of 30 and 24 LSB and
+maxrun_hold_minus       TA_ASSERT 8, where half or more of the words have a mean
+                        over TA_THRESH with alternating signs: no slip, every bit
+                        right
+ber_225, ber_230,       one read of 8 to 24 sectors of 40,960 bits at ω = 1, from 22.5
+ber_235, ber_235b,      to 25.5 dB in steps of 0.5 dB, SYNC_TOL 2, bit errors counted,
+ber_235c, ber_240,      and STATUS.SYNC_ERRS equal to the distance that the specified
+ber_240b,               search finds on the decisions probed at the framer's input.
+ber_240c, ber_245,      The cases with a letter are further seeds of their point
 ber_245b,
 ber_245c, ber_250,
 ber_255
-ber                    the RTL curve against the floating-point model (below)
-llr_236                one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
-                       SYNC_TOL 2, bit errors counted, sector dump written
-llr                    the LLR magnitudes of llr_236 against the written bits, with
-                       the limits of the interface datasheet, section 10.7 (below)
-ta_preamble_236,       20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
-ta_preamble_300        at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
-                       160, inside the DFT span: no slip, and every mark either
-                       found with its sector right or missed with SYNC_TIMEOUT
-maxrun_plus_236_1      200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
-to _4,                 errors counted, every mark found or missed, the data field
-maxrun_minus_236_1     made of alternating 16-bit runs: no slip
-to _4                  (``make test-maxrun``)
-maxrun_plus_300_1      the same reads at 30 dB (``make test-maxrun-300``)
+ber                     the RTL curve against the floating-point model (below)
+llr_236                 one read of 16 sectors of 40,960 bits at ω = 1 and 23.6 dB,
+                        SYNC_TOL 2, bit errors counted, sector dump written
+llr                     the LLR magnitudes of llr_236 against the written bits, with
+                        the limits of the interface datasheet, section 10.7 (below)
+ta_preamble_236,        20 reads at +1,000 ppm, at 23.6 dB with bit errors counted and
+ta_preamble_300         at 30 dB, with a 64-bit asperity of 60 LSB from preamble bit
+                        160, inside the DFT span: no slip, and every mark either
+                        found with its sector right or missed with SYNC_TIMEOUT
+maxrun_plus_236_1       200 reads at each of ±1,000 ppm in cases of 50, 23.6 dB, bit
+to _4,                  errors counted, every mark found or missed, the data field
+maxrun_minus_236_1      made of alternating 16-bit runs: no slip
+to _4                   (``make test-maxrun``)
+maxrun_plus_300_1       the same reads at 30 dB (``make test-maxrun-300``)
 to _4,
 maxrun_minus_300_1
 to _4
-lock_plus_p4,          the lock cases on the 4-lane build, in the long set for their
-lock_minus_p4          simulation time
-throughput_p4          64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
-                       on the 4-lane build with TA_THRESH 24 (below)
-dibit_30db_p4          eight 32,768-bit sectors at 30 dB on the 4-lane build, no bit
-                       error. It swapped a pair of bits before the reset ACQ_TA was
-                       lowered, and the rounding behind that swap is still open
-ta_erase_p4            case ta_erase on the 4-lane build, whose tail clears ``ta``
-                       for 17 words, LLRs erased on every sure run of ``ta`` words,
-                       every data bit outside the span of the interface datasheet
-                       (section 10.2) intact
-zps_tap_neg_p4,        the cases zps_tap_neg, zps_split_lms, ta_data_loops and
-zps_split_lms_p4,      rate_restart on the 4-lane build. ta_data_loops_p4 sets
-ta_data_loops_p4,      TA_ASSERT to 8, so that the words that set ``ta`` span 32
-rate_restart_p4        bits as at P = 8 (below)
-zps_split_lms_p4b,     two further seeds of zps_split_lms_p4, no bit error. At the
-zps_split_lms_p4c      former reset AGC_TARGET of 512 they had 8 and 3 data bits
-                       wrong
-zps_no_clean_run_p4,   zps_no_clean_run on the 4-lane build on three seeds, the mark
-zps_no_clean_run_p4b,  found and every data bit intact from the mark on
+lock_plus_p4,           the lock cases on the 4-lane build, in the long set for their
+lock_minus_p4           simulation time
+throughput_p4           64 contiguous 32,768-bit sectors at ω = 1, LDPC always ready,
+                        on the 4-lane build with TA_THRESH 24 (below)
+dibit_30db_p4           eight 32,768-bit sectors at 30 dB on the 4-lane build, no bit
+                        error. It swapped a pair of bits before the reset ACQ_TA was
+                        lowered, and the rounding behind that swap is still open
+ta_erase_p4             case ta_erase on the 4-lane build, whose tail clears ``ta``
+                        for 17 words, LLRs erased on every sure run of ``ta`` words,
+                        every data bit outside the span of the interface datasheet
+                        (section 10.2) intact
+zps_tap_neg_p4,         the cases zps_tap_neg, zps_split_lms, ta_data_loops and
+zps_split_lms_p4,       rate_restart on the 4-lane build. ta_data_loops_p4 sets
+ta_data_loops_p4,       TA_ASSERT to 8, so that the words that set ``ta`` span 32
+rate_restart_p4         bits as at P = 8 (below)
+zps_split_lms_p4b,      two further seeds of zps_split_lms_p4, no bit error. At the
+zps_split_lms_p4c       former reset AGC_TARGET of 512 they had 8 and 3 data bits
+                        wrong
+zps_no_clean_run_p4,    zps_no_clean_run on the 4-lane build on three seeds, the mark
+zps_no_clean_run_p4b,   found and every data bit intact from the mark on
 zps_no_clean_run_p4c
-ta_unflagged_pos_p4,   the ta_unflagged cases on the 4-lane build, with their
-ta_unflagged_pos_p4b,  asperities from data bits 800, 1,100, 950 and 1,100 in
-ta_unflagged_neg_p4,   turn: no ``ta``, and every data bit outside the asperity's
-ta_unflagged_6w_p4     span intact
-zps_partial_word_p4,   zps_partial_word and zps_no_clean_pair on the 4-lane build,
-zps_no_clean_pair_p4,  with the second asperity from bit 190 in the first and the
-zps_no_clean_pair_p4b  phase at 0.52 T in the last, every data bit intact from the
-                       mark on
-ta_alt_run_p4,         ta_alt_run and ta_late_flag on the 4-lane build, with
-ta_alt_run_p4b,        asperities of 34 and -24 LSB behind alternating runs
+ta_unflagged_pos_p4,    the ta_unflagged cases on the 4-lane build, with their
+ta_unflagged_pos_p4b,   asperities from data bits 800, 1,100, 950 and 1,100 in
+ta_unflagged_neg_p4,    turn: no ``ta``, and every data bit outside the asperity's
+ta_unflagged_6w_p4      span intact
+zps_partial_word_p4,    zps_partial_word and zps_no_clean_pair on the 4-lane build,
+zps_no_clean_pair_p4,   with the second asperity from bit 190 in the first and the
+zps_no_clean_pair_p4b   phase at 0.52 T in the last, every data bit intact from the
+                        mark on
+ta_alt_run_p4,          ta_alt_run and ta_late_flag on the 4-lane build, with
+ta_alt_run_p4b,         asperities of 34 and -24 LSB behind alternating runs
 ta_late_flag_p4
-zps_zero_jump_350_p4,  the zps_zero_jump cases on the 4-lane build, with the
-zps_zero_jump_450_p4,  sampling phase at 0.35, 0.45, 0.55 and 0.65 T, and at 0.4 T
-zps_zero_jump_550_p4,  with -500 ppm
+zps_zero_jump_350_p4,   the zps_zero_jump cases on the 4-lane build, with the
+zps_zero_jump_450_p4,   sampling phase at 0.35, 0.45, 0.55 and 0.65 T, and at 0.4 T
+zps_zero_jump_550_p4,   with -500 ppm
 zps_zero_jump_650_p4,
 zps_zero_jump_minus_p4
-ta_late_flag_p4b,      ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c,
-ta_late_flag_p4_pos,   ta_unflagged_12, ta_unflagged_8 and ta_unflagged_short on
-ta_late_flag_p4c,      the 4-lane build, with their own layouts and the opposite sign
-ta_unflagged_12_p4,    in the last four. ta_unflagged_12_p4 is marked xfail with
-ta_unflagged_8_p4,     its reason
+ta_late_flag_p4b,       ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c,
+ta_late_flag_p4_pos,    ta_unflagged_12, ta_unflagged_8 and ta_unflagged_short on
+ta_late_flag_p4c,       the 4-lane build, with their own layouts and the opposite sign
+ta_unflagged_12_p4,     in the last four. ta_unflagged_12_p4 is marked xfail with
+ta_unflagged_8_p4,      its reason
 ta_unflagged_short_p4
-agc_ramp_up,           one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
-agc_ramp_down,         across the data field, or a 0.5 dB step at its middle: no bit
-agc_step               error, every adapted tap within 12 LSB of its value at the end
-                       of the preamble, phase drift at most 0.04 T, and for the step
-                       the two gain bounds of the interface datasheet
-agc_phase_0 to         a two-sector read at 30 dB at the sampling phases 0 to 7/8
-agc_phase_7            of a sample, every bit intact
-agc_phase              the gain that the preamble loop settles to in each
-                       agc_phase case, within 2 % of the mean over the eight
-agc_level_236,         one 40,960-bit sector at 23.6 and 30 dB: the level scale of y
-agc_level_300          against the target levels of the written bits, from data bit
-                       8,192 on, within ±2 % of 1.0
-=====================  ===============================================================
+ta_unflagged_20_p4      five 8,192-bit sectors on the 4-lane build with asperities of
+                        20 LSB and 23 to 40 words at TA_ASSERT 12, whose runs of
+                        words over TA_THRESH end before TA_ASSERT, so they raise
+                        neither ``ta`` nor ``hold``. Expected failure with its
+                        reason in the cases file
+agc_ramp_up,            one 40,960-bit sector at 30 dB with a ramp of +1 dB or -1 dB
+agc_ramp_down,          across the data field, or a 0.5 dB step at its middle: no bit
+agc_step                error, every adapted tap within 12 LSB of its value at the end
+                        of the preamble, phase drift at most 0.04 T, and for the step
+                        the two gain bounds of the interface datasheet
+agc_phase_0 to          a two-sector read at 30 dB at the sampling phases 0 to 7/8
+agc_phase_7             of a sample, every bit intact
+agc_phase               the gain that the preamble loop settles to in each
+                        agc_phase case, within 2 % of the mean over the eight
+agc_level_236,          one 40,960-bit sector at 23.6 and 30 dB: the level scale of y
+agc_level_300           against the target levels of the written bits, from data bit
+                        8,192 on, within ±2 % of 1.0
+======================  ===============================================================
 
 The interface datasheet states no run-length limit for the data. The
 maximum-run cases use 18 bits, the longest run found in one 4,096-bit field
@@ -1327,8 +1311,8 @@ read to a list in their build folder and fail on any slip, whether its case
 is marked xfail or not.
 
 For an asperity in the preamble the scoreboard gives bit signs no check from
-its first word to at least 320 words after its last ``ta`` word (section
-2.1). In the ta_preamble cases that leaves about the first 2,500 bits of
+its first word to at least 320 words after its last possible ``ta`` word
+(section 2.1). In the ta_preamble cases that leaves about the first 2,500 bits of
 each 4,096-bit data field unchecked, while slips are taken over the whole
 field.
 
@@ -1443,14 +1427,14 @@ maxrun_plus            both reads locked, no slip, no bit error               me
 maxrun_minus           both reads locked, no slip, no bit error               met
 maxrun_hold_plus       no slip, no bit error                                  met
 maxrun_hold_minus      no slip, no bit error                                  met
-ta_preamble_236        no slip in 20 reads, preset error 277 ppm RMS          met
-ta_preamble_300        no slip in 20 reads, preset error 235 ppm RMS          met
+ta_preamble_236        no slip in 20 reads, preset error 256 ppm RMS          met
+ta_preamble_300        no slip in 20 reads, preset error 249 ppm RMS          met
 ber                    BER 1e-3 at 24.234 dB (RTL) and 23.951 dB (model),     missed
                        gap 0.282 dB with a 90 % interval of 0.230 to 0.330
                        dB over sectors
 llr_236, llr           12.8 % of the LLRs at 31, \|LLR| 3 and 4 with 2.3 and  missed
                        2.7 times the errors that their magnitude implies
-                       (interface datasheet, section 10.7)
+                       (below)
 throughput_p4          64 sectors, no idle clock inside a sector, at most 1   met
                        between sectors, no bit error
 agc_ramp_up,           no bit error, taps within 7 LSB, phase drift at most   met
@@ -1462,8 +1446,58 @@ agc_phase              every phase within 1.02 % of the mean preamble gain    me
 agc_level_236,         level scale 0.9931 at 23.6 dB and 0.9987 at 30 dB      met
 agc_level_300
 lock_plus_p4           87 of 100 locked, no read slipped                      missed
-lock_minus_p4          88 of 100 locked, no read slipped                      missed
+lock_minus_p4          89 of 100 locked, no read slipped                      missed
 =====================  =====================================================  ========
+
+The read of llr_236 holds 1,100 errors (BER 1.68e-3) and no erased data
+bit. The histogram of its LLR magnitudes is given in the following table.
+Magnitudes 2, 7, 12, 17, 22 and 27 do not occur at LLR_SCALE 1.25.
+
+==========  ==========  ========  ========
+\|LLR|      Bits        Share     Errors
+                        (%)
+==========  ==========  ========  ========
+1 to 4      10,579      1.614     1,024
+5 to 8      31,605      4.823     76
+9 to 12     77,544      11.832    0
+13 to 16    171,608     26.185    0
+17 to 20    119,102     18.174    0
+21 to 24    79,523      12.134    0
+25 to 28    51,046      7.789     0
+29 to 30    30,306      4.624     0
+31          84,047      12.825    0
+==========  ==========  ========  ========
+
+12.8 % of the LLRs sit at 31, which meets its limit (interface datasheet,
+section 10.7). The bins with at least 20 expected errors are given in the
+following table, and bins 3 and 4 miss their limit.
+
+======  ==========  ========  ==========  =======
+\|LLR|  Bits        Errors    Expected    Ratio
+======  ==========  ========  ==========  =======
+1       3,428       824       745.8       1.10
+3       2,683       128       56.5        2.27
+4       4,468       72        26.5        2.71
+======  ==========  ========  ==========  =======
+
+Three data-field asperity cases fail the span of the interface datasheet
+(section 10.2) and are marked xfail. In ta_unflagged_12 of ``make test-top``
+(asperities of -12 LSB and 20 to 36 words, TA_ASSERT 8) 8,543 bits are
+wrong, up to 597 words past the span's end. The loops follow such an
+asperity, which stays under TA_THRESH, and after it the DC estimate runs on
+to about 8 ADC LSB off with the gain about 12 % low, where the slicer
+decides one level off and the mean slicer error is small. The loops leave
+that state only after about 1,000 to 1,500 words. These estimates were read
+once from a trace of the accumulators in a scratch build of the testbench,
+outside the make targets. ta_unflagged_12_p4 (12 LSB, 23 to 35 words) has
+3,093 wrong bits, up to 1,351 words past the span's end.
+
+In ta_unflagged_20_p4 (TA_ASSERT 12) the first asperity, of 20 LSB and 25
+words, is over TA_THRESH, but its runs of words over the threshold last at
+most 9 words before 4 words under it end them. It therefore raises neither
+``hold`` nor ``ta``, and every loop takes it. The read slips one bit and
+never recovers, with 14,230 wrong bits from 5 bits past the first span's end
+to the end of the read.
 
 On the design before the data-mode gain used zero forcing, the ramp cases
 of ``make test-targets`` logged -0.76 dB of gain over the +1 dB ramp and
@@ -1816,7 +1850,14 @@ The LLR report of ``make ber-loss`` sorts the LLRs of the sector dumps by
 magnitude and compares each magnitude with the share of its bits decided
 wrongly. The present scale of the RTL is given in the Riffle-RDC SOVA
 Detector Microarchitecture, section 3.10, and the llr line of section 8.2
-checks it against its limits.
+checks it against its limits. On the SOVA model's own decisions the
+calibration holds (the same note, section 3.10).
+
+Over the 36 reads, a line through the origin over the magnitudes below 31
+gives 0.83 nats per LSB against the stated 1.28, so the RTL's LLRs overstate
+their confidence. The PDNP tables are trained on a record with less noise
+than the RTL's equalizer output, so the metric differences overstate the
+nats.
 
 The table below was measured over the 36 reads on the design before the
 reliability shift, when the reliability was five bits wide and the LLR at

@@ -376,5 +376,6 @@ after the budget was set (the loop normalization, LLR_SCALE and ACQ_GEAR).
 The captured configuration is now 1,353 flops with load enables, which
 cost a multiplexer each on ASAP7.
 
-The sequencer has 2,813 port bits, more than the die edge holds at 40 % or
-25 % core utilization, so it is laid out at 20 %.
+The sequencer is laid out at 20 % core utilization, because its die edge
+cannot hold its port bits at 40 % or 25 % (Riffle-RDC Synthesis and Layout,
+section 4.3).

@@ -293,8 +293,8 @@ output. The TRUNCATED flag of a run sector passes two tag compares and the
 record multiplexer on its way to the port register, the same depth as the
 check for pending read ends.
 
-Before placement the unit has +930.6 ps of setup slack at the slow corner
-and +1,358.8 ps at the fast corner, both at ``sent_seq_q`` (``make synth``).
+Before placement the unit's worst setup path at both corners ends at
+``sent_seq_q`` (``make synth``, Riffle-RDC Synthesis and Layout, section 3).
 Its layout (``make pnr UNIT=rfl_outbuf``) has +250.8 ps of setup slack at
 the WC corner and fails the hold check at the BC corner by 22.4 ps at an
 output that comes straight from a flop, under the port latency of its own
@@ -304,8 +304,8 @@ Synthesis and Layout.
 9. Area
 =======
 
-``make synth`` counts 15,726 ASAP7 cells for the unit at the default build,
-plus the nine macros, 96.6 % over its budget of 8,000 cells. The growth came
+``make synth`` counts 15,421 ASAP7 cells for the unit at the default build,
+plus the nine macros, 92.8 % over its budget of 8,000 cells. The growth came
 from the parts that keep every read end and the TRUNCATED flag of every run
 sector through long stalls, and from the spill entries of the sector queue,
 all sized from ``reads_waiting`` (section 5.4). The flops that hold these

@@ -205,17 +205,17 @@ hung used words raise ``hang_o`` for one clock. The run may hold one used
 word that is not hung (``hang_gap_q``), which adds no vote, and any other
 word that is not hung or not used starts the count again. ``hang_done_q``
 allows one move per fragment, so a move that lands on the far edge of the
-dead zone is not undone by a second one. ``rfl_timing`` feeds the NCO's jump input with 5/8 of ω when the votes of
-those words sum above 0 and 3/8 of ω otherwise (two shifts and an add on the
-registered ω). Either move is later, which lands a phase of 1/4 to 1/2 bit
-on either side within 1/8 bit of the centre and never gives a word more than
-P + 1 instants. The move reaches the NCO 13 clocks after the NCO decision of
-the last hung word, so up to 12 equalizer words after it were interpolated
-before the move and one more can mix both sides. The detector therefore
-leaves the next 16 valid words out of the loop and the pattern block, and
-counts again from the word after them. The gains stay at KP_TRK and KI_TRK.
-A fragment with a fitted or a phase-only jump never sets ``gear_zero_q`` and
-has no move.
+dead zone is not undone by a second one. ``rfl_timing`` feeds the NCO's jump
+input with 5/8 of ω when the votes of those words sum above 0 and 3/8 of ω
+otherwise (two shifts and an add on the registered ω). Either move is later,
+which lands a phase of 1/4 to 1/2 bit on either side within 1/8 bit of the
+centre and never gives a word more than P + 1 instants. The move reaches the
+NCO 13 clocks after the NCO decision of the last hung word, so up to 12
+equalizer words after it were interpolated before the move and one more can
+mix both sides. The detector therefore leaves the next 16 valid words out of
+the loop and the pattern block, and counts again from the word after them.
+The gains stay at KP_TRK and KI_TRK. A fragment with a fitted or a
+phase-only jump never sets ``gear_zero_q`` and has no move.
 
 3.6 Loop filter
 ---------------
@@ -372,24 +372,23 @@ the last two cycles) stay below 2·abs(ω - 1) UI.
 An asperity corrupts the phase of every sub-window it touches. The frontend
 sets ``hold`` from the word that brings a run of words over its threshold
 to TA_ASSERT, and an asperity that starts late in a word can leave that
-word under the threshold, so a
-sub-window is dirty when ``hold`` is set on one of its words or on one of the
-four words after it (``TaLookahead``), the reset TA_ASSERT. Words are still
-watched for four words past the window. The dirty marks of a sub-window are complete six clocks before
-its phase reaches the sums, provided ``valid_i`` stays high, and an
-assertion checks that no mark arrives late. A dirty phase is left out of
-the sums, and the next clean phase is unwrapped from the clean one before
-the gap. The longest clean run and the last clean sub-window c are still
-tracked. A run shorter than 6 sub-windows gets no preset, and the loop
-closes at ω_nom. With a run of 2 to 5 the jump is phase-only. The least
-squares unit then takes c alone (S = 1, the mean scale 1, no slope) and
-replaces the fitted extrapolation by ``(1 - ω_nom)·(16g + 9 - P)`` with
-g = K - 1 - c, which carries φ_c to the jump at ω_nom. The last clean phase
-is used because it lies nearest the jump, so a frequency offset moves it
-least. Below a run of 2 the jump is zero. ``rfl_tim_zps`` pulses
-``short_o`` or ``zero_o`` with the jump for the gear (section 3.6). The
-model found no gain from also marking the words after ``hold`` falls, so they
-are not marked.
+word under the threshold, so a sub-window is dirty when ``hold`` is set on
+one of its words or on one of the four words after it (``TaLookahead``), the
+reset TA_ASSERT. Words are still watched for four words past the window. The
+dirty marks of a sub-window are complete six clocks before its phase reaches
+the sums, provided ``valid_i`` stays high, and an assertion checks that no
+mark arrives late. A dirty phase is left out of the sums, and the next clean
+phase is unwrapped from the clean one before the gap. The longest clean run
+and the last clean sub-window c are still tracked. A run shorter
+than 6 sub-windows gets no preset, and the loop closes at ω_nom. With a
+run of 2 to 5 the jump is phase-only. The least squares unit then takes c
+alone (S = 1, the mean scale 1, no slope) and replaces the fitted
+extrapolation by ``(1 - ω_nom)·(16g + 9 - P)`` with g = K - 1 - c, which
+carries φ_c to the jump at ω_nom. The last clean phase is used because it
+lies nearest the jump, so a frequency offset moves it least. Below a run of
+2 the jump is zero. ``rfl_tim_zps`` pulses ``short_o`` or ``zero_o`` with
+the jump for the gear (section 3.6). The model found no gain from also
+marking the words after ``hold`` falls, so they are not marked.
 
 A window that is not fitted is measured once more before either of those
 jumps is taken. The marks of the last sub-window are complete at the fifth
@@ -459,18 +458,19 @@ Until the frontend took its loops back to their values from before an
 asperity (section 1.8 of the frontend and equalizer note), an asperity ahead
 of the jump left the DC estimate several ADC LSB off, and every read slipped
 whatever the fit. In case ta_preamble_300 (64 bits of 60 LSB from preamble
-bit 160, 20 reads at +1,000 ppm, 30 dB) no read slips, and the preset error
-is 235 ppm RMS with the fit through every clean sub-window against 270 ppm
-with the longest run. Case ta_preamble_236 (the same at 23.6 dB) finds every
-mark. With PD_MASK clear it slipped in 1 of 20 reads (14 slips from bit
-1,309 of read 0, preset 626 ppm off), and with the mask of section 3.5 no
-read slips. Its preset error is 277 ppm RMS, where the longest run gave
-577 ppm RMS and 4 slipped reads (``make test-targets``). The floating-point
-model, which carries no DC loop and passes the asperity to the DFT
-unchanged, gives the figures below over 200 reads (``acquisition.py
---trials 200 --ta-preamble 160,64,60 --pd-mask 0``, with ``--ta-fit run``
-for the longest run). Every clean sub-window adds the two sub-windows after the
-asperity to the 9 ahead of it.
+bit 160, 20 reads at +1,000 ppm, 30 dB) no read slips, and the fit through
+the longest run alone gave a preset error of 270 ppm RMS. Case
+ta_preamble_236 (the same at 23.6 dB) finds every mark. With PD_MASK clear
+it slipped in 1 of 20 reads (14 slips from bit 1,309 of read 0, preset
+626 ppm off), and with the mask of section 3.5 no read slips. The longest
+run alone gave 577 ppm RMS and 4 slipped reads. The preset errors of both
+cases at the present RTL are given in section 8.3 of the Riffle-RDC
+Top-Level Test Plan (``make test-targets``). The floating-point model, which
+carries no DC loop and passes the asperity to the DFT unchanged, gives the
+figures below over 200 reads (``acquisition.py --trials 200 --ta-preamble
+160,64,60 --pd-mask 0``, with ``--ta-fit run`` for the longest run). Every
+clean sub-window adds the two sub-windows after the asperity to the 9 ahead
+of it.
 
 ======  ======  =====================  =====================
 SNR     Offset  Longest run            Every clean sub-window
@@ -614,9 +614,9 @@ Timing Acquisition Note).
 A word on ``data_i`` reaches the NCO 20 cycles later, 16 of them in the
 input delay. The NCO to word out latency is 6 cycles. The loop latency, from
 an NCO decision to the first NCO cycle that uses the correction, is 16
-cycles with a 5-cycle equalizer (budget 18). It is made up of 6 in the unit, 5 in the equalizer, 3 in the
-phase detector, 1 in the loop filter and 1 for the registered steps. It is
-the same with either normalization factor on.
+cycles with a 5-cycle equalizer (budget 18). It is made up of 6 in the unit,
+5 in the equalizer, 3 in the phase detector, 1 in the loop filter and 1 for
+the registered steps. It is the same with either normalization factor on.
 
 The following table gives the acquisition at P = 8 with the reset values of
 the acquisition registers. Cycle 0 is the cycle in which the word with
@@ -712,27 +712,24 @@ early (hold from bit 112), 3 runs               ρ_ref the reference slope of th
                                                 to 48 used words
 Gear after a zero jump (hold over the window)   KP_TRK and KI_TRK on every used word, 207
                                                 sums at P = 8 and 396 at P = 4
-Hang-up move after a zero jump, 4 runs: loop    move clock, side and size (3/8 or 5/8 of
-closed 0.4 T late, 0.35 T early and, with       ω) against a reference that runs the rule
-Gaussian noise of 3.5 LSB on the samples, 0.3 T on the levels it feeds, the 16 words after
-late at ω 1 with a 1,024-bit preamble, and the  it left out, one move in each hang-up run
-zero-jump run above                             (none and one in the zero-jump run at
-                                                P = 8 and 4), then within 0.023 T from 150
-                                                clocks after the move and ``lock_o`` set.
-                                                With the move disabled the first two
-                                                hang-up runs fail the 0.06 T hold check.
-                                                With every lane required and no word
-                                                excused, the noisy run moves too late for
-                                                ``lock_o`` and fails at P = 8, and passes
-                                                at P = 4
+Hang-up move after a zero jump, 4 runs: loop    move clock, side and size (3/8 or 5/8 of ω)
+closed 0.4 T late, 0.35 T early and, with       against a reference that runs the rule on
+Gaussian noise of 3.5 LSB on the samples, 0.3   the levels it feeds, the 16 words after it
+T late at ω 1 with a 1,024-bit preamble, and    left out, one move in each hang-up run (none
+the zero-jump run above                         and one in the zero-jump run at P = 8 and
+                                                4), then within 0.023 T from 150 clocks
+                                                after the move and ``lock_o`` set. With the
+                                                move disabled the first two hang-up runs
+                                                fail the 0.06 T hold check. With every lane
+                                                required and no word excused, the noisy run
+                                                moves too late for ``lock_o`` and fails at
+                                                P = 8, and passes at P = 4
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule and the mask of section
                                                 3.5, 14,974 sums at P = 8 and 30,017 at
                                                 P = 4, 257 and 261 with a tie (ties
                                                 injected in one run), 55,976 and 44,707
                                                 nonzero lane terms masked
-Phase detector, PD_MASK clear                   bit-exact, 11,804 sums at P = 8 and 23,628
-                                                at P = 4 (``+pd_mask=0``)
 Loop latency                                    16 cycles with both normalization
                                                 factors off, and with both on at a
                                                 combined code of 0 and of 3, budget 18
@@ -744,13 +741,15 @@ Normalized loop inputs, 6 runs of 2 fragments   scaled sum, KP and KI of every u
 Pattern code, every block                       bit-exact, 134 blocks, codes 0 to 8
 Limits of the codes                             combined code held at -32 on 528 words
                                                 and at 31 on 459, 281 blocks with S = 0
-Normalization off, every earlier run            figures identical to those before the
-                                                normalization was added, with PD_MASK
-                                                clear
 Jump of 0.23 to 0.29 T on the 2T preamble at    one correction: landing within 0.004 T,
 ±1,000 ppm, loop closed at once, 4 runs         largest move over the next 32 words
                                                 0.049 T against a quarter of the jump
 ==============================================  ============================================
+
+A run with ``+pd_mask=0``, which no make target passes, gave word sums
+bit-exact with PD_MASK clear (11,804 sums at P = 8 and 23,628 at P = 4), and
+with the normalization off every earlier run gave the figures it had before
+the normalization was added.
 
 The input of the closed-loop runs is a 2T preamble of 320 bits followed by
 random data, through a raised-cosine pulse (roll-off 0.5) shaped to the
@@ -761,24 +760,19 @@ The normalization runs add Gaussian noise of 0.4 to 3 LSB RMS to the samples
 of each fragment, on random or maximum-run data (runs of 16 bits) at ω 1 and
 ±1,000 ppm. Each run holds two fragments of one read with different noise,
 so both codes must restart at the second jump, and some have an asperity's
-``hold`` on window words or on 24 data words. The reference in the testbench computes the
-SNR code from the samples of the window, the pattern code from the slicer
-decisions of the words that the loop takes, and the scaled sum and shifts
-from the detector sum, the gear rule and a code that takes effect three
-clocks after the block's last word at the detector output. The run that
-drives the combined code to its limits slips 21 bits at P = 8 and at P = 4
-in its second fragment, at a gain of about 2^7.75 above the gear, and is
-checked for exactness only. The table gives the figures at P = 8. At P = 4
-the same runs check 4,151 words and 66 blocks, with the limits reached on
-264 and 198 words and S = 0 in 133 blocks.
+``hold`` on window words or on 24 data words. The reference in the
+testbench computes the SNR code from the samples of the window, the pattern
+code from the slicer decisions of the words that the loop takes, and the
+scaled sum and shifts from the detector sum, the gear rule and a code that
+takes effect three clocks after the block's last word at the detector
+output. The run that drives the combined code to its limits slips 21 bits at
+P = 8 and at P = 4 in its second fragment, at a gain of about 2^7.75 above
+the gear, and is checked for exactness only. The table gives the figures at
+P = 8. At P = 4 the same runs check 4,151 words and 66 blocks, with the
+limits reached on 264 and 198 words and S = 0 in 133 blocks.
 
-The top-level cases main_4k, offset_plus and offset_minus pass with both
-factors off (``make test-top``). They were also run once by hand with extra
-register writes that enabled both factors, first with codes held at 0 and
-then with the register values of the unit testbench, and passed with no bit
-error. With the second set, offset_plus gave a jitter of 0.023 T against
-0.021 T with the factors off, and offset_minus 0.039 T against 0.026 T. No
-make target repeats these runs, and the values are not the design values.
+The top-level cases main_4k, offset_plus and offset_minus pass at the reset
+TIM_NORM, with both factors and the lane mask on (``make test-top``).
 
 Two copies of the unit were run once against the testbench at P = 8 and
 failed it, one with the rounding term of the pattern code changed from 2 to
@@ -877,17 +871,17 @@ its budget of 64,406 cells, the count of the first complete synthesis. The
 growth comes from parts that were each added to remove a failure seen in
 simulation:
 
-* the zero-phase start's least-squares solve (``rfl_tim_lsq``, 22,437
-  cells), with its constant tables, chunk products, 32-bit sums and the
-  fit through every clean sub-window after an asperity, whose reciprocal
-  table and clean-set products take most of the cells added last. The solve
-  removed the preset error that slipped reads at 30 dB, and the clean-set
-  fit the slips after an asperity in the preamble,
-* the loop normalization, that is the SNR code (``rfl_tim_snr``, 6,887
-  cells, mostly the squares and chunk products of its measure), the pattern
-  code (``rfl_tim_pattern``, 5,471 cells, the eight 64-entry table reads)
-  and the scaled word sum and lane mask of the phase detector, which
-  removed the maximum-run slips,
+* the zero-phase start's least-squares solve (``rfl_tim_lsq``), with its
+  constant tables, chunk products, 32-bit sums and the fit through every
+  clean sub-window after an asperity, whose reciprocal table and clean-set
+  products take most of the cells added last. The solve removed the preset
+  error that slipped reads at 30 dB, and the clean-set fit the slips after
+  an asperity in the preamble,
+* the loop normalization, that is the SNR code (``rfl_tim_snr``, mostly the
+  squares and chunk products of its measure), the pattern code
+  (``rfl_tim_pattern``, the eight 64-entry table reads) and the scaled word
+  sum and lane mask of the phase detector, which removed the maximum-run
+  slips,
 * the phase detector's tie rule (four level magnitudes, and in each lane two
   absolute values, a difference, five compares and a decision multiplexer),
   which removed the slips of long reads at a frequency offset,
