@@ -10,12 +10,14 @@ sideband. Firmware configures it over APB4 and pushes one descriptor per
 fragment.
 
 The block is not yet released as 1.0, and its ID register reads version 01.
-A release needs no known data corruption. No read slips in the maximum-run,
-random-data and preamble-asperity cases at the BER operating point any more,
-but at 30 dB a read can still swap two adjacent bits with LLRs of ±1,
-asperities below the TA threshold that shift the signal by about one target
-level can leave wrong bits past their stated span, and a random soak on the
-other parameter builds found further bit errors (see the known issues).
+A release needs no known data corruption. No read slips in the maximum-run
+and random-data cases at the BER operating point any more, but at 30 dB a
+read can still swap two adjacent bits with LLRs of ±1, asperities that raise
+neither `hold` nor `ta` can leave wrong bits past their stated span (at
+P = 4 up to a slip), a loop closed near the edge of the detector's dead zone
+after a zero jump can slip in the sync mark or the data, and a random soak
+on the other parameter builds found further bit errors (see the known
+issues).
 
 ```
               clk domain                                                        
@@ -78,8 +80,8 @@ Log. All of them are in `doc/`.
 
 ## Build and test
 
-The project needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, and GNU make. The test command is
+The project needs Verilator 5, slang, Verible, Yosys with `read_slang`,
+SymbiYosys, Python 3 with NumPy and SciPy, and GNU make. The test command is
 
 ```
 make ci
@@ -136,9 +138,10 @@ The following targets run outside `make ci`.
 
 The build is set by the `rfl_cfg_t` parameter of `rfl_rdc`. Lint runs on
 the following builds, and the top-level testbench can be built for any of
-them (`make test-top LANES=4 TAPS=12 DEPTH=32`). `make test-builds` runs the
-main-path cases on each of them, and also the gate-rise, reset and offset
-cases on the 4-lane build.
+them (`make test-top LANES=4 TAPS=12 DEPTH=32`). `make test-builds` runs
+main_4k, main_32k and split on every build but the default, and on the
+4-lane build also no_desc, rst_chan, offset_plus, offset_minus, ta,
+events_ta, ends_held, ends_held_timeout and rst_format.
 
 | Lanes P | FIR taps | SOVA depth D |
 |---------|----------|--------------|
@@ -165,11 +168,11 @@ reaches BER 1e-3 with ideal timing.
 | Zero-phase start with FIR_TAP[C+1] and FIR_TAP[C+2] at -1/256, and split reads whose second fragment starts with the taps the LMS left, clean PR channel at the reset registers, P 8 and 4 | 0 bit errors, every mark found | 0 | `make test-top` (zps_tap_neg, zps_split_lms), `make test-targets` (zps_tap_neg_p4, zps_split_lms_p4, zps_split_lms_p4b, zps_split_lms_p4c) |
 | Square asperities of 34 LSB lasting 10 to 20 words in the data field, P 8, and P 4 with TA_ASSERT 8 | no bit wrong outside the asperity spans, gain after each asperity within 0.2 dB of the gain before it | 0, 0.2 dB | `make test-top` (ta_data_loops), `make test-targets` (ta_data_loops_p4) |
 | Zero-phase window left with no clean run of six sub-windows by two square asperities of +30 LSB and 48 bits at preamble bits 70 and 170, clean PR channel at ω 1, reset registers, P 8 and 4, three seeds each | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_no_clean_run, zps_no_clean_run_b, zps_no_clean_run_c), `make test-targets` (zps_no_clean_run_p4, zps_no_clean_run_p4b, zps_no_clean_run_p4c) |
-| Preamble asperities of +30 LSB and 48 bits at bits 110 and 170, whose first samples fall in the last word of a sub-window, and at 30, 110 and 190 with the sampling phase at 0.5 T, SYNC_WINDOW 400 to 700, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_partial_word, zps_partial_word_b, zps_no_clean_pair, zps_no_clean_pair_b), `make test-targets` (zps_partial_word_p4, zps_no_clean_pair_p4, zps_no_clean_pair_p4b) |
+| Preamble asperities of +30 LSB and 48 bits at bits 110 and 170 (110 and 190 at P = 4), whose first samples fall in the last word of a sub-window, at 0 and 0.75 T, and three asperities at 30, 110 and 190 (48 bits) or at 20, 100 and 180 (40 bits) with the sampling phase near 0.5 T, SYNC_WINDOW 400 to 700, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_partial_word, zps_partial_word_b, zps_no_clean_pair, zps_no_clean_pair_b), `make test-targets` (zps_partial_word_p4, zps_no_clean_pair_p4, zps_no_clean_pair_p4b) |
 | Clipping asperities of ±34 LSB lasting 7 and 6 words in the data field, one or two words short of TA_ASSERT 8, so `ta` never rises, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_unflagged_pos, ta_unflagged_pos_b, ta_unflagged_neg, ta_unflagged_6w), `make test-targets` (ta_unflagged_pos_p4, ta_unflagged_pos_p4b, ta_unflagged_neg_p4, ta_unflagged_6w_p4) |
-| Square asperities of ±20 to ±28 LSB lasting 20 to 40 words in the data field, whose word means dip under TA_THRESH so that `ta` rises late, TA_ASSERT 8 and 12, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_late_flag, ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c), `make test-targets` (ta_late_flag_p4, ta_late_flag_p4b, ta_late_flag_p4_pos, ta_late_flag_p4c) |
+| Square asperities of ±20 to ±28 LSB lasting 7 to 40 words in the data field, whose word means dip under TA_THRESH so that `ta` rises late, TA_ASSERT 8 and 12, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_late_flag, ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c), `make test-targets` (ta_late_flag_p4, ta_late_flag_p4b, ta_late_flag_p4_pos, ta_late_flag_p4c) |
 | Asperities too short (28 LSB, 3 to 6 words) or too weak (8 LSB) to raise `ta` at TA_ASSERT 8, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_unflagged_short, ta_unflagged_8), `make test-targets` (ta_unflagged_short_p4, ta_unflagged_8_p4) |
-| Zero jump (asperities at preamble bits 20, 70 and 170, no second window) with the loop closed at 0.35 to 0.65 T, and near T/2 with -500 ppm, clean PR channel, 520-bit preamble, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_zero_jump_350, _450, _550, _650, _minus), `make test-targets` (the same with _p4) |
+| Zero jump (asperities at preamble bits 20, 70 and 170, no second window) with the loop closed at 0.35 to 0.65 T, and at 0.5 T (0.4 T at P = 4) with -500 ppm, clean PR channel, 520-bit preamble, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_zero_jump_350, _450, _550, _650, _minus), `make test-targets` (the same with _p4) |
 | Asperities of 24 and 34 LSB right after an alternating run of written bits, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2), which starts at the first bit of the run | 0 | `make test-top` (ta_alt_run, ta_alt_run_b), `make test-targets` (ta_alt_run_p4, ta_alt_run_p4b) |
 | Two restart reads after each of two RATE_ERR aborts at ω 0.995, P 8 and 4 | every restart read intact with READ_DONE | 0 | `make test-top` (rate_restart, rate_restart_b), `make test-targets` (rate_restart_p4) |
 | Ten reads ending under an LDPC stall, and ten SYNC_TIMEOUT reads behind one held sector, P 8 and 4 | every read end reported, the lock open once the last sector has left | no event lost | `make test-top` (ends_held, ends_held_timeout), `make test-builds` at P = 4 |
@@ -192,7 +195,7 @@ reaches BER 1e-3 with ideal timing.
 | Bit slips over maximum-run data (alternating 16-bit runs), 200 reads at each of ±1,000 ppm, 23.6 dB | no slip in 400 reads | no slip | `make test-maxrun` |
 | The same at 30 dB | no slip in 400 reads | no slip | `make test-maxrun-300` |
 | Timing lock from preamble bit 256 within ±0.10 T, 100 reads at each offset, 23.6 dB | 73 and 65 of 100 reads locked, no read slips | 99 of 100 | `make test-targets` (lock_plus, lock_minus) |
-| The same at P = 4 | 87 and 88 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
+| The same at P = 4 | 87 and 89 of 100 reads locked, no read slips | 99 of 100 | `make test-targets-long` (lock_plus_p4, lock_minus_p4) |
 | RMS timing jitter over the data field, 23.6 dB, 30 reads at 0, +1,000 and -1,000 ppm | 0.0280 T, 0.0244 T and 0.0284 T, no read slips | below 3 % of T | `make test-targets` (jitter_zero, jitter_plus, jitter_minus) |
 | Hard-decision BER 1e-3, RTL against the floating-point chain replayed on the RTL's own waveforms, 13 reads | BER 1e-3 at 24.234 dB in the RTL and 23.951 dB in the model, 0.282 dB apart, 90 % interval 0.230 to 0.330 dB over sectors | 0.25 dB | `make test-targets` (ber) |
 | The same gap over 36 reads (18.0 Mbit) at 22.5 to 25.5 dB, with its 90 % bootstrap interval over sectors | 0.339 dB, 0.302 to 0.373 dB | 0.25 dB | `make ber-loss` |
@@ -201,17 +204,17 @@ reaches BER 1e-3 with ideal timing.
 | The same on the SOVA model's own decisions, 1,999,360 bits at 23.6 dB | 11.0 % at 31, every checked bin within a factor of 1.55 | as above | `make unit-sova-llr` |
 | Timing lock at 24.5, 25 and 26 dB, 100 reads at each offset, on a build with a four-lane LMS that was taken out again | 64 and 59, 62 and 58, 63 and 80 of 100 reads locked | 99 of 100 at some SNR | `make test-lock-snr` |
 | Data-mode level scale of y against the target levels, 40,960-bit sector, from data bit 8,192 | 0.9931 at 23.6 dB, 0.9987 at 30 dB | within ±2 % of 1.0 | `make test-targets` (agc_level_236, agc_level_300) |
-| Reads that lose their sync mark at SYNC_TOL 2 (1 at the former reset) | 1.8e-4 (7.1e-3) in the floating-point chain at 23.6 dB, 1.0e-3 (1.0e-2) from the RTL's errors at 24.0 dB | none stated | `make sync-mark` |
+| Reads that lose their sync mark at SYNC_TOL 2 (1 at the former reset) | 1.8e-4 (7.1e-3) in the floating-point chain at 23.6 dB, 1.0e-3 (1.0e-2) from the RTL's errors at 24.0 dB, on RTL before the soft output, not measured again | none stated | `make sync-mark` |
 | Amplitude ramp of ±1 dB over a 40,960-bit sector, and a 0.5 dB step | 0 bit errors, tap drift at most 7 LSB, phase drift at most 0.0093 T | 12 LSB, 0.04 T | `make test-targets` (agc_ramp_up, agc_ramp_down, agc_step) |
 | Preamble gain over the initial sampling phase, 8 phases 1/8 T apart, read by the gain probe | within 1.02 % of the mean | ±2 % | `make test-targets` (agc_phase) |
 | Gain after a 0.5 dB amplitude step | 0.690 of the step made up within 2,048 bits, then within 0.114 dB of the expected gain | at least half, 0.2 dB | `make test-targets` (agc_step) |
 | Main path on the builds P 4, taps 8 and 16, D 16 and 64 | 0 bit errors | 0 | `make test-builds` |
 | Farrow interpolator against an independent Lagrange model | bit-exact at ω 1, 1.0012, 1.37 | bit-exact | `make unit-timing` |
 | Timing loop latency, NCO decision to correction | 16 clocks with the loop normalization on or off | 18 | `make unit-timing` |
-| Loop normalization (SNR code per fragment, pattern code per block, scaled word sum and shifts) against an independent reference | bit-exact, 8,341 words at P = 8 and 4,151 at P = 4 | bit-exact | `make unit-timing` |
-| Zero-phase start frequency preset, noiseless preamble | within 20 ppm with 15 sub-windows, within 31.1 ppm in a second window of 6 or 7 | none stated | `make unit-timing` |
-| Phase jump with the loop closed at once, noiseless 2T preamble at ±1,000 ppm, P 8 and 4 | one correction: landing within 0.004 T, at most 0.049 T of movement over the next 32 words | a quarter of the jump | `make unit-timing` |
-| Phase detector word sums against a reference with the slicer tie rule and the lane mask | bit-exact, 11,802 sums at P = 8 and 23,620 at P = 4, and the same with the mask off | bit-exact | `make unit-timing` |
+| Loop normalization (SNR code per fragment, pattern code per block, scaled word sum and shifts) against an independent reference | bit-exact, 4,149 words at P = 8 and 8,338 at P = 4 | bit-exact | `make unit-timing` |
+| Zero-phase start frequency preset, noiseless preamble | within 16.9 ppm with 15 sub-windows, within 58.0 ppm in a second window of 6 to 8 | none stated | `make unit-timing` |
+| Phase jump with the loop closed at once, noiseless 2T preamble at ±1,000 ppm, P 8 and 4 | one correction: landing within 0.004 T, at most 0.022 T of movement over the next 32 words | a quarter of the jump | `make unit-timing` |
+| Phase detector word sums against a reference with the slicer tie rule and the lane mask | bit-exact, 14,974 sums at P = 8 and 30,013 at P = 4, lane mask set | bit-exact | `make unit-timing` |
 | SOVA against an independent fixed-point model, P 8 with D 16, 32, 64 and P 4, with the small-reliability and piecewise streams | bit-exact, 240 checks | bit-exact | `make unit-sova-ref` |
 | SOVA latency at the default build | 217 clocks | 224 (W + B/P + 16) | `make unit-sova-ref` |
 | SOVA block-edge LLRs against a continuous SOVA at BER 1e-3 | no LLR differs | at most 0.1 % in the edge bits | `make unit-sova-ref` |
@@ -254,9 +257,9 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the DC trim (713 cells), 47 % utilization | every net routed, 0 DRC violations, setup +730.2 ps (WC), +887.0 ps (BC), hold +7.9 ps (WC), +32.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
 | Layout of the register block on pclk and clk (14,244 cells), 46 % utilization | every net routed, 0 DRC violations, setup +97.5 ps (WC), +723.1 ps (BC), hold +37.2 ps (WC), +24.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
 | Whole netlist from X in Icarus, 616,039 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
-| main_4k with eight units as gates (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot; 140,571 cells) | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
+| main_4k with eight units as gates (frontend, equalizer, framer, output buffer, sequencer, register file, counters and snapshot), 140,571 cells | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
 | main_4k on the whole netlist, 616,039 cells and 50 macros, timing, gain and sync-mark probes not bound | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
-| Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 waived (m33) | every row killed, equivalent or waived | `make mutants` |
+| Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 survived and waived with its reason (m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
 
@@ -268,15 +271,16 @@ same reasons.
   block is not released. dibit_30db_b (`make test-top`, xfail) swaps a pair
   of neighbouring data bits with LLRs of ±1 where the floating-point chain
   on the same waveform makes no error. The floating-point detector on the
-  RTL's own y makes the same swap: the FIR taps are trained at the bit
-  instants, and with the phase near half a sample y is up to about 1.3 dB
-  noisier than with least-squares taps until the LMS converges (equalizer
-  note, section 2.10). At P = 4 the detector's integer prediction and the
-  8-bit BRANCH_M turned a close call that the floating-point detector keeps
-  by 10 LSB² into a swap (dibit_30db_p4). That case passes since the reset
-  ACQ_TA was lowered, which changed its read, but the rounding is not
-  fixed. A third case (dibit_30db) was the branch metric's limit at a PDNP
-  weight of 1.5 and passes since the training caps the weight at 1.0.
+  RTL's own y makes the same swap, because the FIR taps are trained at the
+  bit instants, and with the phase near half a sample y is up to about
+  1.3 dB noisier than with least-squares taps until the LMS converges
+  (Riffle-RDC Frontend and Equalizer Microarchitecture, section 2.10). At
+  P = 4 the detector's integer prediction and the 8-bit BRANCH_M turned a
+  close call that the floating-point detector keeps by 10 LSB² into a swap
+  (dibit_30db_p4). That case passes since the reset ACQ_TA was lowered,
+  which changed its read, but the rounding is not fixed. A third case
+  (dibit_30db) was the branch metric's limit at a PDNP weight of 1.5 and
+  passes since the training caps the weight at 1.0.
 - A random soak of about 1,450 simulations (56.7 Mbit) of the top-level
   testbench with new seeds over the six parameter builds, run once outside
   the make targets before the lane mask, the weight cap and the
@@ -284,17 +288,22 @@ same reasons.
   bit, single-bit errors among them), D = 64, 8 taps and 16 taps, a slip at
   D = 16 and 23.6 dB (seed 29018, read 22, preset 854 ppm off), a failing
   sync_timeout row at 16 taps, and 1 bit error in a DC offset read at D = 16
-  (seed 23092). The cases files run only the default and the four-lane
-  builds, so these have no case row, and they were not rerun on the present
-  RTL.
-- The loops take the words of an asperity's run before its TA_ASSERT-th
-  word over the threshold, at most (TA_ASSERT - 1)·TA_RELEASE words, and
-  every word of a run that stops short of TA_ASSERT. The frontend takes its
-  share back when `hold` rises, but the LMS and the DC trim keep theirs
-  (the trim at most 0.25 Y LSB per word, 3 Y LSB at the reset values). A
-  held run has no limit like TA_MAX, so an offset whose words stay over the
-  threshold with short dips holds every loop until it ends. No case runs
-  such an offset.
+  (seed 23092). Apart from main_4k, main_32k and split, which `make
+  test-builds` runs on every build, the cases run only on the default and
+  four-lane builds, so these findings have no case row, and they were not
+  rerun on the present RTL.
+- The loops take the words of an asperity's run before its TA_ASSERT-th word
+  over the threshold, at most (TA_ASSERT - 1)·TA_RELEASE words, and every
+  word of a run that stops short of TA_ASSERT. The frontend takes its share
+  back when `hold` rises, but the LMS and the DC trim keep theirs (the trim
+  at most 0.25 Y LSB per word, 3 Y LSB at the reset values). A held run has
+  no limit like TA_MAX, so an offset whose words stay over the threshold
+  with dips shorter than TA_RELEASE words holds every loop until the gate
+  falls, and the loops do not follow it. A bench of the frontend alone,
+  outside the make targets, with word means alternating 20 and 10 LSB
+  against TA_THRESH 16, kept `hold` set from the fourth word over the
+  threshold to the end and the DC estimate at 0. This can corrupt data, and
+  no case runs such an offset.
 - Asperities below TA_THRESH that still shift y by about one target level
   leave wrong bits past the span of the interface datasheet (section 10.2),
   an open data-corruption defect. ta_unflagged_12 (`make test-top`, xfail)
@@ -306,6 +315,16 @@ same reasons.
   with a small error, for about 1,000 to 1,500 words. A hold from TA_THRESH/2
   mended these cases in a trial build but broke the tracking of baseline
   wander (wander_6lsb 2,689 bit errors), so it was not kept.
+- An asperity over TA_THRESH whose runs of words over it end before
+  TA_ASSERT words raises neither `hold` nor `ta`, so every loop takes it,
+  and it can leave wrong bits past the span, an open data-corruption
+  defect. In ta_unflagged_20_p4 (`make test-targets`, xfail) a +20 LSB
+  asperity of 25 words at P = 4 and TA_ASSERT 12 stays over the threshold
+  for at most 9 words before 4 words under it end the run, and the read
+  slips one bit and does not recover, 14,230 wrong bits from 5 bits past
+  the span's end. A probe outside the make targets of 320 such layouts of
+  ±20 to ±28 LSB and 20 to 40 words at TA_ASSERT 8 and 12 found this one
+  failure, and its model refused 51 layouts near the threshold.
 - An asperity that outlasts TA_MAX has no bound on the data bits it leaves
   wrong. After the forced release the DC estimate is wrong when the
   asperity ends, so `ta` can rise again, and the read can stay wrong to its
@@ -319,29 +338,37 @@ same reasons.
   behind one stored sector (84 ms of 4,096-bit sectors at P = 8), because
   the output buffer counts them in 16 bits. A longer stall wraps the count
   and loses sectors. An assertion flags it, and no case reaches it.
-- A window of the zero-phase start with no clean run of six sub-windows
-  is measured again in a second window only where a second window of six
+- A window of the zero-phase start with no clean run of six sub-windows is
+  measured again in a second window only where a second window of six
   sub-windows or more fits before SYNC_WIN_START. Otherwise it keeps the
   phase-only jump from its last clean sub-window or, with no clean run of
   two, the zero jump. In the floating-point model the phase-only jump slips
   16 of 288 reads at P = 8 and ±500 to ±1,000 ppm, and the zero jump slips
   nearly every read at ±1,000 ppm, because the tracking shifts cannot pull
   in the frequency (Riffle-RDC Timing Acquisition Note, sections 8.10 and
-  8.11). This holds at the reset SYNC_WIN_START of 256 bits, so a read
-  whose preamble asperities leave no clean run of six in the reset window
-  is not protected at a frequency offset. At ω_nom the hang-up move takes a
-  loop that closed near ±T/2 off that point, but only with 15P + 32
-  preamble bits after the window's last word. With the reset 256-bit
-  preamble, or a second window that ends late, the move lands in the sync
-  mark or after it (Riffle-RDC Design Review Log, DR-31 and DR-32). Of 550
-  model reads closed at 0.25 to 0.5 T at 23.6 dB on the PW50/T = 2 channel,
-  7 at P = 8 and 19 at P = 4 still end in the dead zone. STATUS.LOCK stays
-  set while the loop sits there, because the detector's sums are zero. An
-  asperity inside the second window can leave it no clean run of two, and
-  it then takes the zero jump, which slipped 19 of 72 model reads at 23.6 dB
+  8.11). This holds at the reset SYNC_WIN_START of 256 bits, so a read whose
+  preamble asperities leave no clean run of six in the reset window is not
+  protected at a frequency offset. At ω_nom the hang-up move takes a loop
+  that closed near ±T/2 off that point, but only with 15P + 32 preamble bits
+  after the window's last word. With the reset 256-bit preamble, or a second
+  window that ends late, the move lands in the sync mark or after it
+  (Riffle-RDC Design Review Log, DR-31 and DR-32). Near the lower edge of
+  the dead zone the move can also come late after a long preamble, an open
+  data-corruption defect. In zps_zero_jump_300 and zps_zero_jump_325 (`make
+  test-top`, xfail), on a clean channel with a 520-bit preamble and the loop
+  closed at 0.300 and 0.325 T, the move lands in the sync mark at bit 527,
+  so the mark is lost, and 56 bits into the data field, a one-bit slip with
+  4,100 wrong bits and no flag. A probe of 196 such reads outside the make
+  targets found these two, both at P = 8, where 2 of 14 reads closed between
+  0.300 and 0.325 T failed, and none at P = 4 or above 0.330 T. Of 550 model
+  reads closed at 0.25 to 0.5 T at 23.6 dB on the PW50/T = 2 channel, 7 at
+  P = 8 and 19 at P = 4 still end in the dead zone. STATUS.LOCK stays set
+  while the loop sits there, because the detector's sums are zero. An
+  asperity inside the second window can leave it no clean run of two, and it
+  then takes the zero jump, which slipped 19 of 72 model reads at 23.6 dB
   and P = 8 against 6 for the first window alone (DR-28). While the loop
   stays open for a second window, the decision-directed gain loop runs from
-  ACQ_TRACK on an unlocked preamble; its effect was not measured, and the
+  ACQ_TRACK on an unlocked preamble. Its effect was not measured, and the
   top-level cases end the second window at bit 400.
 - The rst_format and reads kinds of the testbench wait 20,000 clocks after
   the waveform for the port to drain, so a refused backlog of more than
@@ -354,26 +381,25 @@ same reasons.
 - The testbench's check that the sync mark is unique in its window assumes
   the first preamble bit at window bit -2 or later, but the mark check of
   `make test-targets` sees -3 at P = 8.
-- Reset release: `make synth` bounds the release from each reset
-  synchronizer to the port of every laid-out unit by the units' 30 % input
-  budget, and checks recovery, removal, setup and hold on the reset loads
-  of the shells, but before placement, with ideal clocks, no wire and one
-  stand-in buffer for each unit and shell. The earliest release at a unit's
-  port, which the unit layouts take to come at least 5 % of the period
-  after the clock, and the wires and buffer tree of the top-level reset
-  nets are timed in no run, because they need a layout of the whole block,
-  which is not made. Before placement the release reaches the first port
-  36.3 ps after the clock at the fast corner (`make synth`), against the
-  125 ps that the units assume.
-- Timing lock within 256 preamble bits is missed at 23.6 dB: 73 and 65 of 100
-  RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
-  lock_plus and lock_minus), 87 and 88 at P = 4 (`make test-targets-long`,
-  lock_plus_p4 and lock_minus_p4), and
-  73 and 80 in the floating-point model (`make test-acq`). The frequency
-  estimate from a 256-bit preamble has about 225 ppm RMS error at this SNR.
-  `make test-lock-snr` was last run on a build with a four-lane LMS that was
-  taken out again, where no SNR of 24.5, 25 and 26 dB locked 99 of 100 reads
-  at both offsets (at most 80).
+- The reset release is timed only in part. `make synth` bounds the release
+  from each reset synchronizer to the port of every laid-out unit by the
+  units' 30 % input budget, and checks recovery, removal, setup and hold on
+  the reset loads of the shells, but before placement, with ideal clocks, no
+  wire and one stand-in buffer for each unit and shell. The earliest release
+  at a unit's port, which the unit layouts take to come at least 5 % of the
+  period after the clock, and the wires and buffer tree of the top-level
+  reset nets are timed in no run, because they need a layout of the whole
+  block, which is not made. Before placement the release reaches the first
+  port 36.3 ps after the clock at the fast corner (`make synth`), against
+  the 125 ps that the units assume.
+- Timing lock within 256 preamble bits is missed at 23.6 dB, with 73 and 65
+  of 100 RTL reads at +1,000 and -1,000 ppm against 99 (`make test-targets`,
+  lock_plus and lock_minus), 87 and 89 at P = 4 (`make test-targets-long`,
+  lock_plus_p4 and lock_minus_p4), and 73 and 80 in the floating-point model
+  (`make test-acq`). The frequency estimate from a 256-bit preamble has
+  about 225 ppm RMS error at this SNR. `make test-lock-snr` was last run on
+  a build with a four-lane LMS that was taken out again, where no SNR of
+  24.5, 25 and 26 dB locked 99 of 100 reads at both offsets (at most 80).
 - The BER target is missed. Over the 36 reads of `make ber-loss` the RTL
   reaches BER 1e-3 0.339 dB after the floating-point chain replayed on the
   same waveforms, 90 % interval 0.302 to 0.373 dB, against 0.25 dB. The
@@ -382,7 +408,8 @@ same reasons.
   the 8-bit y), 0.041 dB on the FIR's tap and output rounding and 0.073 dB
   on the detector. A four-lane LMS took the gap of an earlier design to
   0.224 dB but gave 2 bit errors at P = 4 in throughput_p4, so it was taken
-  out again (equalizer note, section 2.9).
+  out again (Riffle-RDC Frontend and Equalizer Microarchitecture, section
+  2.9).
   The `ber` line of `make test-targets` is xfail for as long as `make
   ber-loss` misses the target. On its 13 reads it gives 0.282 dB, 90 %
   interval 0.230 to 0.330 dB.
@@ -397,22 +424,23 @@ same reasons.
   which loses tone power to the frequency offset. At ω_nom 1.0012 and
   +1,000 ppm a traced scratch build read 52 to 54 even at 30 dB, below the
   first threshold of 56, so the SNR factor did not act in the +1,000 ppm
-  target cases, and the floating-point model reads 48 to 57 there (Timing
-  Recovery Unit, section 3.9). No make target repeats the trace.
+  target cases, and the floating-point model reads 48 to 57 there
+  (Riffle-RDC Timing Recovery Unit, section 3.9). No make target repeats the
+  trace.
 - In `make unit-timing` at P = 4, the pull-in of a forced ±750 ppm preset
   error on a noiseless preamble holds 0.119 and 0.114 T with the reset
-  normalization, and holds 0.071 and 0.067 T with the lane mask and both
-  factors off, against the 0.06 T of the loop's own shifts (expected
+  normalization, and holds 0.071 and 0.067 T with the lane mask set and
+  both factors off, against the 0.06 T of the loop's own shifts (expected
   failures printed as XFAIL).
 - An asperity that the testbench places near TA_THRESH before preamble bit
   160 is refused by its model, which cannot predict whether `ta` rises, so
   no top-level case has an asperity early in the preamble. The reset ACQ_TA
   of 16 bits, which flags such an asperity, rests on the floating-point
-  model (timing acquisition note, section 8.8). Nine ta_sync seeds of the
-  soak were refused the same way, and so were 20 of 200 layouts of a probe
-  of data-field asperities of ±18 to ±29 LSB outside the make targets,
-  mostly at TA_ASSERT 12, so those asperities near the threshold were not
-  judged.
+  model (Riffle-RDC Timing Acquisition Note, section 8.8). Nine ta_sync
+  seeds of the soak were refused the same way, and so were 20 of 200 layouts
+  of a probe of data-field asperities of ±18 to ±29 LSB outside the make
+  targets, mostly at TA_ASSERT 12, so those asperities near the threshold
+  were not judged.
 - A DC offset that appears in the data field so close to TA_THRESH that
   some of its words fall under it is not reloaded at TA_MAX, because the
   reload now needs a run of words all over the threshold, so `ta` recurs on
@@ -424,7 +452,9 @@ same reasons.
   four-lane LMS). The cases that may miss their mark (`sync_either`) still
   program SYNC_TOL 1.
 - A baseline drift of 3 LSB over 2,048 T with 3 LSB of DC gives 118 bit
-  errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_2k). The
+  errors in a 32,768-bit sector at 30 dB (`make test-top`, wander_2k,
+  xfail), because the frontend's DC loop is near its crossover at that
+  period. The
   equalizer's DC trim fixed the same drift over 4,096 T. The trim's gain,
   share, limit and rest after an asperity are fixed values with no register.
 - A drift of 6 LSB over 4,096 T, twice the drift for which the datasheet
@@ -460,51 +490,55 @@ same reasons.
   within its budget.
 - The zero-phase start's solve (`rfl_tim_lsq`) splits one product into two
   13 x 6 products, forms n·Σy² as a 6 x 14 product and uses 32-bit adds,
-  past the plan's one-stage rule of a 10 x 10 multiply or two 16-bit adds.
-- Area: the block synthesizes to 616,039 cells against 530,646 (+16.1 %),
-  and the frontend (+12.2 %), the timing unit (+65.0 %), the output buffer
-  (+92.8 %), the register block (+34.4 %) and the sequencer (+24.8 %) are
-  more than 10 % over their budgets (`make synth`), each with its reason in
-  its note. The frontend grew by its restore and the run tracking of
-  `hold`. The timing unit grew by the loop normalization, the zero-phase
-  start's clean-set fit, the detector's tie rule and lane mask, and the
-  hang-up move. The output buffer grew by the sixteen read-end records and
-  the fifteen spill entries of its sector queue, which keep every read end,
-  length and TRUNCATED flag through a stall of up to sixteen waiting reads.
-  The register block grew by the configuration registers added since the
-  budget was set and by the descriptor FIFO's one-clock flush, and the
-  sequencer by its captured configuration.
-- Layout: `make pnr UNIT=rfl_outbuf` fails its hold check at the BC corner
-  by 22.4 ps at `axis_req_o[46]`, an output straight from a flop, so the
-  output buffer is not signed off. Its port clocks carry the latency of its
-  own tree (164 ps early, 408 ps late), and the late figure, that of the WC
-  corner, also sets the output hold requirement at BC, where the unit's tree
-  is only 178 to 237 ps. Hold repair left the path as it was with no margin
-  (-25.4 ps at `stat_o[2]`) and with a 40 ps margin, the two runs made
-  (Riffle-RDC Synthesis and Layout, section 4.3). Every other unit listed in
-  the results passes. The framer, the timing sub-filters, the Horner stages,
-  the NCO and the other units without a note of this release were laid out
-  in earlier runs, from RTL that has not changed since. The whole block, the
-  equalizer and timing shells, the SOVA wrapper and the four-lane equalizer
-  shell were not laid out, and the whole block is beyond the build machine's
-  memory. Only the framer, the sequencer and the output buffer have their
-  clock-tree latency in the table of port clocks. Hold repair still adds
-  2,225 buffers at the SOVA engine's inputs, whose run with its latency was
-  not made.
-- Gate level: the timing, gain and sync-mark probes bind to RTL module
-  names and are left out of `make gls-top`, and `make gls-test` keeps the
-  timing unit and the SOVA as RTL, so no case that needs those probes has
-  run on gates, and only main_4k has. Verilator runs use the project's own
-  models of the sequential cells (`dv/gls/rfl_gls_seq_cells.sv`). No run
-  used delays (SDF) or a routed netlist.
+  past the one-stage rule of a 10 x 10 multiply or two 16-bit adds. The
+  NCO's step adds the hang-up move, itself a shift-add of ω, in the same
+  stage as the candidate positions, so the NCO recursion has +682.7 ps of
+  slack (`make synth`) where a registered move would leave more.
+- The block is over its area budget. It synthesizes to 616,039 cells against
+  530,646 (+16.1 %), and the frontend (+12.2 %), the timing unit (+65.0 %),
+  the output buffer (+92.8 %), the register block (+34.4 %) and the
+  sequencer (+24.8 %) are more than 10 % over their budgets (`make synth`),
+  each with its reason in its note. The frontend grew by its restore and the
+  run tracking of `hold`. The timing unit grew by the loop normalization,
+  the zero-phase start's clean-set fit, the detector's tie rule and lane
+  mask, and the hang-up move. The output buffer grew by the sixteen read-end
+  records and the fifteen spill entries of its sector queue, which keep
+  every read end, length and TRUNCATED flag through a stall of up to sixteen
+  waiting reads. The register block grew by the configuration registers
+  added since the budget was set and by the descriptor FIFO's one-clock
+  flush, and the sequencer by its captured configuration.
+- The output buffer is not signed off. `make pnr UNIT=rfl_outbuf` fails its
+  hold check at the BC corner by 22.4 ps at `axis_req_o[46]`, an output
+  straight from a flop, so the output buffer is not signed off. Its port
+  clocks carry the latency of its own tree (164 ps early, 408 ps late), and
+  the late figure, that of the WC corner, also sets the output hold
+  requirement at BC, where the unit's tree is only 178 to 237 ps. Hold
+  repair left the path as it was with no margin (-25.4 ps at `stat_o[2]`)
+  and with a 40 ps margin, the two runs made (Riffle-RDC Synthesis and
+  Layout, section 4.3). Every other unit listed in the results passes. The
+  framer, the timing sub-filters, the Horner stages, the NCO and the other
+  units without a note of this release were laid out in earlier runs, from
+  RTL that has not changed since. The whole block, the equalizer and timing
+  shells, the SOVA wrapper and the four-lane equalizer shell were not laid
+  out, and the whole block is beyond the build machine's memory. Only the
+  framer, the sequencer and the output buffer have their clock-tree latency
+  in the table of port clocks. Hold repair still adds 2,225 buffers at the
+  SOVA engine's inputs, whose run with its latency was not made.
+- The gate-level runs are partial. The timing, gain and sync-mark probes
+  bind to RTL module names and are left out of `make gls-top`, and `make
+  gls-test` keeps the timing unit and the SOVA as RTL, so no case that needs
+  those probes has run on gates, and only main_4k has. Verilator runs use
+  the project's own models of the sequential cells
+  (`dv/gls/rfl_gls_seq_cells.sv`). No run used delays (SDF) or a routed
+  netlist.
 - The reset of one FIFO side asserting inside the running side's setup
-  window (review finding DR-17) is covered only in part: the edge cases
+  window (review finding DR-17) is covered only in part. The edge cases
   sweep the reset over ten clock offsets around a pop, and a zero-delay
   simulation cannot show a setup violation.
 - The macro libraries are read once, so the fast corner times the macros
   with their one NLDM view.
-- The output buffer takes 9 fakeram7_2048x39 macros at P = 8, not the 6 of
-  the original plan, because the sector maximum is 40,960 bits.
+- The output buffer takes 9 fakeram7_2048x39 macros at P = 8 to hold two
+  sectors of 40,960 bits.
 - The formal proof of the whole output buffer is bounded at depth 15. A
   one-beat sector can take the flags of a later sector, which is outside the
   specified sector range (at least 512 beats) and is not reachable in use.
