@@ -66,19 +66,19 @@ SHORT_STEP     = 1
 # Hang-up move after a zero jump. On the 2T preamble a sampling phase more
 # than about 0.27 T from the bit centre decides (L, 0, -L, 0), whose pairs
 # all have weight 0, so the masked word sum is exactly 0 there. A word is
-# hung when more than half of its lanes keep that pattern, and a run of
-# hung words may hold HANG_GAP words that are not. After HANG_BITS bits of
-# hung words the NCO moves by about half a bit, HANG_LAG clocks after the
-# NCO decision of the last of them, at most HANG_LIMIT times a fragment.
-# The loop takes none of the next HANG_BLANK words, which holds every word
-# interpolated before the move and two after it.
-HANG_BITS      = 32
+# hung when more than a quarter of its lanes keep that pattern. The span
+# opens at the first word the loop takes and holds that word and the words
+# of the next HANG_SPAN bits. At its HANG_WORDS-th hung word the NCO moves by
+# about half a bit, HANG_LAG clocks after the NCO decision of that word, and
+# a span short of it moves nothing. The loop takes none of the next
+# HANG_BLANK words, which holds every word interpolated before the move and
+# two after it.
+HANG_WORDS     = 3
+HANG_SPAN      = 32
 HANG_LAG       = 13
 HANG_BLANK     = 16
 HANG_MOVE      = (0.375, 0.625)
 HANG_STEP      = ZERO_STEP
-HANG_GAP       = 1
-HANG_LIMIT     = 1
 
 # =============================================================================
 # Loop normalization registers (reset values)
@@ -162,13 +162,12 @@ class Setup:
     zero_hold: int = 0
     zero_jump: str = "last"
     short_step: int = SHORT_STEP
-    hang_bits: int = HANG_BITS
+    hang_words: int = HANG_WORDS
     hang_lag: int = HANG_LAG
     hang_blank: int = HANG_BLANK
     hang_step: int = HANG_STEP
-    hang_misses: int = None
-    hang_gap: int = HANG_GAP
-    hang_limit: int = HANG_LIMIT
+    hang_lanes: int = None
+    hang_span: int = HANG_SPAN
     hold: bool = True
     zero_phase: float = None
 
@@ -221,6 +220,7 @@ class Trial:
     ta_words: int = 0
     zero: bool = False
     moves: int = 0
+    move_bit: int = -1
     settle_bit: int = 0
     end_phase: float = 0.0
     dead_bits: int = 0
@@ -561,13 +561,12 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
     decided_back = 0.0
     word_misses = 0
     hung_words = 0
-    gap_words = 0
-    moves_made = 0
+    span_words = 0
+    hang_open = setup.hang_words > 0
     hang_left = 0
     hang_vote = 0
     word_vote = 0
-    hang_words = setup.hang_bits // LANES
-    misses_allowed = LANES // 2 - 1 if setup.hang_misses is None else setup.hang_misses
+    span_length = setup.hang_span // LANES + 1
     moves_due = {}
 
     # normalization state
@@ -670,6 +669,13 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                     codes["first_step"] = first_step
                     codes["second"] = second
 
+        # The hang-up move takes the step of the clock before, which the unit
+        # registers ahead of the NCO.
+        if clock in moves_due:
+            if moves is not None:
+                moves.append(tau)
+            tau += step * moves_due.pop(clock)
+
         # loop corrections due in this clock
         if clock in pending:
             phase_step, freq_step, decided = pending.pop(clock)
@@ -677,10 +683,6 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                 log.append((decided, clock))
             tau += phase_step
             step += freq_step
-        if clock in moves_due:
-            tau += step * moves_due.pop(clock)
-            if moves is not None:
-                moves.append(clock)
 
         # interpolants of this word
         end = (rise + w + 1) * LANES
@@ -729,25 +731,19 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
                     hang_left -= 1
 
                 # after a zero jump, half a bit away from a phase where the word sum is 0
-                word_hung = word_misses <= misses_allowed
-                if taken_word and word_hung:
-                    hung_words += 1
-                    hang_vote += word_vote
-                elif taken_word and hung_words > 0 and gap_words < setup.hang_gap:
-                    gap_words += 1
-                else:
-                    hung_words = 0
-                    gap_words = 0
-                    hang_vote = 0
-                allowed = setup.hang_limit == 0 or moves_made < setup.hang_limit
-                if zero and allowed and hang_words > 0 and hung_words == hang_words:
-                    moves_made += 1
-                    gap_words = 0
-                    moves_due[clock + setup.hang_lag] = HANG_MOVE[hang_vote > 0]
-                    hang_vote = 0
-                    first_step = min(first_step, setup.hang_step)
-                    hang_left = setup.hang_blank
-                    hung_words = 0
+                word_hung = LANES - word_misses >= (setup.hang_lanes or LANES // 4 + 1)
+                if zero and hang_open and (span_words > 0 or taken_word):
+                    span_words += 1
+                    if taken_word and word_hung:
+                        hung_words += 1
+                        hang_vote += word_vote
+                    if taken_word and word_hung and hung_words == setup.hang_words:
+                        moves_due[clock + setup.hang_lag] = HANG_MOVE[hang_vote > 0]
+                        first_step = min(first_step, setup.hang_step)
+                        hang_left = setup.hang_blank
+                        hang_open = False
+                    elif span_words == span_length:
+                        hang_open = False
                 if taken_word:
                     if sums is not None:
                         sums.append((bit_count, word_sum))
@@ -809,6 +805,8 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     result.ta_words = int(np.sum(ta))
     result.zero = codes["zero"]
     result.moves = len(moves)
+    if moves:
+        result.move_bit = int(math.floor(moves[0] / scn.omega + scn.phase - k0 + 0.5))
 
     # interpolant times against the nearest bit instants, from bit 256 on
     times = positions / scn.omega + scn.phase - k0
@@ -915,8 +913,33 @@ def print_lock(channel, setup, ppms, count, first_seed, omega_nom, list_slips=Fa
         if list_reads:
             for r in results:
                 print(f"  read: ppm {ppm:+.0f} seed {r.seed} zero {int(r.zero)} moves {r.moves} "
+                      f"move bit {r.move_bit} "
                       f"slipped {int(r.slipped)} preamble end {r.end_phase:+.3f} T "
                       f"data bits beyond 0.25 T {r.dead_bits}")
+
+
+def print_hang(channel, setup, phases, count, first_seed, omega_nom):
+    """Hang-up moves of zero-jump reads closed at forced phases, at 0 ppm.
+
+    A move is late when its first moved instant lies past the word that starts
+    15P + HANG_SPAN bits after the first bit of the window's last word.
+    """
+    bound = setup.dft_end - LANES + 15 * LANES + setup.hang_span
+    print(f"{'phase_T':>7s} {'reads':>5s} {'moved':>5s} {'first':>5s} {'last':>5s} {'late':>4s} "
+          f"{'dead':>4s} {'slipped':>7s} {'beyond':>6s}")
+    totals = np.zeros(5, dtype=int)
+    for phase in phases:
+        results = trials(channel, replace(setup, zero_phase=phase), 0.0, count, first_seed,
+                         omega_nom)
+        bits = [r.move_bit for r in results if r.moves]
+        row = np.array([len(bits), sum(b > bound + LANES for b in bits),
+                        sum(abs(r.end_phase) > 0.25 for r in results),
+                        sum(r.slipped for r in results), sum(r.dead_bits for r in results)])
+        totals += row
+        print(f"{phase:7.2f} {count:5d} {row[0]:5d} {min(bits) if bits else '-':>5} "
+              f"{max(bits) if bits else '-':>5} {row[1]:4d} {row[2]:4d} {row[3]:7d} {row[4]:6d}")
+    print(f"{'all':>7s} {count * len(phases):5d} {totals[0]:5d} {'':5s} {'':5s} {totals[1]:4d} "
+          f"{totals[2]:4d} {totals[3]:7d} {totals[4]:6d}")
 
 
 def print_jitter(setup, snrs, count, first_seed):
@@ -1049,9 +1072,10 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
 
     # inside a word the interpolants are one integrator step apart
     drift = (np.diff(positions) / scn.omega - 1) * 1e6
+    landing = [math.floor(m / scn.omega + scn.phase - k0 + 0.5) for m in moves]
     print(f"seed {seed}, ppm {ppm:+.0f}, preset error {(preset / scn.omega - 1) * 1e6:+.0f} ppm, "
           f"SNR measure {codes['snr']}, SNR code {codes['factor']}, zero jump {codes['zero']}, "
-          f"hang-up moves at clocks {moves}")
+          f"hang-up moves at bits {landing}")
     print(f"{'bit':>5s} {'phase_T':>8s} {'min_T':>7s} {'max_T':>7s} {'freq_ppm':>8s} "
           f"{'mean_S':>7s} {'pat':>4s} {'KP':>3s} {'KI':>3s}")
     end = setup.preamble + SYNC_LEN + DATA_BITS
@@ -1144,9 +1168,9 @@ def main(argv):
                         help="phase jump without a preset on a window with a clean run of 2 "
                         "to 5: none, the clean-set line, or the mean of every clean "
                         "sub-window, the last one or the longest run at omega_nom")
-    parser.add_argument("--hang-bits", type=int, default=HANG_BITS,
-                        help="bits of hang-up decisions after a zero jump that move the NCO by "
-                        "half a bit, 0 for no move")
+    parser.add_argument("--hang-words", type=int, default=HANG_WORDS,
+                        help="hung words in the span after a zero jump that move the NCO by "
+                        "about half a bit, 0 for no move")
     parser.add_argument("--hang-lag", type=int, default=HANG_LAG,
                         help="clocks from the NCO decision of the last hang-up word to the move")
     parser.add_argument("--hang-blank", type=int, default=HANG_BLANK,
@@ -1157,16 +1181,15 @@ def main(argv):
                         help="the loop and the dirty marks take hold, or ta alone")
     parser.add_argument("--ta-assert", type=int, default=TA_ASSERT, help="TA_ASSERT in words")
     parser.add_argument("--ta-release", type=int, default=TA_RELEASE, help="TA_RELEASE in words")
-    parser.add_argument("--hang-misses", type=int, default=None,
-                        help="lanes of a hung word that may break the pattern, P/2 - 1 if not "
-                        "given")
-    parser.add_argument("--hang-gap", type=int, default=HANG_GAP,
-                        help="words a hang-up run may hold that are not hung")
-    parser.add_argument("--hang-limit", type=int, default=HANG_LIMIT,
-                        help="hang-up moves per fragment, 0 for any number")
+    parser.add_argument("--hang-lanes", type=int, default=None,
+                        help="lanes of a hung word that keep the pattern, P/4 + 1 if not given")
+    parser.add_argument("--hang-span", type=int, default=HANG_SPAN,
+                        help="bits of the hang-up span after its first word")
     parser.add_argument("--zero-phase", type=float, default=None,
                         help="phase error in T that a zero jump closes the loop at, instead of "
                         "where it is")
+    parser.add_argument("--hang-sweep",
+                        help="list of phases in T: hang-up moves of zero-jump reads closed there")
     parser.add_argument("--short-step", type=int, default=SHORT_STEP,
                         help="gear steps taken from the start after a phase-only jump")
     parser.add_argument("--lanes", type=int, choices=(4, 8), default=LANES, help="P")
@@ -1231,9 +1254,9 @@ def main(argv):
                   max_run=args.max_run, ta_min_run=args.ta_min_run, ta_settle=args.ta_settle,
                   ta_fit=args.ta_fit, zero_step=args.zero_step, zero_hold=args.zero_hold,
                   zero_jump=args.zero_jump, short_step=args.short_step,
-                  hang_bits=args.hang_bits, hang_lag=args.hang_lag, hang_blank=args.hang_blank,
-                  hang_step=args.hang_step, hang_misses=args.hang_misses,
-                  hang_gap=args.hang_gap, hang_limit=args.hang_limit, hold=bool(args.hold),
+                  hang_words=args.hang_words, hang_lag=args.hang_lag, hang_blank=args.hang_blank,
+                  hang_step=args.hang_step, hang_lanes=args.hang_lanes,
+                  hang_span=args.hang_span, hold=bool(args.hold),
                   zero_phase=args.zero_phase)
     pat_min, pat_max = numbers(args.pat_clamp, int)
     table = tuple(numbers(args.table, int))
@@ -1278,6 +1301,10 @@ def main(argv):
         return 0
     if args.scurve:
         print_scurve(channel, setup, args.trials, args.seed)
+        return 0
+    if args.hang_sweep:
+        print_hang(channel, setup, numbers(args.hang_sweep), args.trials, args.seed,
+                   args.omega_nom)
         return 0
     if args.trace is not None:
         print_trace(channel, setup, numbers(args.ppm)[0], args.trace, args.omega_nom,
