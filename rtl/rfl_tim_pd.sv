@@ -57,19 +57,21 @@ module rfl_tim_pd
   localparam int unsigned MirrorWidth = AbsWidth + 2;
   localparam int unsigned WeightWidth = 4;
 
-  // Hang-up detector: bits of hung words that move the NCO, the lanes of
-  // a hung word that keep the (L, 0, -L, 0) pattern, and the words the loop
-  // then leaves out. The move reaches the NCO 13 clocks after the NCO
-  // decision of the last hung word, so up to 12 words after it were
-  // interpolated before the move and one more can mix both sides of it.
-  localparam int unsigned HangBits = 32;
-  localparam int unsigned HangWords = HangBits / Lanes;
-  localparam int unsigned HangLanes = Lanes / 2 + 1;
+  // Hang-up span after a zero jump: 32/P + 1 words from the first word the
+  // loop takes, the lanes that make a word hung, the hung words that move
+  // the NCO, and the words the loop then leaves out. The move reaches the NCO
+  // 13 clocks after the NCO decision of the last hung word, so up to 12 words
+  // after it were interpolated before the move and one more can mix both
+  // sides of it.
+  localparam int unsigned HangSpan = 32 / Lanes + 1;
+  localparam int unsigned HangLanes = Lanes / 4 + 1;
+  localparam int unsigned HangNeed = 3;
   localparam int unsigned HangBlank = 16;
-  localparam int unsigned HangCountWidth = $clog2(HangWords + 1);
+  localparam int unsigned SpanWidth = $clog2(HangSpan + 1);
+  localparam int unsigned NeedWidth = $clog2(HangNeed + 1);
   localparam int unsigned LaneCountWidth = $clog2(Lanes + 1);
   localparam int unsigned HangBlankWidth = $clog2(HangBlank + 1);
-  localparam int unsigned VoteWidth = $clog2(HangBits) + 2;
+  localparam int unsigned VoteWidth = $clog2(HangSpan * Lanes + 1) + 1;
 
   typedef logic signed [YWidth-1:0] y_t;
   typedef logic signed [ProdWidth-1:0] prod_t;
@@ -342,12 +344,12 @@ module rfl_tim_pd
   // the bit centre decides (L, 0, -L, 0). Every pair of that sequence has
   // weight 0, so the masked word sum stays 0 and the loop never leaves such
   // a phase. A lane keeps the pattern when its decision is the negated one
-  // two lanes back and is zero exactly when its neighbour is not. Noise
-  // near the dead zone's edge turns single zeros into levels, and each
-  // such error breaks up to three lanes, so a word is hung with a majority
-  // of its lanes. The vote takes the sign of y on the zero decisions
-  // against the level before them, which tells on which side of the bit
-  // centre the phase lies.
+  // two lanes back and is zero exactly when its neighbour is not. Near the
+  // dead zone's lower edge the small samples lie close to the slicer
+  // threshold, and each one decided as a level breaks up to three lanes, so
+  // a word is hung with more than a quarter of its lanes. The vote takes the
+  // sign of y on the zero decisions against the level before them, which
+  // tells on which side of the bit centre the phase lies.
   y_t    [               1:0] hang_back_q;
   y_t    [         Lanes+1:0] level;
   logic  [         Lanes-1:0] lane_hung;
@@ -380,32 +382,34 @@ module rfl_tim_pd
     end
   end
 
-  // A run of hung words may hold one taken word that is not hung, which
-  // adds no vote. Only the first move of a fragment is taken, because a
-  // move onto the far edge of the dead zone would otherwise be undone by a
-  // second one.
-  logic  [HangCountWidth-1:0] hang_count_q;
+  // The span opens at the first word the loop takes after a zero jump and
+  // counts every later word of the fragment, held words included. The move
+  // is taken at the HangNeed-th hung word, with the votes of the hung words
+  // so far. A span that closes short of it gives no move, because a move
+  // past the preamble slips the bit index. One span runs per fragment.
+  logic  [     SpanWidth-1:0] hang_span_q;
+  logic  [     NeedWidth-1:0] hang_count_q;
   logic  [HangBlankWidth-1:0] hang_blank_q;
   vote_t                      hang_vote_q;
-  logic                       hang_gap_q;
   logic                       hang_done_q;
+  logic                       hang_word;
   logic                       hang_take;
-  logic                       hang_skip;
   logic                       hang_fire;
+  logic                       hang_end;
   vote_t                      hang_vote;
 
-  assign hang_take = use_o && word_hung;
-  assign hang_skip = use_o && !word_hung && hang_count_q != '0 && !hang_gap_q;
-  assign hang_vote = (hang_count_q == '0 ? vote_t'(0) : hang_vote_q) + word_vote;
-  assign hang_fire = hang_take && hang_en_i && !hang_done_q
-                     && hang_count_q == HangCountWidth'(HangWords - 1);
+  assign hang_word = hang_en_i && !hang_done_q && (hang_span_q != '0 || use_o);
+  assign hang_take = hang_word && use_o && word_hung;
+  assign hang_vote = hang_vote_q + word_vote;
+  assign hang_fire = hang_take && hang_count_q == NeedWidth'(HangNeed - 1);
+  assign hang_end  = hang_word && hang_span_q == SpanWidth'(HangSpan - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hang_span_q  <= '0;
       hang_count_q <= '0;
       hang_blank_q <= '0;
       hang_vote_q  <= '0;
-      hang_gap_q   <= 1'b0;
       hang_done_q  <= 1'b0;
       hang_o       <= 1'b0;
       hang_late_o  <= 1'b0;
@@ -414,27 +418,24 @@ module rfl_tim_pd
       if (eq_valid_i && hang_fire) hang_late_o <= hang_vote > 0;
       if (eq_valid_i) begin
         if (eq_side_i.rise) begin
+          hang_span_q  <= '0;
           hang_count_q <= '0;
           hang_blank_q <= '0;
-          hang_gap_q   <= 1'b0;
+          hang_vote_q  <= '0;
           hang_done_q  <= 1'b0;
-        end else if (hang_fire) begin
-          hang_count_q <= '0;
-          hang_blank_q <= HangBlankWidth'(HangBlank);
-          hang_gap_q   <= 1'b0;
-          hang_done_q  <= 1'b1;
         end else begin
+          if (hang_word) hang_span_q <= hang_span_q + 1'b1;
           if (hang_take) begin
             hang_count_q <= hang_count_q + 1'b1;
-          end else if (hang_skip) begin
-            hang_gap_q <= 1'b1;
-          end else begin
-            hang_count_q <= '0;
-            hang_gap_q   <= 1'b0;
+            hang_vote_q  <= hang_vote;
           end
-          if (hang_blank_q != '0) hang_blank_q <= hang_blank_q - 1'b1;
+          if (hang_fire || hang_end) hang_done_q <= 1'b1;
+          if (hang_fire) begin
+            hang_blank_q <= HangBlankWidth'(HangBlank);
+          end else if (hang_blank_q != '0) begin
+            hang_blank_q <= hang_blank_q - 1'b1;
+          end
         end
-        if (!hang_skip) hang_vote_q <= hang_vote;
       end
     end
   end
@@ -513,6 +514,15 @@ module rfl_tim_pd
   endproperty
   a_hang_enable :
   assert property (p_hang_enable);
+
+  // No move after the last word of the span
+  property p_hang_span;
+    @(posedge clk_i) disable iff (!rst_ni) hang_o |-> $past(
+        hang_span_q
+    ) < SpanWidth'(HangSpan);
+  endproperty
+  a_hang_span :
+  assert property (p_hang_span);
 
   property p_hang_once;
     @(posedge clk_i) disable iff (!rst_ni) hang_o |-> !$past(

@@ -219,12 +219,19 @@ module rfl_timing
   logic                                        nco_jump_valid;
   logic signed [OmegaWidth-2:0]                nco_jump;
   logic signed [OmegaWidth-2:0]                hang_move;
+  logic signed [OmegaWidth-2:0]                move_early_q;
+  logic signed [OmegaWidth-2:0]                move_late_q;
 
-  // Hang-up move of 3/8 or 5/8 of a bit, later either way. The zero-phase
-  // start's jump comes before the loop takes its first word, so the two
-  // never meet.
-  assign hang_move = hang_late ? (OmegaWidth - 1)'((omega >> 1) + (omega >> 3))
-                               : (OmegaWidth - 1)'((omega >> 2) + (omega >> 3));
+  // Hang-up move of 3/8 or 5/8 of a bit, later either way. Both sizes are
+  // registered from omega one clock old, which keeps the shift-add off the
+  // NCO's step path. The zero-phase start's jump comes before the loop takes
+  // its first word, so the two never meet.
+  always_ff @(posedge clk_i) begin
+    move_early_q <= (OmegaWidth - 1)'((omega >> 2) + (omega >> 3));
+    move_late_q  <= (OmegaWidth - 1)'((omega >> 1) + (omega >> 3));
+  end
+
+  assign hang_move = hang_late ? move_late_q : move_early_q;
   assign nco_jump_valid = zps_jump_valid || hang;
   assign nco_jump = zps_jump_valid ? zps_jump : hang_move;
 

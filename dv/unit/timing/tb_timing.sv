@@ -49,10 +49,13 @@ module tb_timing;
   localparam int ZpsMinRun = 6;
   localparam int ZpsJumpLag = 20;
 
-  // Hang-up move after a zero jump: bits of (L, 0, -L, 0) decisions, words
-  // the loop leaves out after the last of them, and the clocks from that
-  // word at the detector input to the move request
-  localparam int HangBits = 32;
+  // Hang-up move after a zero jump: words of the span from the first word
+  // the loop takes, lanes that make a word hung, hung words in the span that
+  // move the NCO, words the loop leaves out after the last of them, and the
+  // clocks from that word at the detector input to the move request
+  localparam int HangSpan = 32 / int'(Lanes) + 1;
+  localparam int HangLanes = int'(Lanes) / 4 + 1;
+  localparam int HangNeed = 3;
   localparam int HangBlank = 16;
   localparam int HangLag = 1;
   localparam real HangNoise = 3.5;
@@ -375,9 +378,9 @@ module tb_timing;
   bit     pd_ref_hung                  [$];
   int     pd_ref_vote                  [$];
   int     hang_back                    [2] = '{0, 0};
+  int     hang_span = 0;
   int     hang_count = 0;
   int     hang_vote = 0;
-  bit     hang_gap = 0;
   bit     hang_done = 0;
   int     hang_blank = 0;
   int     hang_want                    [$];
@@ -386,6 +389,7 @@ module tb_timing;
   longint hang_seen_jump               [$];
   longint hang_seen_omega              [$];
   int     hang_moves = 0;
+  longint hang_omega_last = 0;
   bit     hang_prev = 0;
   bit     hang_case = 0;
   int     pat_last_slot = 0;
@@ -566,30 +570,23 @@ module tb_timing;
     void'(pd_ref_vote.pop_front());
   endfunction
 
-  // Hang-up rule on a word the loop takes: after HangBits bits of hung
-  // words following a zero jump, with at most one other taken word among
-  // them, the NCO moves 3/8 of a bit later, or 5/8 when the zero decisions
-  // mostly have the sign of the level before them, and the loop leaves out
-  // the next HangBlank words. A fragment takes one move at most.
+  // Hang-up rule after a zero jump. The span opens at the first word the
+  // loop takes and counts every later word of the fragment. At its
+  // HangNeed-th hung word the NCO moves 3/8 of a bit later, or 5/8 when the
+  // zero decisions of the hung words so far mostly have the sign of the
+  // level before them, and the loop leaves out the next HangBlank words. A
+  // span that closes short of it moves nothing, and a fragment has one span.
   function automatic void hang_word(bit taken, bit hung, int vote);
-    if (taken && !hung && hang_count > 0 && !hang_gap) begin
-      hang_gap = 1;
-      return;
+    if (!zps_reject_case || hang_done || (hang_span == 0 && !taken)) return;
+    hang_span++;
+    if (taken && hung) begin
+      hang_count++;
+      hang_vote += vote;
     end
-    if (!taken || !hung) begin
-      hang_count = 0;
-      hang_vote  = 0;
-      hang_gap   = 0;
-      return;
-    end
-    hang_count++;
-    hang_vote += vote;
-    if (hang_count < HangBits / int'(Lanes) || !zps_reject_case || hang_done) return;
+    if (hang_span == HangSpan) hang_done = 1;
+    if (!taken || !hung || hang_count < HangNeed) return;
     hang_want.push_back(pd_ref_cycle[0] + HangLag);
     hang_want_late.push_back(hang_vote > 0);
-    hang_count = 0;
-    hang_vote  = 0;
-    hang_gap   = 0;
     hang_done  = 1;
     hang_blank = HangBlank;
     for (int i = 1; i < pd_ref_taken.size() && hang_blank > 0; i++) begin
@@ -700,7 +697,10 @@ module tb_timing;
       while (pd_ref_cycle.size() > 0 && pd_ref_cycle[0] < cycle - PdLatency) begin
         if (pd_ref_rise[0]) begin
           norm_rise();
-          hang_done = 0;
+          hang_done  = 0;
+          hang_span  = 0;
+          hang_count = 0;
+          hang_vote  = 0;
         end
         hang_word(0, 0, 0);
         pd_ref_drop();
@@ -856,13 +856,15 @@ module tb_timing;
       if (u_dut.u_repack.overflow) overflowed = 1;
 
       // Hang-up moves against the reference, which knows of a move only
-      // once the detector sums of its word are out
+      // once the detector sums of its word are out. The move is sized from
+      // omega one clock old.
       if (u_dut.hang) begin
         hang_seen.push_back(cycle);
         hang_seen_jump.push_back(longint'(u_dut.nco_jump));
-        hang_seen_omega.push_back(longint'(u_dut.omega));
+        hang_seen_omega.push_back(hang_omega_last);
       end
-      hang_prev = u_dut.hang;
+      hang_prev       = u_dut.hang;
+      hang_omega_last = longint'(u_dut.omega);
       while (hang_want.size() > 0 && hang_seen.size() > 0) begin
         automatic int want = hang_want.pop_front();
         automatic bit late = hang_want_late.pop_front();
@@ -1007,7 +1009,7 @@ module tb_timing;
 
             // Hang-up pattern: a lane keeps it when its level is the negated
             // one two lanes back and is zero exactly when the one before is
-            // not, and a word is hung when more than half of its lanes do. A
+            // not, and a word is hung when HangLanes of its lanes do. A
             // zero level votes +1 when y has the sign of the level before it.
             begin
               automatic int kept = 0;
@@ -1020,7 +1022,7 @@ module tb_timing;
                 hang_back[1] = hang_back[0];
                 hang_back[0] = now;
               end
-              hung = kept > int'(Lanes) / 2;
+              hung = kept >= HangLanes;
               pd_ref_hung.push_back(hung);
               pd_ref_vote.push_back(vote);
             end
@@ -1122,7 +1124,7 @@ module tb_timing;
     hang_back  = '{0, 0};
     hang_count = 0;
     hang_vote  = 0;
-    hang_gap   = 0;
+    hang_span  = 0;
     hang_done  = 0;
     hang_blank = 0;
     hang_moves = 0;
