@@ -1049,62 +1049,81 @@ which contradicts the level before it.
 After a zero jump the model checks every lane of the words the loop takes.
 A lane keeps the pattern when its decision is the negated one two lanes
 back and is zero exactly when the one before it is not, across the word
-boundary, and a word is hung when more than half of its lanes keep it. A
-run counts the hung words and may hold one other word the loop takes. When
-it reaches 32 bits of hung words the NCO moves later, 13 clocks after the
-NCO decision of the last of them, and the loop takes none of the next 16
-words. Each zero decision of a hung word votes +1 when y has the sign of the
-decision before it, and the move is 5/8 of a bit when the votes sum above 0
-and 3/8 otherwise. This lands a phase between 1/4 and 1/2 bit on either
-side within 1/8 bit of the centre. A fragment takes one move at most. A
-fixed move of half a bit leaves no margin, because the restoring span is
-only about half the bit. With it 3 of 40 reads at P = 8 and 60 dB went from
--0.25 to +0.25 T, moved again in the data field and slipped. The gains stay
-at KP_TRK and KI_TRK after the move. Starting the gear at step 0 there
-(``--hang-step 0``) slipped 1 of 40 reads at 0 ppm, P = 8 and 60 dB, and
-left one at a false frequency.
+boundary, and a word is hung when more than a quarter of its lanes keep it
+(3 of 8, 2 of 4). The span opens at the first word the loop takes and holds
+32/P + 1 words. At the third hung word of the span the NCO moves later, 13
+clocks after the NCO decision of that word, and the loop takes none of the
+next 16 words. Each zero decision of the three hung words votes +1 when y
+has the sign of the decision before it, and the move is 5/8 of a bit when
+the votes sum above 0 and 3/8 otherwise, with the loop's step one clock
+before the move. This lands a phase between 1/4 and 1/2 bit on either side
+within 1/8 bit of the centre. A span with fewer than three hung words gives
+no move, and a fragment has one span. A fixed move of half a bit leaves no
+margin, because the restoring span is only about half the bit. The gains
+stay at KP_TRK and KI_TRK after the move. Starting the gear at step 0 there
+(``--hang-step 0``) slipped 1 of 40 reads at 0 ppm, P = 8 and 60 dB.
 
-At 23.6 dB noise turns the small samples near the edge of the dead zone
-into levels, and one such decision breaks up to three lanes. With every lane
-required and no word excused, most reads closed 0.3 T off took no move, and
-some took it so late that it landed in the data field. The following table
-compares that rule with the present one and with no move. Every read has
-the three asperities of the next table, so its window gives a zero jump, and the loop
-closes at a phase forced to ±0.25, ±0.3, ±0.35, ±0.4, ±0.45 or 0.5 T (50
-reads each) or at the phase where it is (50 reads), at ω_nom 1.0 and 0 ppm
-with 2,048 data bits. A read is dead when its mean phase error over the
-last 16 preamble bits is above 0.25 T, and it ends worse than without the
-move when it slips only with the move or has more data bits beyond
-±0.25 T. The runs were ``acquisition.py --preamble 520 --data-bits 2048
---ta-preamble 20,48,30,square --ta-preamble 70,48,30,square --ta-preamble
-170,48,30,square --ppm 0 --omega-nom 1.0 --zero-phase F --lanes P --snr S
---trials 50 --list-reads`` (``--pr-channel`` for the target, no
-``--zero-phase`` for the free reads), with ``--hang-bits 0`` for no move and
-``--hang-misses 0 --hang-gap 0 --hang-limit 0`` for the strict rule. Each
-cell gives the dead reads of 550 forced and 50 free, then the reads that end
-worse.
+Near the lower edge of the dead zone the small samples of the preamble lie
+just under the slicer threshold, so noise, and in the RTL a clean channel as
+well, decides many of them as levels, and each such decision breaks up to
+three lanes. A rule that waits for a run of hung words
+then completes late, and its move lands in the sync mark or the data field,
+where it slips the bit index. The span closes on a word count instead, so
+the move applies at the latest to the word that starts 15P + 32 bits past
+the first bit of the window's last word (bit 400 at P = 8 and 344 at P = 4
+here), and the low lane count makes the span see three hung words across
+the dead zone and at its edges.
 
-===  ======================  ====================  ====================  ====================
-P    Channel                 No move               Strict rule           Present rule
-===  ======================  ====================  ====================  ====================
-8    target, 23.6 dB         439, 24               72, 0, 9 worse        0, 0, 1 worse
-8    target, 60 dB           452, 28               0, 0, 0 worse         0, 0, 0 worse
-8    PW50/T = 2, 23.6 dB     445, 24               162, 4, 22 worse      7, 0, 5 worse
-4    target, 23.6 dB         374, 23               11, 0, 1 worse        0, 0, 0 worse
-4    target, 60 dB           454, 28               0, 0, 0 worse         0, 0, 0 worse
-4    PW50/T = 2, 23.6 dB     372, 22               77, 0, 8 worse        19, 0, 3 worse
-===  ======================  ====================  ====================  ====================
+The following table gives the reads that the span moves and where they end.
+Every read has the three asperities of the next table, so its window gives a
+zero jump, and the loop closes at a phase forced to 0, 0.1 and 0.15 T, in
+steps of 0.025 T from 0.2 to 0.8 T, and at 0.85 and 0.9 T (30 phases, 20
+reads each), at ω_nom 1.0 and 0 ppm with 2,048 data bits. A read is dead
+when its mean phase error over the last 16 preamble bits is above 0.25 T.
+The move bit of a read is the bit nearest to its first moved instant, which
+lies in the word that starts at the bound or earlier, so it can exceed the
+bound by up to P bits. A move is late when its move bit lies further out.
+The runs were ``acquisition.py --preamble 520 --data-bits 2048 --ta-preamble
+20,48,30,square --ta-preamble 70,48,30,square --ta-preamble 170,48,30,square
+--ppm 0 --omega-nom 1.0 --lanes P --snr S --trials 20 --hang-sweep PHASES``
+(``--pr-channel`` for the target), with ``--hang-words 0`` for no move. Each
+cell without the move gives the dead reads and the slipped reads of 600.
+Each cell with the move gives the moved reads, the last move bit, the late
+moves, the dead reads, the slipped reads and the data bits beyond ±0.25 T in
+all.
 
-The reads that end worse with the present rule slip because the run ends
-late in the preamble and the move lands after the sync mark (at 0.25 to
-0.4 T), except one free read at P = 8 on the PW50/T = 2 channel, whose move
-left 528 data bits beyond 0.25 T against none without it. Without the limit
-of one move (``--hang-limit 0``), 3 reads at each P on that channel moved
-twice, and the reads of the table had 841 and 665 data bits beyond 0.25 T
-in all at P = 8 and 4, against 617 and 589 with the limit. After a zero
-jump at a good phase (0, ±0.1 and ±0.2 T, 50 reads each, target at 23.6 dB,
-``--data random`` and ``--data maxrun``) no read moved at either P. A fitted
-or phase-only jump never sets the zero flag the rule needs.
+===  ======================  =============  ====================================
+P    Channel                 No move        With the span
+===  ======================  =============  ====================================
+8    target, 23.6 dB         343, 20        425, 408, 0 late, 1, 0, 0
+8    target, 60 dB           376, 14        405, 392, 0 late, 0, 0, 0
+8    PW50/T = 2, 23.6 dB     351, 21        476, 408, 0 late, 1, 0, 216
+4    target, 23.6 dB         305, 22        429, 348, 0 late, 0, 0, 0
+4    target, 60 dB           377, 14        405, 324, 0 late, 0, 0, 0
+4    PW50/T = 2, 23.6 dB     310, 18        496, 348, 0 late, 7, 0, 296
+===  ======================  =============  ====================================
+
+No move is late, and no read slips with the span. The moved reads include
+phases from about 0.2 T and up to 0.8 T, outside the dead zone, where the
+loop would also restore the phase by itself, and the move lands within 1/8
+bit of the centre there as well. The one dead read on the target at P = 8,
+closed at 0.3 T, took no move and ends at 0.252 T with no data bit beyond
+0.25 T. On the PW50/T = 2 channel one read at P = 8 closed at 0.1 T and one
+at P = 4 closed at 0 T moved the wrong way and carry 216 and 296 data bits
+beyond 0.25 T. The other six dead reads at P = 4 end just outside 0.25 T
+with no data bit beyond it.
+
+Of 50 reads closed where the loop is (no ``--zero-phase``, ``--trials 50
+--list-reads``), the span moved 31 and 32 on the target at P = 8 and 4, with
+no dead read, against 24 and 23 dead reads and 9,481 and 7,338 data bits
+beyond 0.25 T without the move. On the PW50/T = 2 channel it moved 34 and 38
+and left 1 and 2 dead reads with 112 and 320 data bits beyond 0.25 T, against
+24 and 22 dead reads and 12,029 and 10,711 bits without the move. After a
+zero jump at a good phase (0, ±0.1 and ±0.2 T, 50 reads each, target at
+23.6 dB, ``--data random`` and ``--data maxrun``), 8 reads at 0.2 T and 3
+and 4 at -0.2 T moved at P = 8 and 4 with either data, and no read ended
+dead, slipped or had a data bit beyond 0.25 T. A fitted or phase-only jump never
+sets the zero flag the rule needs.
 
 The following table gives the layout of three square asperities of 30 LSB
 and 48 bits at preamble bits 20, 70 and 170 on a 520-bit preamble, which
@@ -1113,7 +1132,7 @@ runs were ``acquisition.py --pr-channel --snr 60 --preamble 520
 --data-bits 2048 --ta-preamble 20,48,30,square --ta-preamble
 70,48,30,square --ta-preamble 170,48,30,square --trials 40 --lanes P
 --ppm D --omega-nom W`` (``--snr 23.6`` without ``--pr-channel`` for the
-operating point), with ``--hang-bits 0`` for the loop without the move, and
+operating point), with ``--hang-words 0`` for the loop without the move, and
 ω_nom 1.0 at 0 ppm and 1.0012 at ±1,000 ppm. Each cell gives the slipped
 reads, then the median and the largest bit after which the phase error
 stays within ±0.10 T (2,584 is the end of the data field), and then the
@@ -1123,23 +1142,23 @@ reads that moved.
 P    Channel                 Offset    Without the move       With the move
                              (ppm)
 ===  ======================  ========  =====================  ========================
-8    target, 60 dB           0         0 / 768 / 2,584        0 / 520 / 617, 24
-8    target, 60 dB           +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 26
-8    target, 60 dB           -1,000    38 / 2,584 / 2,584     38 / 2,584 / 2,584, 24
-8    PW50/T = 2, 23.6 dB     0         0 / 868 / 2,584        0 / 520 / 2,584, 26
-8    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 27
+8    target, 60 dB           0         0 / 768 / 2,584        0 / 520 / 609, 24
+8    target, 60 dB           +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 23
+8    target, 60 dB           -1,000    38 / 2,584 / 2,584     38 / 2,584 / 2,584, 21
+8    PW50/T = 2, 23.6 dB     0         0 / 868 / 2,584        0 / 520 / 968, 26
+8    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 24
 8    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 25
 4    target, 60 dB           0         0 / 598 / 2,584        0 / 520 / 520, 24
-4    target, 60 dB           +1,000    38 / 2,584 / 2,584     38 / 2,584 / 2,584, 21
+4    target, 60 dB           +1,000    38 / 2,584 / 2,584     37 / 2,584 / 2,584, 22
 4    target, 60 dB           -1,000    37 / 2,584 / 2,584     36 / 2,584 / 2,584, 23
-4    PW50/T = 2, 23.6 dB     0         2 / 696 / 2,584        0 / 520 / 728, 19
-4    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 18
-4    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 18
+4    PW50/T = 2, 23.6 dB     0         2 / 696 / 2,584        0 / 520 / 2,584, 29
+4    PW50/T = 2, 23.6 dB     +1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 26
+4    PW50/T = 2, 23.6 dB     -1,000    40 / 2,584 / 2,584     40 / 2,584 / 2,584, 29
 ===  ======================  ========  =====================  ========================
 
 At 0 ppm the move settles the median read at the preamble end at both P and
 on both channels, and it removes the two slips at P = 4. One read of 40 at
-P = 8 on the PW50/T = 2 channel does not settle within ±0.10 T. At
+P = 4 on the PW50/T = 2 channel does not settle within ±0.10 T. At
 ±1,000 ppm no read acquires with or without the move, because the loop
 closes at ω_nom and the tracking shifts cannot pull the frequency
 (section 8.9). The random-data lock run of section 5 has no zero jump and

@@ -492,11 +492,11 @@ CR-74  ta_late_flag: asperities of -24 LSB and 24    data         The frontend s
        count, and the loops settled one target
        level off: 1,233 and 2,179 wrong bits up to
        1,512 words past the span's end
-CR-75  zps_zero_jump_450: asperities at preamble     data         After a zero jump, a run of hung words moves  make unit-timing, make test-top
-       bits 20, 70 and 170 left the window no clean  corruption   the NCO phase by 3/8 or 5/8 of a bit once     (zps_zero_jump_450, _550, _minus), make
-       run of two and no second window fitted, so                 per fragment (DR-33)                          test-targets (the same at P = 4)
-       the loop closed with a zero jump at 0.45 T,
-       where the detector gives no error on the 2T
+CR-75  zps_zero_jump_450: asperities at preamble     data         After a zero jump, three hung words within a  make unit-timing, make test-top
+       bits 20, 70 and 170 left the window no clean  corruption   span of 32/P + 1 words from the first word    (zps_zero_jump_450, _550, _minus), make
+       run of two and no second window fitted, so                 the loop takes move the NCO phase by 3/8 or   test-targets (the same at P = 4)
+       the loop closed with a zero jump at 0.45 T,                5/8 of a bit, once per fragment (DR-33,
+       where the detector gives no error on the 2T                CR-78)
        preamble. It waited there until data came,
        with 12 wrong bits, and a slip at -500 ppm
 CR-76  ta_unflagged_12: asperities of -12 LSB and    data         None yet: a hold threshold at TA_THRESH/2     make test-top (ta_unflagged_12, xfail),
@@ -516,14 +516,14 @@ CR-77  zps_no_clean_pair, zps_zero_jump_350 and      data         The DC step in
        field. 94 of 130 probe reads with preamble
        asperities at P = 8 failed, 43 of them with
        the mark missed
-CR-78  zps_zero_jump_325: the loop closed with a     data         None yet. An open defect, listed among the    make test-top (zps_zero_jump_300,
-       zero jump at 0.325 T, near the lower edge of  corruption   known issues                                  zps_zero_jump_325, both xfail)
-       the dead zone, where the hung pattern breaks
-       up, so the run of hung words completed late
-       and the move landed 56 bits into the data
-       field, a one-bit slip with 4,100 wrong bits
-       and no flag. In zps_zero_jump_300 the move
-       landed in the sync mark, which was lost
+CR-78  zps_zero_jump_325: the loop closed with a     data         The run of hung words was replaced by a span  make test-top (zps_zero_jump_300, _325),
+       zero jump at 0.325 T, near the lower edge of  corruption   of 32/P + 1 words from the first word the     make test-targets (zps_zero_jump_300_p4,
+       the dead zone, where the hung pattern breaks               loop takes. A word is hung with more than a   _325_p4), make unit-timing, and the forced
+       up, so the run of hung words completed late                quarter of its lanes, the third hung word of  phases of acquisition.py --hang-sweep
+       and the move landed 56 bits into the data                  the span moves the NCO, and a span short of   (Timing Acquisition Note, section 8.11)
+       field, a one-bit slip with 4,100 wrong bits                three moves nothing, so no move lands later
+       and no flag. In zps_zero_jump_300 the move                 than 15P + 32 bits past the first bit of the
+       landed in the sync mark, which was lost                    window's last word
 CR-79  ta_unflagged_20_p4: a +20 LSB asperity of 25  data         None yet. An open defect, listed among the    make test-targets (ta_unflagged_20_p4,
        words at P = 4 and TA_ASSERT 12 stayed over   corruption   known issues                                  xfail)
        TA_THRESH for at most 9 words before 4 words

@@ -1123,34 +1123,33 @@ masked word sum is 0 and the loop does not move. Within a fragment that took
 a zero jump, a lane of a word the loop takes keeps the pattern when its
 slicer decision is the negated decision two bits earlier and is zero exactly
 when the decision one bit earlier is not, the earlier decisions reaching
-back into the previous word. The word is hung when more than P/2 of its
-lanes keep the pattern. Every zero decision votes +1 when its y has the sign
-of the decision before it and -1 otherwise. A run counts the hung words the
-loop takes and adds their votes. It may hold one word the loop takes that
-is not hung, which adds nothing, and it ends at a second such word or at a
-word the loop does not take. When a run reaches 32/P hung words, the NCO
-instants move later by 5ω/8 samples when its votes sum above 0 and by 3ω/8
-otherwise, with ω the loop's step at the move. The move applies to the NCO
-decision 13 clocks after the NCO decision of the last hung word. The loop
-takes none of the next 16 words at the phase detector, which hold every word
-interpolated before the move. A fragment takes one move at most, and a
-fragment whose window was fitted or took a phase-only jump takes none.
+back into the previous word. The word is hung when more than P/4 of its
+lanes keep the pattern (3 of 8, 2 of 4). Every zero decision votes +1 when
+its y has the sign of the decision before it and -1 otherwise.
+
+The hang-up span opens at the first word the loop takes after the zero jump
+and holds that word and every later word of the fragment up to 32/P + 1
+words (5 at P = 8, 9 at P = 4), including words under ``hold``. At the third
+hung word of the span the NCO instants move later by 5ω/8 samples when the
+votes of the three hung words sum above 0 and by 3ω/8 otherwise, with ω the
+loop's step one clock before the move. The move applies to the NCO decision
+13 clocks after the NCO decision of the third hung word. The loop takes none
+of the next 16 words at the phase detector, which hold every word
+interpolated before the move. A span that ends with fewer than three hung
+words gives no move. A fragment has one span, so it takes one move at most,
+and a fragment whose window was fitted or took a phase-only jump takes none.
 
 The move must land on the preamble. A move in the sync mark or the data field
 shifts the bit index of every later instant, which the framer does not take
 up. The loop takes its first word two words after the window's last word, so
-the earliest landing is 14P + 32 bits after the first bit of that word, and
-15P + 32 bits (152 at P = 8, 92 at P = 4) when the run holds a word that is
-not hung. The preamble must therefore extend at least 15P + 32 bits past the
-first bit of the last word of the window that gave the zero jump. Noise near
-the edge of the dead zone delays the run, and a longer preamble then still
-helps. Near its lower edge the pattern breaks up on a clean channel as well,
-so the run can complete late after a preamble of any length, and the move then
-lands in the sync mark or the data field. No bound is given for that delay,
-and the cases zps_zero_jump_300 and zps_zero_jump_325 of ``make test-top``
-fail on it (expected failures). The second window ends closer to the mark, and
-with the window ending at bit 392 and a 520-bit preamble a move cannot land on
-the preamble at P = 8.
+the latest move applies to the word that starts 15P + 32 bits (152 at P = 8,
+92 at P = 4) after the first bit of the window's last word. The preamble must
+therefore extend at least 15P + 32 bits past the first bit of the last word
+of the window that gave the zero jump. Words that the loop does not take
+before the span opens, under ``hold`` for example, delay the span and this
+bound by as many words. The second window ends closer to the mark, and with
+the window ending at bit 392 and a 520-bit preamble a move cannot land on the
+preamble at P = 8.
 
 K below 6, or ACQ_DFT_START below 16 bits, is outside the range for which
 the figures of this datasheet hold.

@@ -196,25 +196,33 @@ exactly 0, so the loop would stay there until data arrives. The hang-up
 detector watches the slicer levels ``eq_yhat_i`` of the used words. A lane
 keeps the pattern when its level is the negated level two lanes back and is
 zero exactly when the level before it is not, with the last two levels of
-the previous valid word ahead of lane 0. A word is hung when more than half
-of its lanes keep the pattern (5 of 8, 3 of 4), because noise near the edge
-of the dead zone turns single zeros into levels and each such decision
-breaks up to three lanes. Each zero level votes +1 when its y has the sign
-of the level before it and -1 otherwise. While ``gear_zero_q`` is set, 32/P
-hung used words raise ``hang_o`` for one clock. The run may hold one used
-word that is not hung (``hang_gap_q``), which adds no vote, and any other
-word that is not hung or not used starts the count again. ``hang_done_q``
-allows one move per fragment, so a move that lands on the far edge of the
-dead zone is not undone by a second one. ``rfl_timing`` feeds the NCO's jump
-input with 5/8 of ω when the votes of those words sum above 0 and 3/8 of ω
-otherwise (two shifts and an add on the registered ω). Either move is later,
-which lands a phase of 1/4 to 1/2 bit on either side within 1/8 bit of the
-centre and never gives a word more than P + 1 instants. The move reaches the
-NCO 13 clocks after the NCO decision of the last hung word, so up to 12
-equalizer words after it were interpolated before the move and one more can
-mix both sides. The detector therefore leaves the next 16 valid words out of
-the loop and the pattern block, and counts again from the word after them.
-The gains stay at KP_TRK and KI_TRK. A fragment with a fitted or a
+the previous valid word ahead of lane 0. A word is hung when more than a
+quarter of its lanes keep the pattern (3 of 8, 2 of 4). Near the lower edge
+of the dead zone the small samples lie just under the slicer threshold, so on
+a clean channel as well many of them are decided as levels, and each such
+decision breaks up to three lanes. Each zero level votes +1 when its y has
+the sign of the level before it and -1 otherwise.
+
+While ``gear_zero_q`` is set, the span opens at the first used word and
+counts that word and every later valid word of the fragment in
+``hang_span_q``, up to 32/P + 1 words. ``hang_count_q`` counts the hung used
+words of the span and ``hang_vote_q`` adds their votes. The third hung word
+raises ``hang_o`` for one clock with ``hang_late_o`` set when the votes sum
+above 0. ``hang_done_q`` is set by the move or by the last word of the span,
+so a fragment has one span and one move at most. A run that completes later
+would land the move in the sync mark or the data field, where it slips the
+bit index, so the span closes on a fixed word count instead of waiting.
+
+``rfl_timing`` registers 5/8 and 3/8 of ω (two shifts and an add each) on
+every clock and feeds the NCO's jump input with the one that ``hang_late_o``
+selects. The move therefore takes ω one clock old, and the shift-add stays
+off the NCO's step path. Either move is later, which lands a phase of 1/4 to
+1/2 bit on either side within 1/8 bit of the centre and never gives a word
+more than P + 1 instants. The move reaches the NCO 13 clocks after the NCO
+decision of the last hung word, so up to 12 equalizer words after it were
+interpolated before the move and one more can mix both sides. The detector
+therefore leaves the next 16 valid words out of the loop and the pattern
+block. The gains stay at KP_TRK and KI_TRK. A fragment with a fitted or a
 phase-only jump never sets ``gear_zero_q`` and has no move.
 
 3.6 Loop filter
@@ -712,23 +720,24 @@ early (hold from bit 112), 3 runs               ρ_ref the reference slope of th
                                                 to 48 used words
 Gear after a zero jump (hold over the window)   KP_TRK and KI_TRK on every used word, 207
                                                 sums at P = 8 and 396 at P = 4
-Hang-up move after a zero jump, 4 runs: loop    move clock, side and size (3/8 or 5/8 of ω)
-closed 0.4 T late, 0.35 T early and, with       against a reference that runs the rule on
-Gaussian noise of 3.5 LSB on the samples, 0.3   the levels it feeds, the 16 words after it
-T late at ω 1 with a 1,024-bit preamble, and    left out, one move in each hang-up run (none
-the zero-jump run above                         and one in the zero-jump run at P = 8 and
-                                                4), then within 0.023 T from 150 clocks
-                                                after the move and ``lock_o`` set. With the
-                                                move disabled the first two hang-up runs
-                                                fail the 0.06 T hold check. With every lane
-                                                required and no word excused, the noisy run
-                                                moves too late for ``lock_o`` and fails at
-                                                P = 8, and passes at P = 4
+Hang-up move after a zero jump, 4 runs: loop    move clock, side and size (3/8 or 5/8 of ω
+closed 0.4 T late, 0.35 T early and, with       one clock old) against a reference that runs
+Gaussian noise of 3.5 LSB on the samples, 0.3   the span rule of section 3.5 on the levels
+T late at ω 1 with a 1,024-bit preamble, and    it feeds, the 16 words after it left out,
+the zero-jump run above                         one move in each hang-up run (none and one
+                                                in the zero-jump run at P = 8 and 4), then
+                                                within 0.026 T from 150 clocks after the
+                                                move and ``lock_o`` set at the end of the
+                                                fragment. The noisy run at P = 8 fails the
+                                                last check (a known issue), because its lock
+                                                average reaches 131 against 128 at clock 369
+                                                near the end of the fragment and ``lock_o``
+                                                does not return
 Phase detector, every used word                 word sum bit-exact against a reference
                                                 with the tie rule and the mask of section
-                                                3.5, 14,974 sums at P = 8 and 30,017 at
-                                                P = 4, 257 and 261 with a tie (ties
-                                                injected in one run), 55,976 and 44,707
+                                                3.5, 14,974 sums at P = 8 and 30,013 at
+                                                P = 4, 185 and 173 with a tie (ties
+                                                injected in one run), 56,018 and 44,709
                                                 nonzero lane terms masked
 Loop latency                                    16 cycles with both normalization
                                                 factors off, and with both on at a
