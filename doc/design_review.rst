@@ -663,13 +663,12 @@ DR-32  A second window ending at bit 392 with a      data         None in the RT
        lands after the start of the sync mark (bit
        544 at P = 8), and the mark is decided at
        the dead-zone phase
-DR-33  Noise at 23.6 dB broke the strict word        data         A word counts as hung when more than half of  make unit-timing (noisy stimulus), the
-       pattern of the first move rule: 17 of 30      corruption   its lanes keep the pattern, a run may hold    acquisition model (--zero-phase), make
-       model reads at 0.30 to 0.40 T got no move,                 one word that does not, and a fragment takes  test-top and make test-targets
-       and one read moved twice and ended at +0.295               one move at most. Of 550 forced model reads,  (zps_zero_jump rows)
-       T with 223 bad data bits                                   7 (P = 8) and 19 (P = 4) stay in the dead
-                                                                  zone at PW50/T = 2 and none on the target
-                                                                  channel
+DR-33  Noise at 23.6 dB broke the strict word        data         A word counts as hung with fewer lanes, and   make unit-timing (noisy stimulus), the
+       pattern of the first move rule: 17 of 30      corruption   a fragment takes one move at most. The run    acquisition model (--hang-sweep), make
+       model reads at 0.30 to 0.40 T got no move,                 of hung words that this first took is         test-top and make test-targets
+       and one read moved twice and ended at +0.295               replaced by the span of CR-78, whose model    (zps_zero_jump rows)
+       T with 223 bad data bits                                   figures are given in the Riffle-RDC Timing
+                                                                  Acquisition Note, section 8.11
 =====  ============================================  ===========  ============================================  ==========================================
 
 2. Checked and found to hold

@@ -715,9 +715,9 @@ zps_zero_jump_550,    the jump is zero, with the sampling phase at 0.35, 0.45,
 zps_zero_jump_650,    0.55 and 0.65 T, and at 0.5 T with -500 ppm around ω_nom
 zps_zero_jump_minus   1.0012: every data bit intact from the mark on
 zps_zero_jump_300,    the same at 0.300 and 0.325 T, near the lower edge of the
-zps_zero_jump_325     dead zone, where the hang-up move comes late. Expected
-                      failures: the move lands in the sync mark and in the
-                      data field
+zps_zero_jump_325     dead zone, where a run of hung words completes late: the
+                      move comes within its span and every data bit is intact
+                      from the mark on
 ta_unflagged_pos,     one 16,384-bit sector on the PR channel with a largest
 ta_unflagged_pos_b,   signal level of 13.6 LSB, which puts the gain near 2.35,
 ta_unflagged_neg,     TA_ASSERT 8 and a square asperity of 34 LSB that clips the
@@ -1265,9 +1265,11 @@ zps_no_clean_pair_p4b   phase at 0.52 T in the last, every data bit intact from 
 ta_alt_run_p4,          ta_alt_run and ta_late_flag on the 4-lane build, with
 ta_alt_run_p4b,         asperities of 34 and -24 LSB behind alternating runs
 ta_late_flag_p4
-zps_zero_jump_350_p4,   the zps_zero_jump cases on the 4-lane build, with the
-zps_zero_jump_450_p4,   sampling phase at 0.35, 0.45, 0.55 and 0.65 T, and at 0.4 T
-zps_zero_jump_550_p4,   with -500 ppm
+zps_zero_jump_300_p4,   the zps_zero_jump cases on the 4-lane build, with the
+zps_zero_jump_325_p4,   sampling phase at 0.30, 0.325, 0.35, 0.45, 0.55 and 0.65 T,
+zps_zero_jump_350_p4,   and at 0.4 T with -500 ppm
+zps_zero_jump_450_p4,
+zps_zero_jump_550_p4,
 zps_zero_jump_650_p4,
 zps_zero_jump_minus_p4
 ta_late_flag_p4b,       ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c,

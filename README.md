@@ -14,10 +14,8 @@ A release needs no known data corruption. No read slips in the maximum-run
 and random-data cases at the BER operating point any more, but at 30 dB a
 read can still swap two adjacent bits with LLRs of ±1, asperities that raise
 neither `hold` nor `ta` can leave wrong bits past their stated span (at
-P = 4 up to a slip), a loop closed near the edge of the detector's dead zone
-after a zero jump can slip in the sync mark or the data, and a random soak
-on the other parameter builds found further bit errors (see the known
-issues).
+P = 4 up to a slip), and the build with SOVA depth 16 still makes
+single-bit errors at 30 dB (see the known issues).
 
 ```
               clk domain                                                        
@@ -172,7 +170,7 @@ reaches BER 1e-3 with ideal timing.
 | Clipping asperities of ±34 LSB lasting 7 and 6 words in the data field, one or two words short of TA_ASSERT 8, so `ta` never rises, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_unflagged_pos, ta_unflagged_pos_b, ta_unflagged_neg, ta_unflagged_6w), `make test-targets` (ta_unflagged_pos_p4, ta_unflagged_pos_p4b, ta_unflagged_neg_p4, ta_unflagged_6w_p4) |
 | Square asperities of ±20 to ±28 LSB lasting 7 to 40 words in the data field, whose word means dip under TA_THRESH so that `ta` rises late, TA_ASSERT 8 and 12, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_late_flag, ta_late_flag_b, ta_late_flag_pos, ta_late_flag_c), `make test-targets` (ta_late_flag_p4, ta_late_flag_p4b, ta_late_flag_p4_pos, ta_late_flag_p4c) |
 | Asperities too short (28 LSB, 3 to 6 words) or too weak (8 LSB) to raise `ta` at TA_ASSERT 8, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2) | 0 | `make test-top` (ta_unflagged_short, ta_unflagged_8), `make test-targets` (ta_unflagged_short_p4, ta_unflagged_8_p4) |
-| Zero jump (asperities at preamble bits 20, 70 and 170, no second window) with the loop closed at 0.35 to 0.65 T, and at 0.5 T (0.4 T at P = 4) with -500 ppm, clean PR channel, 520-bit preamble, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_zero_jump_350, _450, _550, _650, _minus), `make test-targets` (the same with _p4) |
+| Zero jump (asperities at preamble bits 20, 70 and 170, no second window) with the loop closed at 0.30 to 0.65 T, and at 0.5 T (0.4 T at P = 4) with -500 ppm, clean PR channel, 520-bit preamble, P 8 and 4 | 0 bit errors from the mark on, one full sector per read | 0 | `make test-top` (zps_zero_jump_300, _325, _350, _450, _550, _650, _minus), `make test-targets` (the same with _p4) |
 | Asperities of 24 and 34 LSB right after an alternating run of written bits, P 8 and 4 | no bit wrong outside the span of the interface datasheet (section 10.2), which starts at the first bit of the run | 0 | `make test-top` (ta_alt_run, ta_alt_run_b), `make test-targets` (ta_alt_run_p4, ta_alt_run_p4b) |
 | Two restart reads after each of two RATE_ERR aborts at ω 0.995, P 8 and 4 | every restart read intact with READ_DONE | 0 | `make test-top` (rate_restart, rate_restart_b), `make test-targets` (rate_restart_p4) |
 | Ten reads ending under an LDPC stall, and ten SYNC_TIMEOUT reads behind one held sector, P 8 and 4 | every read end reported, the lock open once the last sector has left | no event lost | `make test-top` (ends_held, ends_held_timeout), `make test-builds` at P = 4 |
@@ -281,17 +279,19 @@ same reasons.
   which changed its read, but the rounding is not fixed. A third case
   (dibit_30db) was the branch metric's limit at a PDNP weight of 1.5 and
   passes since the training caps the weight at 1.0.
-- A random soak of about 1,450 simulations (56.7 Mbit) of the top-level
-  testbench with new seeds over the six parameter builds, run once outside
-  the make targets before the lane mask, the weight cap and the
-  asperity fixes, also found 30 dB bit errors at D = 16 (about 1.9e-6 per
-  bit, single-bit errors among them), D = 64, 8 taps and 16 taps, a slip at
-  D = 16 and 23.6 dB (seed 29018, read 22, preset 854 ppm off), a failing
-  sync_timeout row at 16 taps, and 1 bit error in a DC offset read at D = 16
-  (seed 23092). Apart from main_4k, main_32k and split, which `make
-  test-builds` runs on every build, the cases run only on the default and
-  four-lane builds, so these findings have no case row, and they were not
-  rerun on the present RTL.
+- Single-bit errors at 30 dB remain on the build with SOVA depth D = 16, an
+  open data-corruption defect. A soak of the present RTL outside the make
+  targets ran 44 reads on each of the builds with 8 taps, 16 taps, D = 16
+  and D = 64 (24 random 32,768-bit sectors at 30 dB, 4 sync_timeout and
+  4 DC offset reads, and 240 reads of 4,096 bits at 23.6 dB and ±1,000 ppm).
+  It found no slip and no other failure, and one wrong bit at D = 16 (seed
+  120001, a main read of one 32,768-bit sector, data bit 10,440, LLR +6)
+  that the floating-point chain and the D = 32 and D = 64 builds decide
+  right, about 1.3e-6 per bit. An earlier soak of about 1,450 simulations
+  on older RTL found single-bit errors at D = 16 at a similar rate. Apart
+  from main_4k, main_32k and split, which `make test-builds` runs on every
+  build, the cases run only on the default and four-lane builds, so this
+  error has no case row.
 - The loops take the words of an asperity's run before its TA_ASSERT-th word
   over the threshold, at most (TA_ASSERT - 1)·TA_RELEASE words, and every
   word of a run that stops short of TA_ASSERT. The frontend takes its share
@@ -350,26 +350,25 @@ same reasons.
   preamble asperities leave no clean run of six in the reset window is not
   protected at a frequency offset. At ω_nom the hang-up move takes a loop
   that closed near ±T/2 off that point, but only with 15P + 32 preamble bits
-  after the window's last word. With the reset 256-bit preamble, or a second
-  window that ends late, the move lands in the sync mark or after it
-  (Riffle-RDC Design Review Log, DR-31 and DR-32). Near the lower edge of
-  the dead zone the move can also come late after a long preamble, an open
-  data-corruption defect. In zps_zero_jump_300 and zps_zero_jump_325 (`make
-  test-top`, xfail), on a clean channel with a 520-bit preamble and the loop
-  closed at 0.300 and 0.325 T, the move lands in the sync mark at bit 527,
-  so the mark is lost, and 56 bits into the data field, a one-bit slip with
-  4,100 wrong bits and no flag. A probe of 196 such reads outside the make
-  targets found these two, both at P = 8, where 2 of 14 reads closed between
-  0.300 and 0.325 T failed, and none at P = 4 or above 0.330 T. Of 550 model
-  reads closed at 0.25 to 0.5 T at 23.6 dB on the PW50/T = 2 channel, 7 at
-  P = 8 and 19 at P = 4 still end in the dead zone. STATUS.LOCK stays set
-  while the loop sits there, because the detector's sums are zero. An
-  asperity inside the second window can leave it no clean run of two, and it
-  then takes the zero jump, which slipped 19 of 72 model reads at 23.6 dB
-  and P = 8 against 6 for the first window alone (DR-28). While the loop
-  stays open for a second window, the decision-directed gain loop runs from
-  ACQ_TRACK on an unlocked preamble. Its effect was not measured, and the
-  top-level cases end the second window at bit 400.
+  after the window's last word, because the move is taken only within a span
+  of 32/P + 1 words. With the reset 256-bit preamble, or a second window
+  that ends late, no move lands on the preamble (Riffle-RDC Design Review
+  Log, DR-31 and DR-32). A span that sees fewer than three hung words gives
+  no move, so a loop can stay in the dead zone. Of 600 model reads each
+  closed at phases from 0 to 0.9 T on a 520-bit preamble at 23.6 dB, 1 at
+  P = 8 and none at P = 4 end in the dead zone on the target channel, and 1
+  and 7 on the PW50/T = 2 channel, where one read at each P that closed near
+  the bit centre was moved the wrong way and left 216 and 296 data bits more
+  than 0.25 T off (Riffle-RDC Timing Acquisition Note, section 8.11). On
+  copies of the timing unit bench outside the make targets, at 3.5 LSB of
+  noise, 1 of 7 seeds at each P took no move. STATUS.LOCK stays set while the loop sits there, because the
+  detector's sums are zero. An asperity inside the second window can leave
+  it no clean run of two, and it then takes the zero jump, which slipped 19
+  of 72 model reads at 23.6 dB and P = 8 against 6 for the first window
+  alone (DR-28). While the loop stays open for a second window, the
+  decision-directed gain loop runs from ACQ_TRACK on an unlocked preamble.
+  Its effect was not measured, and the top-level cases end the second window
+  at bit 400.
 - The rst_format and reads kinds of the testbench wait 20,000 clocks after
   the waveform for the port to drain, so a refused backlog of more than
   about 22,500 beats fails such a case for the testbench's own reason. Their
@@ -427,6 +426,13 @@ same reasons.
   target cases, and the floating-point model reads 48 to 57 there
   (Riffle-RDC Timing Recovery Unit, section 3.9). No make target repeats the
   trace.
+- In `make unit-timing` at P = 8 the noisy hang-up run (3.5 LSB of noise,
+  loop closed 0.3 T late) loses STATUS.LOCK near the end of its fragment and
+  does not regain it (expected failure printed as XFAIL). The move and the
+  hold error of 0.020 T pass. At this noise the lock metric of the data
+  field passes its threshold on about a quarter of the seeds at P = 8, with
+  the hang-up move of either rule, and the earlier move of the span leaves
+  this seed's loss too late in the fragment to lock again.
 - In `make unit-timing` at P = 4, the pull-in of a forced ±750 ppm preset
   error on a noiseless preamble holds 0.119 and 0.114 T with the reset
   normalization, and holds 0.071 and 0.067 T with the lane mask set and
