@@ -518,11 +518,11 @@ CR-77  zps_no_clean_pair, zps_zero_jump_350 and      data         The DC step in
        the mark missed
 CR-78  zps_zero_jump_325: the loop closed with a     data         The run of hung words was replaced by a span  make test-top (zps_zero_jump_300, _325),
        zero jump at 0.325 T, near the lower edge of  corruption   of 32/P + 1 words from the first word the     make test-targets (zps_zero_jump_300_p4,
-       the dead zone, where the hung pattern breaks               loop takes. A word is hung with more than a   _325_p4), make unit-timing, and the forced
-       up, so the run of hung words completed late                quarter of its lanes, the third hung word of  phases of acquisition.py --hang-sweep
-       and the move landed 56 bits into the data                  the span moves the NCO, and a span short of   (Timing Acquisition Note, section 8.11)
-       field, a one-bit slip with 4,100 wrong bits                three moves nothing, so no move lands later
-       and no flag. In zps_zero_jump_300 the move                 than 15P + 32 bits past the first bit of the
+       the dead zone, where the hung pattern breaks               loop takes. A word is hung with more than a   _325_p4), make unit-timing (the noisy
+       up, so the run of hung words completed late                quarter of its lanes, the third hung word of  run's lock check an expected failure at P
+       and the move landed 56 bits into the data                  the span moves the NCO, and a span short of   = 8), and the forced phases of
+       field, a one-bit slip with 4,100 wrong bits                three moves nothing, so no move lands later   acquisition.py --hang-sweep (Timing
+       and no flag. In zps_zero_jump_300 the move                 than 15P + 32 bits past the first bit of the  Acquisition Note, section 8.11)
        landed in the sync mark, which was lost                    window's last word
 CR-79  ta_unflagged_20_p4: a +20 LSB asperity of 25  data         None yet. An open defect, listed among the    make test-targets (ta_unflagged_20_p4,
        words at P = 4 and TA_ASSERT 12 stayed over   corruption   known issues                                  xfail)

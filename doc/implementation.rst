@@ -154,7 +154,7 @@ section of the report is missing. The equalizer, its FIR lanes, slicer, LMS
 and trim are kept as modules (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``),
 because the gate-level runs bind to the equalizer, and the flow would
 otherwise dissolve its shell into the top level. The run of the present RTL
-took 56 minutes on three threads while layouts and the CI run shared the
+took 24 minutes on three threads while a layout and the CI run shared the
 machine.
 
 The figures are listed in the following table. Slacks are at the slow corner
@@ -163,12 +163,12 @@ unless the row names the fast one.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells, whole block                          616,039
+cells, whole block                          620,036
 macros                                      9 fakeram7_2048x39, 38 fakeregfile_32x46,
                                             3 fakeregfile_128x64
 worst setup slack                           +353.6 ps, sequencer ``side_o``
 worst setup slack, fast corner              +1,358.3 ps, output buffer ``sent_seq_q``
-recursions: NCO, loop filter, ACS, LMS,     +682.7, +1,267.4, +1,278.1, +1,348.1 and
+recursions: NCO, loop filter, ACS, LMS,     +1,224.2, +1,267.4, +1,298.6, +1,348.1 and
 output buffer pointers                      +1,880.4 ps
 clock gates                                 37 ICGx1_ASAP7_75t_R, no latch
 clock gate enable, setup                    +2,132.3 ps, +2,335.6 ps at the fast corner
@@ -193,9 +193,8 @@ earliest reset release at a unit port       36.3 ps (``rst_ni``) and 39.8 ps
                                             not checked (section 2.3)
 ==========================================  ==================================================
 
-The NCO recursion has lost about 680 ps of slack to the hang-up move, whose
-step of 3ω/8 or 5ω/8 is formed from the loop filter's ω by a shift-add ahead
-of the NCO's jump input.
+The hang-up move's step of 3ω/8 or 5ω/8 is registered from the loop
+filter's ω one clock old, so it adds nothing to the NCO recursion.
 
 The budget of each unit is set in section 9 of the Riffle-RDC Interface
 Datasheet, and a unit more than 10 % over it carries the reason in its
@@ -206,21 +205,21 @@ both corners are given below, with the worst endpoint at the slow corner.
 Unit             Budget    Cells     Growth   WC (ps)   BC (ps)   Worst endpoint, WC
 ===============  ========  ========  =======  ========  ========  ==================================
 frontend         16,184    18,164    +12.2 %  +1,237.6  +1,743.7  ``agc_level_square_q``
-timing           64,406    106,248   +65.0 %  +674.1    +1,624.6  least-squares solve
-                                                                  ``moment_lo_q``
-equalizer        75,287    82,410    +9.5 %   +727.6    +1,668.7  FIR lane product register
-SOVA             343,925   366,717   +6.6 %   +752.9    +1,704.7  branch metric ``error_q`` of an
+timing           64,406    105,662   +64.1 %  +685.0    +1,630.1  least-squares solve
+                                                                  ``count_part_q``
+equalizer        75,287    82,528    +9.6 %   +727.6    +1,668.7  FIR lane product register
+SOVA             343,925   371,202   +7.9 %   +791.4    +1,712.1  branch metric ``error_q`` of an
                                                                   engine
 framer           4,300     4,107     -4.5 %   +406.5    +1,495.3  ``sync_errs_o``
 output buffer    8,000     15,421    +92.8 %  +929.6    +1,358.3  ``sent_seq_q``
-registers        11,500    15,454    +34.4 %  +613.6    +1,592.9  ``flushed_reads_q``
+registers        11,500    15,434    +34.2 %  +613.6    +1,592.9  ``flushed_reads_q``
 sequencer        5,700     7,111     +24.8 %  +353.6    +1,455.6  ``side_o``
 top level                  407
 ports                                         +1,611.3  +1,686.5  ``axis_req_o``
-total            530,646   616,039   +16.1 %
+total            530,646   620,036   +16.8 %
 ===============  ========  ========  =======  ========  ========  ==================================
 
-Five units are more than 10 % over their budgets, and the block 16.1 %
+Five units are more than 10 % over their budgets, and the block 16.8 %
 over its own. The reasons are in section 1.10 of the Riffle-RDC Frontend
 and Equalizer Microarchitecture, section 7 of the Riffle-RDC Timing Recovery
 Unit note, section 9 of the Riffle-RDC Output Buffer Microarchitecture,
@@ -235,7 +234,7 @@ leave out the 50 macros (41 in the SOVA, 9 in the output buffer).
 4.1 Unit runs
 -------------
 
-The whole block, about 616,000 cells after synthesis (section 3), is beyond
+The whole block, about 620,000 cells after synthesis (section 3), is beyond
 the build machine's memory for layout, so it is laid out unit by unit.
 ``make pnr UNIT=<unit>`` runs the stock flow from synthesis to the final
 report on one module, with ``DESIGN_NAME`` set to that module and the same
@@ -358,7 +357,7 @@ Unit (``UNIT``)              Cells    Util.  Setup WC  Hold WC  Setup BC  Hold B
 ``rfl_tim_horner``           23,007   41 %   +1,103.3  +38.6    +1,516.4  +23.3    356
 ``rfl_tim_nco``              5,332    42 %   +671.7    +28.1    +1,249.0  +32.3    2
 ``rfl_tim_repack``           2,718    41 %   +1,113.5  +12.9    +1,460.7  +38.2    158
-``rfl_tim_pd``               15,340   41 %   +167.7    +34.7    +617.0    +28.2    235
+``rfl_tim_pd``               15,503   41 %   +167.0    +38.6    +699.9    +30.7    255
 ``rfl_tim_pattern``          5,579    42 %   +525.8    +12.2    +1,184.3  +30.8    0
 ``rfl_tim_snr``              6,855    41 %   +832.7    +22.0    +929.8    +30.6    1
 ``rfl_tim_norm``             200      48 %   +1,312.4  +51.4    +1,555.1  +50.6    0
@@ -511,15 +510,15 @@ the following table.
 ==========================================  ==================================================
 Figure                                      Result
 ==========================================  ==================================================
-cells simulated                             616,039 standard cells and 50 macros, whole block
+cells simulated                             620,036 standard cells and 50 macros, whole block
 simulated time                              369 ``clk_i`` cycles (95 ``pclk_i`` cycles)
 control outputs                             all 9 known from the first ``clk_i`` cycle of
                                             reset, and at their reset values after it
 data outputs                                ``tdata`` 48 bits unknown, ``prdata`` 32 bits
                                             unknown while idle
 first APB read                              ID 0x52464C01, ``pslverr`` low
-compile, Icarus                             93 s, 6.7 GB
-run                                         130 s, 2.4 GB
+compile, Icarus                             43 s, 6.7 GB
+run                                         68 s, 2.4 GB
 result                                      passes
 ==========================================  ==================================================
 
@@ -549,15 +548,15 @@ netlist of section 3.
 Unit (``GLS_UNITS``)     Cells       Note
 =======================  ==========  ===========================================
 ``rfl_frontend``         18,164      the gain probe binds to the shell
-``rfl_equalizer``        82,410      the FIR output check binds to the shell,
+``rfl_equalizer``        82,528      the FIR output check binds to the shell,
                                      with its lanes, slicer, LMS and trim
 ``rfl_framer``           4,107       with ``rfl_framer_sync``
 ``rfl_outbuf``           15,421      with ``rfl_ob_data``, 9 fakeram7_2048x39
 ``rfl_sequencer``        7,111
-``rfl_regs_file``        9,332       with ``rfl_regs_cfg``
+``rfl_regs_file``        9,312       with ``rfl_regs_cfg``
 ``rfl_regs_counters``    1,095
 ``rfl_regs_snapshot``    2,931
-total                    140,571
+total                    140,669
 =======================  ==========  ===========================================
 
 The testbench's FIR output check reads the trim of each input word
@@ -591,11 +590,11 @@ Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             140,571 standard cells and 9 macros as gates
+cells simulated                             140,669 standard cells and 9 macros as gates
                                             (the eight units above), the rest as RTL
 simulated time                              10,494 ``clk_i`` cycles
-Verilator build                             1,056 s, 3.1 GB
-case, with planning and waveform            6.0 s, 0.2 GB
+Verilator build                             484 s, 3.0 GB
+case, with planning and waveform            2.8 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
 FIR output check                            7,382 words checked, no lane differs
 result                                      passes
@@ -637,12 +636,12 @@ Figure                                      Result
 ==========================================  ==================================================
 case                                        ``main_4k``, seed 4101, one read of 6 sectors of
                                             4,096 bits
-cells simulated                             616,039 standard cells and 50 macros, whole block
+cells simulated                             620,036 standard cells and 50 macros, whole block
 simulated time                              10,494 ``clk_i`` cycles
-cell expansion, Yosys                       307 s, 8.4 GB
-Verilator build                             1,081 s, 10.1 GB (elaboration 136 s, conversion
-                                            521 s, C++ 361 s)
-case, with planning and waveform            71 s, 0.2 GB
+cell expansion, Yosys                       178 s, 8.5 GB
+Verilator build                             812 s, 10.2 GB (elaboration 114 s, conversion
+                                            454 s, C++ 195 s)
+case, with planning and waveform            32 s, 0.2 GB
 sectors                                     6 of 6 right, 24,576 bits checked, 0 bit errors
 FIR output check                            7,446 words checked, no lane differs
 timing, gain and sync-mark probes           not bound

@@ -260,7 +260,7 @@ from STATUS and BRANCH_M, whose fields it checks on their own.
 9. Area
 =======
 
-The register block synthesizes to 15,454 cells in ``make synth``, 34.4 %
+The register block synthesizes to 15,434 cells in ``make synth``, 34.2 %
 over its budget of 11,500 (Riffle-RDC Synthesis and Layout, section 3):
 8,217 in ``rfl_regs_cfg``, 2,931 in ``rfl_regs_snapshot``, 2,096 in the
 descriptor FIFO ``rfl_cdc_fifo``, 1,115 in ``rfl_regs_file`` and 1,095 in

@@ -875,7 +875,7 @@ Riffle-RDC Top-Level Test Plan.
 7. Area
 =======
 
-The timing unit synthesizes to 106,248 cells in ``make synth``, 65.0 % over
+The timing unit synthesizes to 105,662 cells in ``make synth``, 64.1 % over
 its budget of 64,406 cells, the count of the first complete synthesis. The
 growth comes from parts that were each added to remove a failure seen in
 simulation:
@@ -896,10 +896,9 @@ simulation:
   which removed the slips of long reads at a frequency offset,
 * the delay line into the interpolator, which grew from 11 to 16 words to
   cover the longer solve,
-* the phase detector's hang-up detector and move after a zero jump (the
-  phase detector grew by 915 cells, and the unit top level, which holds the
-  move's multiplexer into the NCO, by 483), which takes the loop out of the
-  detector's dead zone on the preamble.
+* the phase detector's hang-up detector and move after a zero jump, which
+  takes the loop out of the detector's dead zone on the preamble, with the
+  move's two registers and multiplexer into the NCO in the unit top level.
 
 The cells of each submodule in the same run are given in the following
 table.
@@ -908,18 +907,18 @@ table.
 Submodule                  Cells
 =========================  ========
 Farrow (``u_horner``)      22,880
-least-squares solve        22,381
-phase detector             15,807
+least-squares solve        21,971
+phase detector             15,304
 sub-filters                9,069
 SNR code                   6,887
-pattern code               5,511
+zero-phase start           5,544
+pattern code               5,471
 NCO                        5,390
-zero-phase start           5,312
 CORDIC                     5,251
-unit top level             3,033
+unit top level             3,168
 repacker                   2,623
 loop filter                2,104
-total                      106,248
+total                      105,662
 =========================  ========
 
 The normalization's code register and gain fold sit in the unit top level.

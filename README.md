@@ -126,11 +126,11 @@ The following targets run outside `make ci`.
 | `make test-lock-snr` | lock_plus and lock_minus at 24.5, 25 and 26 dB, failing if no SNR locks 99 of 100 reads at both offsets | 600 reads, a measurement |
 | `make sync-mark` | the sync mark's least distance to the windows before it, and the reads lost or misframed at each SYNC_TOL | needs the BER case folders of `make test-targets` |
 | `make ber-loss` | the BER gap over 36 reads with its 90 % interval, and the loss table stage by stage | about 9 minutes of simulation and 25 minutes of analysis on three slots, fails while the gap is over 0.25 dB |
-| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 56 minutes on three threads of a shared machine |
+| `make synth` | the OpenROAD flow's synthesis on ASAP7 (`syn/config.mk`, `syn/constraints.sdc`), cells per unit against the area budget, worst path per unit at the slow and fast corners, clock-gate and clock-crossing checks | 24 minutes on three threads of a shared machine |
 | `make pnr UNIT=<unit>` | the stock OpenROAD flow from the same configuration and constraints on one unit, with the routing, DRC and two-corner slack checks | the block is past 40,000 cells, so it is laid out unit by unit |
 | `make gls-reset` | the synthesized netlist of the whole block in Icarus, started from X, with every control output known after reset | needs the netlist of `make synth` |
-| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 18 minutes |
-| `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 10 GB and about 25 minutes |
+| `make gls-test` | the main_4k case with the netlists of eight units (frontend, equalizer, framer, output buffer, sequencer, register file, counters, snapshot) in place of their RTL, in Verilator | needs the netlist of `make synth`, and the build took 8 minutes |
+| `make gls-top` | the main_4k case on the whole netlist, its cells expanded into their logic by Yosys, in Verilator | needs the netlist of `make synth`, 10 GB and about 17 minutes |
 
 ## Parameter builds
 
@@ -222,10 +222,10 @@ reaches BER 1e-3 with ideal timing.
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
 | RTL line and branch coverage over the top-level cases | 96.7 % (831 of 859) and 96.2 % (960 of 998), all 15 cover points of the test plan hit | 90 % | `make coverage` |
-| ASAP7 cells after synthesis, default build, macros not counted | 616,039 (SOVA 366,717, timing 106,248, equalizer 82,410, frontend 18,164, output buffer 15,421, registers 15,454, sequencer 7,111, framer 4,107) | the first complete synthesis per unit plus 10 %: frontend, timing, output buffer, registers and sequencer over (+12.2, +65.0, +92.8, +34.4 and +24.8 %), block +16.1 % | `make synth` |
+| ASAP7 cells after synthesis, default build, macros not counted | 620,036 (SOVA 371,202, timing 105,662, equalizer 82,528, frontend 18,164, output buffer 15,421, registers 15,434, sequencer 7,111, framer 4,107) | the first complete synthesis per unit plus 10 %: frontend, timing, output buffer, registers and sequencer over (+12.2, +64.1, +92.8, +34.2 and +24.8 %), block +16.8 % | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, 2,500 ps | +353.6 ps at the slow corner (sequencer `side_o`), +1,358.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
-| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +682.7, +1,267.4, +1,278.1, +1,348.1 and +1,880.4 ps of slack | 0 or more | `make synth` |
+| Recursions: NCO, loop filter, ACS, LMS, buffer pointers | +1,224.2, +1,267.4, +1,298.6, +1,348.1 and +1,880.4 ps of slack | 0 or more | `make synth` |
 | Clock-gate enables (37 ICGx1 cells) | setup +2,132.3 ps (WC), +2,335.6 ps (BC), hold +114.3 ps (WC), +52.4 ps (BC) | 0 or more | `make synth` |
 | Worst clock-domain crossing against its 2,500 ps bound | +1,660.8 ps (pclk to clk), +2,333.4 ps (clk to pclk) | 0 or more | `make synth` |
 | Layout of the frontend (17,753 cells), 42 % utilization | every net routed, 0 DRC violations, setup +706.7 ps (WC), +1,287.8 ps (BC), hold +37.5 ps (WC), +25.2 ps (BC), 791 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_frontend` |
@@ -242,7 +242,7 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the Horner stages (23,007 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,103.3 ps (WC), +1,516.4 ps (BC), hold +38.6 ps (WC), +23.3 ps (BC), 356 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_horner` |
 | Layout of the NCO (5,332 cells), 42 % utilization | every net routed, 0 DRC violations, setup +671.7 ps (WC), +1,249.0 ps (BC), hold +28.1 ps (WC), +32.3 ps (BC), 2 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_nco` |
 | Layout of the repacker (2,718 cells), 41 % utilization | every net routed, 0 DRC violations, setup +1,113.5 ps (WC), +1,460.7 ps (BC), hold +12.9 ps (WC), +38.2 ps (BC), 158 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_repack` |
-| Layout of the phase detector (15,340 cells), 41 % utilization, with the hang-up detector | every net routed, 0 DRC violations, setup +167.7 ps (WC), +617.0 ps (BC), hold +34.7 ps (WC), +28.2 ps (BC), 235 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
+| Layout of the phase detector (15,503 cells), 41 % utilization, with the hang-up detector | every net routed, 0 DRC violations, setup +167.0 ps (WC), +699.9 ps (BC), hold +38.6 ps (WC), +30.7 ps (BC), 255 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pd` |
 | Layout of the pattern code (5,579 cells), 42 % utilization | every net routed, 0 DRC violations, setup +525.8 ps (WC), +1,184.3 ps (BC), hold +12.2 ps (WC), +30.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_pattern` |
 | Layout of the SNR code (6,855 cells), 41 % utilization | every net routed, 0 DRC violations, setup +832.7 ps (WC), +929.8 ps (BC), hold +22.0 ps (WC), +30.6 ps (BC), 1 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_snr` |
 | Layout of the normalization code (200 cells), 48 % utilization | every net routed, 0 DRC violations, setup +1,312.4 ps (WC), +1,555.1 ps (BC), hold +51.4 ps (WC), +50.6 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_tim_norm` |
@@ -254,9 +254,9 @@ reaches BER 1e-3 with ideal timing.
 | Layout of the LMS (13,629 cells), 42 % utilization | every net routed, 0 DRC violations, setup +545.2 ps (WC), +791.5 ps (BC), hold +28.5 ps (WC), +30.2 ps (BC), 121 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_lms` |
 | Layout of the DC trim (713 cells), 47 % utilization | every net routed, 0 DRC violations, setup +730.2 ps (WC), +887.0 ps (BC), hold +7.9 ps (WC), +32.8 ps (BC), 0 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_eq_trim` |
 | Layout of the register block on pclk and clk (14,244 cells), 46 % utilization | every net routed, 0 DRC violations, setup +97.5 ps (WC), +723.1 ps (BC), hold +37.2 ps (WC), +24.4 ps (BC), 3 hold buffers | routed, clean, 0 or more | `make pnr UNIT=rfl_regs` |
-| Whole netlist from X in Icarus, 616,039 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
-| main_4k with eight units as gates (frontend, equalizer, framer, output buffer, sequencer, register file, counters and snapshot), 140,571 cells | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
-| main_4k on the whole netlist, 616,039 cells and 50 macros, timing, gain and sync-mark probes not bound | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
+| Whole netlist from X in Icarus, 620,036 cells and 50 macros | all 9 control outputs known from the first clock of reset and at their reset values after it, ID read back | known | `make gls-reset` |
+| main_4k with eight units as gates (frontend, equalizer, framer, output buffer, sequencer, register file, counters and snapshot), 140,669 cells | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-test` |
+| main_4k on the whole netlist, 620,036 cells and 50 macros, timing, gain and sync-mark probes not bound | 6 sectors right, 0 bit errors, FIR check 0 lanes differ | 0 | `make gls-top` |
 | Mutants drawn across the units (deliberate test bugs) | 30 rows: 26 killed, 3 proved equivalent (m03, m04, m08), 1 survived and waived with its reason (m33) | every row killed, equivalent or waived | `make mutants` |
 
 ## Known issues
@@ -496,13 +496,10 @@ same reasons.
   within its budget.
 - The zero-phase start's solve (`rfl_tim_lsq`) splits one product into two
   13 x 6 products, forms n·Σy² as a 6 x 14 product and uses 32-bit adds,
-  past the one-stage rule of a 10 x 10 multiply or two 16-bit adds. The
-  NCO's step adds the hang-up move, itself a shift-add of ω, in the same
-  stage as the candidate positions, so the NCO recursion has +682.7 ps of
-  slack (`make synth`) where a registered move would leave more.
-- The block is over its area budget. It synthesizes to 616,039 cells against
-  530,646 (+16.1 %), and the frontend (+12.2 %), the timing unit (+65.0 %),
-  the output buffer (+92.8 %), the register block (+34.4 %) and the
+  past the one-stage rule of a 10 x 10 multiply or two 16-bit adds.
+- The block is over its area budget. It synthesizes to 620,036 cells against
+  530,646 (+16.8 %), and the frontend (+12.2 %), the timing unit (+64.1 %),
+  the output buffer (+92.8 %), the register block (+34.2 %) and the
   sequencer (+24.8 %) are more than 10 % over their budgets (`make synth`),
   each with its reason in its note. The frontend grew by its restore and the
   run tracking of `hold`. The timing unit grew by the loop normalization,
