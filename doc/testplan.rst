@@ -856,8 +856,8 @@ x_split_stalled       split by stalled
 ====================  ==================================================================
 
 ``make coverage`` is part of ``make ci``. On the present RTL it reached
-96.7 % of the RTL lines (831 of 859) and 96.2 % of the branches (960 of
-998), and every bin of these points was hit.
+96.7 % of the RTL lines (827 of 855) and 96.2 % of the branches (966 of
+1,004), and every bin of these points was hit.
 
 The report itself takes seconds. The line and branch points add about 5 %
 to the compile time of the default build (102 s of processor time against

@@ -112,9 +112,10 @@ with line and branch coverage, so `make coverage` reads the case runs of
 `make test` and runs no case of its own.
 
 `.ci/run` on a clean clone of the present tree with an empty HOME, pinned
-to two cores (`taskset -c 0,1`) while layouts used other cores, took 38.2
-minutes of wall-clock time (2,289 s), `make ci` passing with 15 expected
-failures. Later commits changed only documents and one RTL comment.
+to two cores (`taskset -c 2,3`) while a synthesis, a layout and the
+gate-level runs used the other cores, took 42.8 minutes of wall-clock time
+(2,569 s), `make ci` passing with 16 expected failures. Later commits
+changed only documents.
 
 The following targets run outside `make ci`.
 
@@ -221,7 +222,7 @@ reaches BER 1e-3 with ideal timing.
 | Output buffer: every beat, sector and read end leaves once and in order | bounded proof, depth 15 | proved | `make formal-outbuf` |
 | Acquisition lock in the floating-point model, 256-bit preamble, 23.6 dB | 73 and 80 of 100 reads | 99 of 100 | `make test-acq` |
 | Residual jitter in the floating-point model, 23.6 dB | 2.25 % and 2.33 % of T RMS | below 3 % | `make test-acq` |
-| RTL line and branch coverage over the top-level cases | 96.7 % (831 of 859) and 96.2 % (960 of 998), all 15 cover points of the test plan hit | 90 % | `make coverage` |
+| RTL line and branch coverage over the top-level cases | 96.7 % (827 of 855) and 96.2 % (966 of 1,004), all 15 cover points of the test plan hit | 90 % | `make coverage` |
 | ASAP7 cells after synthesis, default build, macros not counted | 620,036 (SOVA 371,202, timing 105,662, equalizer 82,528, frontend 18,164, output buffer 15,421, registers 15,434, sequencer 7,111, framer 4,107) | the first complete synthesis per unit plus 10 %: frontend, timing, output buffer, registers and sequencer over (+12.2, +64.1, +92.8, +34.2 and +24.8 %), block +16.8 % | `make synth` |
 | Memories | 9 fakeram7_2048x39, 38 fakeregfile_32x46, 3 fakeregfile_128x64 | in macros | `make synth` |
 | Worst setup slack before placement, 2,500 ps | +353.6 ps at the slow corner (sequencer `side_o`), +1,358.3 ps at the fast corner, every unit positive | 0 or more | `make synth` |
