@@ -785,6 +785,11 @@ def run(channel, setup, x, rise, omega_nom, words, log=None, omega=None, sums=No
 # One trial and its figures
 # =============================================================================
 
+def landing_bit(position, scn, k0):
+    """Written bit nearest to an NCO position."""
+    return int(math.floor(position / scn.omega + scn.phase - k0 + 0.5))
+
+
 def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     x, scn, rise, k0 = channel.readback(ppm, seed, omega_nom, setup.preamble, setup.data,
                                         setup.max_run, setup.ta_preamble or setup.ta)
@@ -806,7 +811,7 @@ def trial(channel, setup, ppm, seed, omega_nom=OMEGA_NOM):
     result.zero = codes["zero"]
     result.moves = len(moves)
     if moves:
-        result.move_bit = int(math.floor(moves[0] / scn.omega + scn.phase - k0 + 0.5))
+        result.move_bit = landing_bit(moves[0], scn, k0)
 
     # interpolant times against the nearest bit instants, from bit 256 on
     times = positions / scn.omega + scn.phase - k0
@@ -1072,7 +1077,7 @@ def print_trace(channel, setup, ppm, seed, omega_nom, every=64):
 
     # inside a word the interpolants are one integrator step apart
     drift = (np.diff(positions) / scn.omega - 1) * 1e6
-    landing = [math.floor(m / scn.omega + scn.phase - k0 + 0.5) for m in moves]
+    landing = [landing_bit(m, scn, k0) for m in moves]
     print(f"seed {seed}, ppm {ppm:+.0f}, preset error {(preset / scn.omega - 1) * 1e6:+.0f} ppm, "
           f"SNR measure {codes['snr']}, SNR code {codes['factor']}, zero jump {codes['zero']}, "
           f"hang-up moves at bits {landing}")

@@ -2105,10 +2105,9 @@ module tb_timing;
     test_zps(0.35, 1.0, 1024, 1600, 0);
 
     // The same 0.3 T late with noise on the samples, which breaks the
-    // pattern on some lanes of most words
-    // At this noise the lock metric of the data field passes its threshold
-    // on about a quarter of the seeds at P = 8, and on this one too late in
-    // the fragment to lock again before its end.
+    // pattern on some lanes of most words. At this noise the lock metric of
+    // the data field passes its threshold on about a quarter of the seeds at
+    // P = 8, and on this one too late in the fragment to lock again.
     case_noise = HangNoise;
     if (Lanes == 8) lock_xfail = "noisy hang-up run, lock lost to noise in the data field";
     test_zps(0.7, 1.0, 1024, 1600, 0);
