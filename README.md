@@ -115,7 +115,9 @@ with line and branch coverage, so `make coverage` reads the case runs of
 to two cores (`taskset -c 2,3`) while a synthesis, a layout and the
 gate-level runs used the other cores, took 42.8 minutes of wall-clock time
 (2,569 s), `make ci` passing with 16 expected failures. Later commits
-changed only documents.
+changed only documents, a comment of the timing unit bench and a shared
+helper of the acquisition model, after which `make unit-timing` and the
+format check passed again.
 
 The following targets run outside `make ci`.
 
